@@ -1,0 +1,747 @@
+Jujube-NPU interface specification
+==================================
+
+Jujube-NPU is a neural-network accelerator with one 400 MHz clock and one synchronous reset. Software
+places layer descriptors in a ring in memory and rings a doorbell. The block fetches the descriptors over
+its AXI4 manager port, loads tensors into its 512 KiB scratchpad, computes each layer, writes the outputs
+back to the scratchpad, stores them to memory and raises its interrupt. This document specifies everything
+that can be seen at the ports and registers. It is the reference for the reference model and the tests.
+
+Conventions
+-----------
+
+* Addresses are byte addresses. Memory and the scratchpad are little-endian: byte ``k`` of a word holds
+  bits ``[8k+7:8k]``.
+* A scratchpad word is 16 bytes (128 bits). Word ``w`` holds scratchpad bytes ``16w`` to ``16w+15``.
+* An element of precision ``B`` bits (4, 8 or 16) at position ``e`` of a word occupies bits
+  ``[e*B+B-1:e*B]``. A word holds ``E = 128/B`` elements (32, 16 or 8).
+* ``ceil(a/b)`` rounds up. Integers are two's complement.
+
+Ports
+-----
+
+``jnp_top`` has one parameter, ``INSTANCE_ID`` (8 bits, default 0), readable in the ID register. Nothing
+else about an instance can be configured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - subordinate
+     - 12-bit address, 32-bit data
+     - AXI4-Lite register window of 4 KiB; ``awprot`` and ``arprot`` are ignored
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - manager
+     - 40-bit address, 256-bit data, 6-bit ID
+     - AXI4 with ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``,
+       ``wdata``, ``wstrb``, ``wlast``, ``bid``, ``bresp``, ``arid``, ``araddr``, ``arlen``, ``arsize``,
+       ``arburst``, ``arcache``, ``arprot``, ``rid``, ``rdata``, ``rresp``, ``rlast`` and the handshakes
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   * - ``fault``
+     - out
+     - 1
+     - level, ``|FAULT_STATUS``, to the SoC safety controller
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low:
+
+* every READY and VALID output of both AXI ports is low, so no transfer is accepted or issued;
+* all control state returns to the reset values given below, and ``irq`` and ``fault`` are low.
+
+``rst_n`` is also the reset of both AXI interfaces. It must be asserted together with the reset of the
+interconnect ports that face the block. A transaction left open by a reset is abandoned on both sides, and
+its responses must never reach the block after reset.
+
+The scratchpad contents are not reset. In the first cycle after reset ends the register file accepts
+accesses and returns reset values. The scratchpad then writes a valid all-zero codeword (data zero) into
+every word, which takes ``SPAD_INIT_CYCLES`` = 2,048 cycles plus at most 16 cycles of pipeline. While it does
+so, ``STATUS.INIT_DONE`` reads 0, the scrubber is held, and a job whose doorbell was accepted waits before
+its first descriptor fetch. Scratchpad contents written before ``INIT_DONE`` is 1 (by a backdoor in a
+testbench) are overwritten.
+
+Register map
+------------
+
+Registers are 32 bits wide at word-aligned offsets, and address bits ``[1:0]`` are ignored. Bits not listed
+read 0 and ignore writes. Each byte lane is written only when its WSTRB bit is set. Types: RO read-only
+(writes ignored), RW read-write, W1C write 1 to clear, WO write-only (reads 0), RC read-write where any write
+clears the register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x0100_00ii
+     - ``[7:0]`` INSTANCE_ID, ``[31:16]`` VERSION (0x0100)
+   * - 0x004
+     - STATUS
+     - RO
+     - 0
+     - ``[1:0]`` STATE (0 IDLE, 1 BUSY, 2 DONE, 3 FAILED), ``[2]`` INIT_DONE, ``[3]`` ABORTING (abort
+       requested, job not yet ended)
+   * - 0x008
+     - ABORT
+     - WO
+     - 0
+     - ``[0]`` write 1 to abort the running job
+   * - 0x010
+     - RING_BASE_LO
+     - RW
+     - 0
+     - ``[31:8]`` ring base address bits 31 to 8; bits ``[7:0]`` read 0 (the ring is 256-byte aligned)
+   * - 0x014
+     - RING_BASE_HI
+     - RW
+     - 0
+     - ``[7:0]`` ring base address bits 39 to 32
+   * - 0x018
+     - RING_SIZE
+     - RW
+     - 0
+     - ``[15:0]`` number of entries
+   * - 0x01C
+     - RING_HEAD
+     - RO
+     - 0
+     - ``[15:0]`` index of the entry the next job starts at
+   * - 0x020
+     - RING_TAIL
+     - RW
+     - 0
+     - ``[15:0]`` doorbell; a write rings it (see Jobs)
+   * - 0x030
+     - ERR_CODE
+     - RO
+     - 0
+     - ``[3:0]`` CODE, ``[15:8]`` SUB_CODE, ``[31:16]`` LATER (errors after the first, saturating)
+   * - 0x034
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - ``[31:0]`` address bits 31 to 0 of the first error
+   * - 0x038
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - ``[7:0]`` address bits 39 to 32
+   * - 0x040
+     - FAULT_STATUS
+     - W1C
+     - 0
+     - ``[0]`` SPAD_DED, ``[1]`` ACC_DED, ``[2]`` RESIDUE
+   * - 0x044
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - ``[0]`` DONE, ``[1]`` FAILED, ``[2]`` FAULT, ``[3]`` DOORBELL_IGNORED
+   * - 0x048
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x050
+     - SPAD_CE_COUNT
+     - RC
+     - 0
+     - single-bit errors corrected in the scratchpad, saturating at 2^32-1
+   * - 0x054
+     - ACC_CE_COUNT
+     - RC
+     - 0
+     - single-bit errors corrected in the accumulator SRAM, saturating
+   * - 0x060, 0x064
+     - JOB_CYCLES_LO, _HI
+     - RO
+     - 0
+     - cycles of the last or running job, 64 bits
+   * - 0x068, 0x06C
+     - SKIP_ACT_LO, _HI
+     - RO
+     - 0
+     - activation slices skipped by the PEs in the job, 64 bits
+   * - 0x070, 0x074
+     - SKIP_WGT_LO, _HI
+     - RO
+     - 0
+     - weight slices skipped by the PEs in the job, 64 bits
+   * - 0x078
+     - TILES_MODE_A
+     - RO
+     - 0
+     - array tiles run with activations skipped
+   * - 0x07C
+     - TILES_MODE_W
+     - RO
+     - 0
+     - array tiles run with weights skipped
+   * - 0x080
+     - TILES_MERGED
+     - RO
+     - 0
+     - array tiles run in merged slice order
+   * - 0x084
+     - TILES_HIGH_FIRST
+     - RO
+     - 0
+     - array tiles run in high-first slice order
+   * - 0x088
+     - GROUPS_DROPPED
+     - RO
+     - 0
+     - output groups whose low-slice work speculation dropped
+   * - 0x0A0
+     - WATCHDOG
+     - RW
+     - 0
+     - cycle limit per layer, 0 disables
+   * - 0x0A4
+     - SCRUB_CONTROL
+     - RW
+     - 1
+     - ``[0]`` ENABLE
+   * - 0x0A8
+     - SCRUB_INTERVAL
+     - RW
+     - 256
+     - ``[15:0]`` cycles between scrub reads; 0 counts as 1
+   * - 0x0B0
+     - MONITOR_MARGIN
+     - RW
+     - 8
+     - ``[7:0]`` high-first order is taken when its estimate is within MARGIN/64 of merged order
+   * - 0x0B4
+     - MONITOR_THRESHOLD
+     - RW
+     - 64
+     - ``[15:0]`` estimated saving in cycles below which the monitor keeps the previous mode
+
+Unmapped offsets return SLVERR, and their reads return 0. Every other access returns OKAY.
+
+The 64-bit counters read atomically: a read of the low word captures the high word, and the next read of
+the high word returns the captured value. Reading the high word without first reading the low word returns
+the captured value of the last low-word read. The per-job counters (JOB_CYCLES, SKIP_*, TILES_*,
+GROUPS_DROPPED) are cleared when a doorbell starts a job and hold their values after the job ends.
+JOB_CYCLES counts from the cycle after the doorbell write completes to the cycle STATE leaves BUSY.
+
+AXI4-Lite behaviour
+~~~~~~~~~~~~~~~~~~~
+
+The AW and W channels are independent and either may arrive first. A write takes effect in the cycle after
+both its address and data have been accepted, and its B response follows. At most one write and one read
+are outstanding. A read returns the register value of the cycle in which its address is accepted, so a read
+accepted in the same cycle as a write takes effect returns the old value. Every channel may be
+backpressured by the host, and the block holds its B and R responses until accepted.
+
+Jobs and the descriptor ring
+----------------------------
+
+The ring is ``RING_SIZE`` entries of 256 bytes at ``RING_BASE``. Entry ``i`` is at ``RING_BASE + 256*i``.
+A job is the sequence of entries from ``RING_HEAD`` up to and including the first entry whose LAST bit is
+set, wrapping from ``RING_SIZE - 1`` to 0.
+
+Doorbell. A write to RING_TAIL while STATE is not BUSY stores the value. If the new tail differs from
+RING_HEAD and is below RING_SIZE, a job starts: STATE becomes BUSY, ERR_CODE and ERR_ADDR are cleared, the
+per-job counters are cleared, and RING_BASE, RING_SIZE, RING_HEAD and RING_TAIL are taken for the job.
+Otherwise no job starts and IRQ_STATUS.DOORBELL_IGNORED is set. A write to RING_TAIL while STATE is BUSY is
+ignored (RING_TAIL keeps its value) and sets DOORBELL_IGNORED. Writes to RING_BASE and RING_SIZE while busy
+take effect for the next job. Software must not change ring entries from head to tail while a job runs.
+
+Success. When every phase of the LAST layer has finished (the last store's B responses have returned),
+RING_HEAD becomes the entry after the LAST entry (modulo RING_SIZE), STATE becomes DONE and IRQ_STATUS.DONE
+is set.
+
+Failure. When a job fails or is aborted, RING_HEAD becomes the job's RING_TAIL, before STATE becomes FAILED
+and IRQ_STATUS.FAILED is set. The next job therefore starts at the entry after the failed job's doorbell
+and never runs the rest of the failed job.
+
+Running past the tail. If the entry just before RING_TAIL has been fetched and has no LAST bit, the job fails
+with DESC_INVALID, sub-code PAST_TAIL, with that entry's address. No entry at or beyond RING_TAIL is
+fetched.
+
+Abort. A write of 1 to ABORT[0] while STATE is BUSY ends the job with code ABORTED unless an error has
+already been recorded, in which case the first error stays. STATUS.ABORTING reads 1 until the job ends.
+An abort while not busy is ignored.
+
+A job may start before INIT_DONE. It waits for INIT_DONE before its first fetch.
+
+Descriptors
+-----------
+
+A descriptor is 256 bytes, 64 words of 32 bits (word ``i`` at bytes ``4i`` to ``4i+3``). It is fetched as
+one AXI burst of 8 beats of 32 bytes. Fields and reserved bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [3:0]
+     - TYPE
+     - 0 conv2d, 1 depthwise conv, 2 matrix multiply, 3 elementwise add
+   * - 0
+     - [4]
+     - LAST
+     - last layer of the job
+   * - 0
+     - [9:8], [11:10], [13:12]
+     - ACT_PREC, WGT_PREC, OUT_PREC
+     - 0 INT4, 1 INT8, 2 INT16
+   * - 0
+     - [16]
+     - FENCE_LOAD_AFTER_COMPUTE
+     - loads wait until the compute phase of every earlier layer of the job has finished
+   * - 0
+     - [17]
+     - FENCE_LOAD_AFTER_STORE
+     - loads wait until the store phase of every earlier layer has finished
+   * - 0
+     - [18]
+     - FENCE_COMPUTE_AFTER_STORE
+     - compute waits until the store phase of every earlier layer has finished
+   * - 1
+     - [1:0]
+     - SKIP_MODE
+     - 0 auto, 1 activations skipped (mode A), 2 weights skipped (mode W)
+   * - 1
+     - [3:2]
+     - SLICE_ORDER
+     - 0 auto, 1 merged, 2 high-first
+   * - 1
+     - [4]
+     - SPEC_EN
+     - speculation allowed
+   * - 1
+     - [5], [6], [7]
+     - RELU_EN, TABLE_EN, BIAS_EN
+     - fused ReLU, piecewise-linear table, bias add
+   * - 1
+     - [9:8]
+     - POOL_MODE
+     - 0 none, 1 max, 2 average
+   * - 1
+     - [11:10]
+     - POOL_SIZE
+     - window 2 or 3
+   * - 1
+     - [13:12]
+     - POOL_STRIDE
+     - 1 or 2
+   * - 2
+     - [15:0], [31:16]
+     - IN_H, IN_W
+     - input height and width in pixels
+   * - 3
+     - [15:0], [31:16]
+     - IN_C, OUT_C
+     - input and output channels
+   * - 4
+     - [3:0], [7:4]
+     - KERNEL_H, KERNEL_W
+     - 1 to 7
+   * - 4
+     - [9:8]
+     - STRIDE
+     - 1 or 2, both axes
+   * - 4
+     - [15:12], [19:16], [23:20], [27:24]
+     - PAD_TOP, PAD_BOTTOM, PAD_LEFT, PAD_RIGHT
+     - zero padding in pixels
+   * - 5
+     - [15:0], [31:16]
+     - OUT_H, OUT_W
+     - output height and width before pooling
+   * - 6 to 10
+     - [18:0]
+     - ACT_BASE, WGT_BASE, OUT_BASE, QUANT_BASE, TABLE_BASE
+     - scratchpad byte addresses, multiples of 16
+   * - 16 + 12t
+     - [0], [1]
+     - XFER_EN, XFER_STORE
+     - transfer slot ``t`` (0 to 3) is used; 0 load (memory to scratchpad), 1 store
+   * - 17 + 12t
+     - [31:0]
+     - EXT_ADDR bits 31 to 0
+     - memory byte address of the first row
+   * - 18 + 12t
+     - [7:0]
+     - EXT_ADDR bits 39 to 32
+     -
+   * - 19 + 12t
+     - [18:0]
+     - SPAD_ADDR
+     - scratchpad byte address of the first row, any alignment
+   * - 20 + 12t
+     - [15:0], [31:16]
+     - SIZE0, COUNT1
+     - bytes per row, rows in dimension 1
+   * - 21 + 12t
+     - [15:0], [31:16]
+     - COUNT2, COUNT3
+     - counts of dimensions 2 and 3
+   * - 22 + 12t to 24 + 12t
+     - [31:0]
+     - EXT_STRIDE1 to EXT_STRIDE3
+     - memory byte strides, unsigned, addresses wrap at 2^40
+   * - 25 + 12t to 27 + 12t
+     - [18:0]
+     - SPAD_STRIDE1 to SPAD_STRIDE3
+     - scratchpad byte strides
+
+Every other bit of words 0 to 15 and of the transfer words is reserved and must be 0. The fields of a slot
+whose XFER_EN is 0 must be 0 as well. Words 11 to 15 are reserved.
+
+A transfer copies ``SIZE0`` bytes for every ``(i3, i2, i1)`` with ``i3 < COUNT3``, ``i2 < COUNT2``,
+``i1 < COUNT1``, outermost ``i3``, between memory address ``EXT_ADDR + i1*EXT_STRIDE1 + i2*EXT_STRIDE2 +
+i3*EXT_STRIDE3`` and scratchpad address ``SPAD_ADDR + i1*SPAD_STRIDE1 + i2*SPAD_STRIDE2 +
+i3*SPAD_STRIDE3``. Scratchpad bytes outside the rows keep their values.
+
+Validation
+~~~~~~~~~~
+
+Every descriptor is validated when it is fetched, while earlier layers may still run. The first rule that
+fails, in the order below, ends the job with DESC_INVALID, the sub-code in ERR_CODE.SUB_CODE and the
+descriptor's address in ERR_ADDR. Layers of the job that are still running are abandoned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-code
+     - Name
+     - Rule that fails
+   * - 1
+     - RESERVED
+     - a reserved bit is 1
+   * - 2
+     - LAYER_TYPE
+     - TYPE above 3
+   * - 3
+     - PRECISION
+     - a precision code of 3
+   * - 4
+     - SHAPE
+     - IN_H, IN_W, IN_C, OUT_C, OUT_H or OUT_W is 0
+   * - 5
+     - KERNEL
+     - a kernel size of 0 or above 7, STRIDE not 1 or 2, or a padding not below the kernel size on its axis
+   * - 6
+     - OUT_SHAPE
+     - ``IN_H + PAD_TOP + PAD_BOTTOM < KERNEL_H`` or ``OUT_H != floor((IN_H + PAD_TOP + PAD_BOTTOM -
+       KERNEL_H) / STRIDE) + 1``, or the same for the width
+   * - 7
+     - TYPE_RULE
+     - depthwise with ``IN_C != OUT_C``; matrix multiply with a kernel other than 1x1, stride 2 or any
+       padding; elementwise add with a kernel other than 1x1, stride 2, any padding, ``OUT_C != IN_C`` or
+       pooling
+   * - 8
+     - POOL
+     - POOL_MODE 3, or pooling with POOL_SIZE not 2 or 3, POOL_STRIDE not 1 or 2, or ``OUT_H`` or ``OUT_W``
+       below POOL_SIZE
+   * - 9
+     - OPTION
+     - SKIP_MODE 3 or SLICE_ORDER 3
+   * - 10
+     - ALIGN
+     - ACT_BASE, WGT_BASE, OUT_BASE, QUANT_BASE, or TABLE_BASE when TABLE_EN is 1, not a multiple of 16
+   * - 11
+     - SPAD_BOUNDS
+     - a tensor region of the layer (see Layouts) ends past 524,288
+   * - 12
+     - XFER
+     - an enabled transfer with SIZE0, COUNT1, COUNT2 or COUNT3 equal to 0
+   * - 13
+     - XFER_BOUNDS
+     - an enabled transfer whose last scratchpad byte, ``SPAD_ADDR + (COUNT1-1)*SPAD_STRIDE1 +
+       (COUNT2-1)*SPAD_STRIDE2 + (COUNT3-1)*SPAD_STRIDE3 + SIZE0 - 1``, lies past 524,287
+   * - 14
+     - PAST_TAIL
+     - the descriptor before RING_TAIL has no LAST bit
+
+Layer phases and fences
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A layer has three phases: load (its load transfers in slot order), compute, and store (its store transfers in
+slot order). A phase with nothing to do finishes at once. Within a layer the phases run in that order. Across
+layers:
+
+* loads of consecutive layers run one after the other, and so do stores;
+* compute of a layer starts only after compute of the previous layer has finished, and compute has finished
+  only when every output of the layer is in the scratchpad, so a layer can read the previous layer's outputs;
+* otherwise phases of different layers overlap: the load of layer n+1 may run during the compute of layer n,
+  and the store of layer n during the compute of layer n+1 and the load of layer n+2;
+* the fence bits of a descriptor hold its load or compute back until the named phase of every earlier layer
+  of the job has finished.
+
+Software sets a fence wherever a phase of a later layer writes bytes that an overlapping phase of an earlier
+layer reads or writes. Without the fence the outcome is undefined.
+
+Scratchpad layouts
+------------------
+
+Every tensor region starts at its base (a multiple of 16) and is a whole number of words. For a tensor of
+precision ``B`` the number of words per group of ``C`` channels is ``cw(C, B) = ceil(C / (128/B))``. Channel
+``c`` is element ``c mod (128/B)`` of word ``c div (128/B)`` of its group. Elements of a word past the last
+channel are padding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tensor
+     - Word index of element, relative to the base word
+     - Region size in words
+   * - activations ``A[y][x][c]`` (HWC), ACT_PREC
+     - ``(y*IN_W + x)*cw(IN_C) + c div E_a``
+     - ``IN_H*IN_W*cw(IN_C)``
+   * - conv weights ``W[o][ky][kx][c]``, WGT_PREC
+     - ``((o*KERNEL_H + ky)*KERNEL_W + kx)*cw(IN_C) + c div E_w``
+     - ``OUT_C*KERNEL_H*KERNEL_W*cw(IN_C)``
+   * - depthwise weights ``W[ky][kx][c]``
+     - ``(ky*KERNEL_W + kx)*cw(IN_C) + c div E_w``
+     - ``KERNEL_H*KERNEL_W*cw(IN_C)``
+   * - matrix multiply: A is M x K with ``M = IN_H*IN_W`` and ``K = IN_C``; B is stored N by K as conv
+       weights with ``N = OUT_C`` and a 1x1 kernel
+     - as above
+     - as above
+   * - elementwise second operand ``B[y][x][c]`` at WGT_BASE, WGT_PREC
+     - ``(y*IN_W + x)*cw(IN_C) + c div E_w``
+     - ``IN_H*IN_W*cw(IN_C)``
+   * - outputs ``O[y][x][c]`` at OUT_BASE, OUT_PREC
+     - ``(y*OW + x)*cw(OUT_C) + c div E_o``
+     - ``OH*OW*cw(OUT_C)``
+   * - requantization table at QUANT_BASE
+     - one word per output channel ``o``: bytes 0 to 3 bias (int32), 4 to 7 multiplier (int32), byte 8
+       bits ``[5:0]`` shift (0 to 63); other bytes ignored
+     - ``OUT_C``
+   * - activation table at TABLE_BASE, when TABLE_EN
+     - one word per segment ``i`` (0 to 15): bytes 0 to 3 breakpoint ``t_i`` (int32, unused for ``i = 0``),
+       bytes 4 and 5 slope ``k_i`` (int16, 8 fraction bits), bytes 8 to 11 offset ``f_i`` (int32)
+     - 16
+
+``OH`` and ``OW`` are OUT_H and OUT_W, or the pooled sizes when pooling is on. Padding elements of weight
+words (and of the elementwise second operand) must be 0. Padding elements of activation words can hold any
+value and never change a result. The block writes every word of the output region, with 0 in padding
+elements.
+
+Arithmetic
+----------
+
+Every output is defined exactly by the steps below. The block computes the same bits whatever the skip mode,
+slice order, speculation, sparsity or backpressure.
+
+Signed-slice recoding
+~~~~~~~~~~~~~~~~~~~~~
+
+An operand of ``B`` bits becomes ``N = B/4`` digits. With ``n_i`` the signed value of nibble ``i`` (bits
+``[4i+3:4i]`` read as a 4-bit two's complement number) and ``h_i`` its top bit, digit ``d_i = n_i +
+h_{i-1}`` with ``h_{-1} = 0``. Every digit lies in [-8, 8] and ``sum(d_i * 16^i)`` equals the operand. For
+example -128 gives ``d1 = -8, d0 = 0``; 127 gives ``d1 = 8, d0 = -1``; INT16 -32768 gives ``d3 = -8`` and
+zeros; 32767 gives ``d3 = 8, d2 = 0, d1 = 0, d0 = -1``. Recoding is internal and exact, so it never shows in
+an output. A slice is zero when its digit is 0. SKIP_ACT and SKIP_WGT count the zero slices of the operand
+that the PEs skipped.
+
+Accumulation
+~~~~~~~~~~~~
+
+Activation ``A``, weight ``W`` and the accumulator are signed; accumulation wraps modulo 2^32. Out-of-range
+input positions (padding) contribute 0. With ``iy = y*STRIDE + ky - PAD_TOP`` and ``ix = x*STRIDE + kx -
+PAD_LEFT``:
+
+* conv2d: ``acc[y][x][o] = sum over ky, kx, c of A[iy][ix][c] * W[o][ky][kx][c]``;
+* depthwise: ``acc[y][x][c] = sum over ky, kx of A[iy][ix][c] * W[ky][kx][c]``;
+* matrix multiply: ``acc[m][n] = sum over k of A[m][k] * B[n][k]``, with ``m = y*IN_W + x``;
+* elementwise add: ``acc[y][x][c] = A[y][x][c] + B[y][x][c]``.
+
+Post-processing
+~~~~~~~~~~~~~~~
+
+For each output with channel ``o`` and the entry (bias ``b``, multiplier ``m``, shift ``s``) of its channel:
+
+1. Bias: ``v = acc + b`` wrapped to 32 bits when BIAS_EN, else ``v = acc``.
+2. Requantization: ``p = v * m`` exactly (64 bits); ``r = p`` when ``s = 0``, else ``r = sign(p) *
+   floor((|p| + 2^(s-1)) / 2^s)``, which rounds to nearest with ties away from zero.
+3. ReLU when RELU_EN: ``r = max(r, 0)``.
+4. Table when TABLE_EN: ``y = sat32(r)``; ``i`` is the number of breakpoints ``t_1`` to ``t_15`` that are
+   at most ``y``; ``r = round(y * k_i / 256) + f_i``, rounding to nearest with ties away from zero.
+5. Saturation to OUT_PREC: ``q = min(max(r, -2^(B-1)), 2^(B-1) - 1)``.
+6. Pooling when POOL_MODE is not 0, over the saturated outputs ``q`` of one channel: pooled output ``(py,
+   px)`` covers rows ``py*S`` to ``py*S+P-1`` and columns ``px*S`` to ``px*S+P-1`` (``P`` POOL_SIZE, ``S``
+   POOL_STRIDE) and ``OH = floor((OUT_H - P)/S) + 1``, ``OW`` likewise. Max pooling takes the maximum. Average
+   pooling takes the sum divided by ``P*P``, rounded to nearest with ties away from zero.
+
+Skip mode, slice order and speculation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+SKIP_MODE, SLICE_ORDER and SPEC_EN change only the cycle count and the counters, never an output bit. In
+this release the sparsity monitor selects mode A (activations skipped) and merged order for every tile, and
+the forced values 2 of SKIP_MODE and SLICE_ORDER run as mode A and merged order. TILES_MODE_W,
+TILES_HIGH_FIRST and GROUPS_DROPPED therefore stay 0.
+
+Errors and recovery
+-------------------
+
+The first error of a job is recorded in ERR_CODE and ERR_ADDR. Later errors of the job only increment
+ERR_CODE.LATER.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+     - ERR_ADDR
+   * - 1
+     - DESC_INVALID
+     - a validation rule fails
+     - descriptor address
+   * - 2
+     - AXI_READ
+     - SLVERR or DECERR on a read beat
+     - ARADDR of the burst
+   * - 3
+     - AXI_WRITE
+     - SLVERR or DECERR on a write response
+     - AWADDR of the burst
+   * - 4
+     - SPAD_DED
+     - a double-bit error or poisoned word read from the scratchpad, by any client or the scrubber
+     - scratchpad byte address of the word
+   * - 5
+     - ACC_DED
+     - a double-bit error in the accumulator SRAM
+     - ``bank*2048 + row`` of the accumulator word
+   * - 6
+     - RESIDUE
+     - the residue check of a finished tile fails
+     - scratchpad byte address of the output word that holds the tile's first output, computed with the
+       unpooled output layout
+   * - 7
+     - WATCHDOG
+     - WATCHDOG is not 0 and that many cycles passed since the job started or a layer last finished
+     - address of the oldest unfinished descriptor
+   * - 8
+     - ABORTED
+     - software abort
+     - address of the oldest unfinished descriptor, or of the head entry if none was fetched
+
+After the first error the block stops issuing work and drains:
+
+* no new AR or AW is issued;
+* every outstanding R beat and B response is accepted;
+* the W beats of every burst whose AW was already issued are sent, with WSTRB all zero from the first beat
+  after the error was detected, so every burst completes exactly once and no byte is written after the
+  failure;
+* compute is flushed, and partially computed tiles are dropped.
+
+When no AXI transaction is outstanding and every unit is idle, RING_HEAD becomes the job's tail, STATE becomes
+FAILED and IRQ_STATUS.FAILED is set. The block then accepts the next doorbell without a reset. With a memory
+whose latency is at most 300 cycles and that accepts W beats without stalling, the time from detection to
+STATE FAILED is at most 2,000 cycles. A memory that never answers cannot be drained, and only a reset
+recovers.
+
+Fault. Every detection of a double-bit error (scratchpad or accumulator) or a residue mismatch sets its flag
+in FAULT_STATUS, at any time, whether a job runs or not and whatever error the job recorded first. ``fault``
+is the OR of FAULT_STATUS and stays high until software clears the flags. Setting a flag also sets
+IRQ_STATUS.FAULT.
+
+Single-bit errors in the scratchpad or the accumulator SRAM are corrected on every read and counted in
+SPAD_CE_COUNT and ACC_CE_COUNT. They never end a job.
+
+Scrubber. When SCRUB_CONTROL.ENABLE is 1 and INIT_DONE is 1, the scrubber reads one scratchpad word every
+SCRUB_INTERVAL cycles, walking every word in turn, at the lowest priority. A single-bit error is corrected in
+the memory and counted. A double-bit error is reported once (FAULT_STATUS.SPAD_DED, and SPAD_DED for a
+running job) and the word is written back poisoned. A poisoned word is not reported again by the scrubber.
+A client read of a poisoned word fails its job with SPAD_DED, and a full-word write clears the poison.
+
+AXI4 manager behaviour
+----------------------
+
+* Bursts are INCR, 32 bytes a beat (``axsize`` 5), 1 to 16 beats, and never cross a 4 KiB boundary.
+  ``axcache`` is 0b0010 and ``axprot`` is 0.
+* Read bursts use IDs 0 to 23 and at most 24 are outstanding; an ID is not reused until its last beat has
+  arrived. Write bursts use IDs 0 to 15 and at most 16 are outstanding; an ID is not reused until its B
+  response has arrived. Read data of different IDs may return in any order and interleaved.
+* A descriptor fetch is one 8-beat read of the 256-byte entry.
+* Loads read whole 32-byte beats, so they may read up to 31 bytes before and after each row. Stores write
+  only the bytes of their rows, marked by WSTRB.
+* The manager sends the W beats of a burst only after that burst's AW handshake, in AW order.
+* A read or write of a layer's transfers may be outstanding while other phases run; a layer's store phase
+  finishes when its last B response has arrived.
+
+Shared resources and ordering
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - hardware sets a W1C bit in the cycle software clears it
+     - the bit stays 1
+   * - an RC counter written in the cycle it increments
+     - the counter holds that cycle's increment
+   * - a doorbell written in the cycle a job ends
+     - STATE is still BUSY, so the doorbell is ignored and DOORBELL_IGNORED is set
+   * - an abort written in the cycle a job ends
+     - ignored; the job ends with its own outcome
+   * - an abort after an error was recorded
+     - ignored; the first error stays
+   * - two bytes written by the loads of one layer
+     - the later transfer slot, and within a transfer the later row, wins
+   * - two bytes written by the stores of one layer
+     - the order is free
+   * - scratchpad bytes touched by phases of different layers
+     - ordered by the phase rules and fences above; without a fence the outcome is undefined
+   * - the layer's output region overlapping its own input, weight or table region
+     - undefined
+   * - a scrub write-back and a client write to the same word
+     - the client write wins, and the scrub write-back is dropped
+   * - memory bytes stored by one layer and loaded by a later one
+     - ordered only by FENCE_LOAD_AFTER_STORE
+   * - two instances on one memory
+     - independent; each has its own ring and buffers
+
+Performance targets
+-------------------
+
+These are the specification's targets. ``make test`` measures each one and reports the figure beside its
+target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Condition
+   * - MAC utilization of at least 85% of 512 per cycle
+     - dense INT8 3x3 conv, 56x56x64 to 64 channels, stride 1, padding 1, data resident in the scratchpad
+   * - at most 65% of the dense cycle count
+     - the same layer with activations whose recoded slices are 50% zero
+   * - at least 10 GB/s sustained read (0.78 beats a cycle at 400 MHz)
+     - contiguous load from a memory with a fixed 300-cycle latency
+   * - at most 2,000 cycles from any detected error to STATE FAILED
+     - memory latency of 300 cycles
