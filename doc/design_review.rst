@@ -1,0 +1,106 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through
+it. Each row is a fault they could show, the fix now in the plan, and the test or run that covers it. A
+covering test named "not yet written" does not exist in the repository yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Depthwise INT8, one tap, activations (1, 1), weights (1, 0): the residue lane multiplied each slice by
+       the whole row residue and added cross terms that depthwise never computes, so a correct tile raised
+       RESIDUE.
+     - high
+     - In diagonal lane mode the lane adds, per lane, the slice residue times that lane's element residue.
+     - not yet written (top-level depthwise layers with the residue check on, and a planted array fault)
+   * - Matmul with K = 16, N = 64 at INT8: one of the two skip modes had to read 16 words per word without
+       a weight transposer.
+     - high
+     - One layout per tensor; the broadcast operand always passes the transposer and the streamed operand
+       goes to the queues as read.
+     - not yet written (conv and matmul with the mode forced to A, to W and auto)
+   * - INT4 x INT4 with 50% zero activation slices ran at the dense cycle count because rings took one row a
+       cycle; INT16 activations in high-first order needed 8 queue words a cycle.
+     - medium
+     - Rings take two rows a cycle in even and odd banks, queue fill of 8 words a cycle, high-first words
+       repacked by slice position, and a monitor that compares estimated cycles.
+     - not yet written (INT4 x INT4 sparse and INT16 x INT8 high-first cycle checks)
+   * - 1x1 conv with K = 64 at INT8 and depthwise 3x3 sent every output through the single-port
+       accumulator SRAM, capping them at 50% and 7% of the MAC rate.
+     - high
+     - Merged-order tiles bypass the SRAM when no tile waits; the budgets state the MACs per output needed for
+       full rate.
+     - not yet written (cycle counts of a 1x1 K = 64 layer and depthwise 3x3; VPU stalled to force the SRAM
+       path)
+   * - ReLU speculation with P = -4000, R = 3000 and bias +2000: the group was dropped although the full sum
+       gives a positive output, because the accumulator unit had no bias.
+     - medium
+     - The post-processor forwards each channel's bias and multiplier sign before the top pass ends.
+     - not yet written (speculation is not built)
+   * - A double-bit error in a word no job uses made every job longer than one scrub sweep fail.
+     - high
+     - The scrubber reports such a word once and writes it back poisoned; poisoned words are not reported
+       again, a client read still fails, a full-word write clears the poison.
+     - not yet written (backdoor flip in an unused word, then jobs longer than a sweep)
+   * - Reset with reads outstanding and a write burst half sent: old beats aliased onto reused IDs after
+       reset.
+     - high
+     - ``rst_n`` is the reset of both AXI interfaces and is asserted with the interconnect ports.
+     - not yet written (reset in mid-traffic, then a clean job)
+   * - Watchdog expiry followed one cycle later by an accumulator double-bit error: ``fault`` followed only
+       the first reported code and stayed low.
+     - medium
+     - Every double-bit or residue detection sets its fault flag at any time.
+     - not yet written (watchdog then accumulator double-bit error; scrubber error while idle)
+   * - DMA load of 40-byte rows at a 40-byte pitch: the second partial write to a word read it before the
+       first had been written back.
+     - medium
+     - Each bank compares new accesses with its read-modify-writes in flight and forwards or stalls.
+     - not yet written (scratchpad unit test of back-to-back partial writes)
+   * - 10 GB/s with 24 reorder slots needs bursts of at least 10.1 beats; 256-byte strided rows give 8.0
+       GB/s.
+     - medium-low
+     - The budget states the condition, and the target is measured on a contiguous transfer.
+     - not yet written (bandwidth measurement with the 300-cycle memory)
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Scratchpad check bits are random after power-up, so the first partial write of a job (a 20-byte row)
+       reads an uncorrectable word about 73% of the time and fails the job. Zero-initialized RAM models hide
+       it.
+     - high
+     - After reset the scratchpad writes a zero codeword into every word (2,048 cycles, banks in parallel)
+       and holds the scrubber and the first descriptor fetch until STATUS.INIT_DONE.
+     - not yet written (scratchpad started from random contents)
+   * - Speculation's no-wrap condition ignored the bias: with bias -2,147,483,600 the full sum plus bias
+       wraps to a large positive value while the dropped partial gives 0.
+     - high
+     - The worst-case accumulator magnitude plus ``|bias|`` must be below 2^31 before any drop.
+     - not yet written (speculation is not built; the rule is in the architecture)
+   * - The residue lane used the same popped slice as the multipliers, so a corrupted queue slice or zero
+       map bit changed both sides and passed the check.
+     - medium
+     - The recoder computes every slice's residue apart from the slice and carries it beside it; a skipped
+       slice with a nonzero residue is a fault.
+     - not yet written (queue-word corruption injected in a PE test)
+   * - The ring head after a failed or aborted job was undefined, so the next doorbell could run the rest of
+       the failed job.
+     - medium
+     - Any failure or abort sets RING_HEAD to the job's tail before FAILED is reported; RING_HEAD is
+       readable.
+     - not yet written (failed job, then a new job placed after the old tail)

@@ -1,0 +1,17 @@
+# CLOCK
+set clock_period 2500
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORT DELAYS
+# Both AXI ports face an interconnect register stage, so each side gets 40% of the cycle at most and
+# at least 5% for hold.
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max [expr {0.40 * $clock_period}] $data_inputs
+set_input_delay -clock clk -min [expr {0.05 * $clock_period}] $data_inputs
+set_output_delay -clock clk -max [expr {0.40 * $clock_period}] [all_outputs]
+set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
+
+# LOADS
+set_load 5 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
