@@ -19,7 +19,7 @@ interface jnp_ctl_if;
   );
   modport seq(input cfg, start, flush, output seq_idle);
   modport monitor(input cfg, start, flush, output monitor_idle);
-  modport dist(input cfg, start, flush, output dist_idle);
+  modport net(input cfg, start, flush, output dist_idle);
   modport pe(input flush, output pe_idle);
   modport acc(input cfg, start, flush, output acc_idle);
   modport vpu(input cfg, start, flush, output done, vpu_idle);

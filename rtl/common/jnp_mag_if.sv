@@ -7,6 +7,6 @@ interface jnp_mag_if;
   logic [31:0]                mag;     // sum of magnitudes over the reduction
   logic                       last;    // last sum of the tile
 
-  modport dist(output valid, index, mag, last);
+  modport net(output valid, index, mag, last);
   modport acc(input valid, index, mag, last);
 endinterface

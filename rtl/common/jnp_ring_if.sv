@@ -13,6 +13,6 @@ interface jnp_ring_if;
   queue_word_t [QUEUE_LANES-1:0]  q_word;
   logic [NUM_PE-1:0]              q_pop;        // a queue slot freed, one cycle each
 
-  modport dist(output row_valid, row, q_valid, q_pe, q_word, input ring_ok, q_pop);
+  modport net(output row_valid, row, q_valid, q_pe, q_word, input ring_ok, q_pop);
   modport pe(input row_valid, row, q_valid, q_pe, q_word, output ring_ok, q_pop);
 endinterface

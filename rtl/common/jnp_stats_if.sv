@@ -18,6 +18,6 @@ interface jnp_stats_if;
   );
   modport spad(output spad_ce);
   modport acc(output acc_ce, groups_dropped);
-  modport dist(output skip_act, skip_wgt);
+  modport net(output skip_act, skip_wgt);
   modport seq(output tile_mode_a, tile_mode_w, tile_merged, tile_high_first);
 endinterface

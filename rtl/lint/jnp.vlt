@@ -1,0 +1,16 @@
+`verilator_config
+
+// Macro columns past WIDTH are written with zeros and never read back.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_ram_*.sv" -match "*'wide_rdata'*"
+
+// A checker file holds its checker modules together with their bind statements.
+lint_off -rule DECLFILENAME -file "*rtl/sva/*.sv"
+
+// Package constants serve every unit and the testbenches, so not each one is read by the RTL.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/jnp_*pkg.sv"
+
+// The scratchpad row drops the low address bits, which select the bank.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_pkg.sv" -match "*'waddr'*"
+
+// An empty named connection is how an output is marked as deliberately unused.
+lint_off -rule PINCONNECTEMPTY

@@ -1,0 +1,1 @@
+rtl/sva/jnp_common_sva.sv

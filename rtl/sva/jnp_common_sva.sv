@@ -1,0 +1,160 @@
+// Generic handshake and FIFO checkers, bound to the shared library.
+package jnp_sva_pkg;
+
+  // Testbenches read this count before they declare a pass.
+  int unsigned failures = 0;
+
+endpackage
+
+module jnp_handshake_sva #(
+    parameter int WIDTH = 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             flush,  // the offer may be withdrawn in the next cycle
+    input logic             valid,
+    input logic             ready,
+    input logic [WIDTH-1:0] data
+);
+
+  logic stalled;
+
+  assign stalled = rst_n && valid && !ready && !flush;
+
+  valid_known_a :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(valid))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("valid is unknown after reset");
+  end
+
+  valid_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> valid)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("valid withdrawn before ready");
+  end
+
+  data_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> $stable(data))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("payload changed while waiting for ready");
+  end
+
+endmodule
+
+module jnp_fifo_sva #(
+    parameter int DEPTH = 2
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       flush,
+    input logic                       push,
+    input logic                       pop,
+    input logic [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  logic [COUNT_W-1:0] next_count;
+
+  assign next_count = flush ? '0 : count + COUNT_W'(push) - COUNT_W'(pop);
+
+  no_push_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(DEPTH))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("push into a full FIFO");
+  end
+
+  no_pop_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("pop from an empty FIFO");
+  end
+
+  count_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("count above depth");
+  end
+
+  count_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> count == $past(next_count))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("count does not follow push, pop and flush");
+  end
+
+endmodule
+
+// FIFO
+bind jnp_fifo jnp_fifo_sva #(
+    .DEPTH(DEPTH)
+) u_fifo_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .push (push),
+    .pop  (pop),
+    .count(count)
+);
+
+bind jnp_fifo jnp_handshake_sva #(
+    .WIDTH(WIDTH)
+) u_in_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .valid(in_valid),
+    .ready(in_ready),
+    .data (in_data)
+);
+
+bind jnp_fifo jnp_handshake_sva #(
+    .WIDTH(WIDTH)
+) u_out_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data (out_data)
+);
+
+// SKID BUFFER
+bind jnp_skid jnp_fifo_sva #(
+    .DEPTH(2)
+) u_fifo_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(1'b0),
+    .push (push),
+    .pop  (pop),
+    .count({1'b0, out_valid} + {1'b0, skid_valid})
+);
+
+bind jnp_skid jnp_handshake_sva #(
+    .WIDTH(WIDTH)
+) u_in_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(1'b0),
+    .valid(in_valid),
+    .ready(in_ready),
+    .data (in_data)
+);
+
+bind jnp_skid jnp_handshake_sva #(
+    .WIDTH(WIDTH)
+) u_out_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(1'b0),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data (out_data)
+);
