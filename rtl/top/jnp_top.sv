@@ -249,12 +249,12 @@ module jnp_top
   jnp_dist u_dist (
       .clk    (clk),
       .rst_n  (rst_n),
-      .ctl    (ctl_if.dist),
-      .stats  (stats_if.dist),
+      .ctl    (ctl_if.net),
+      .stats  (stats_if.net),
       .row_in (row_slice_if.dst),
       .word_in(stream_slice_if.dst),
-      .ring   (ring_if.dist),
-      .mag    (mag_if.dist)
+      .ring   (ring_if.net),
+      .mag    (mag_if.net)
   );
 
   // PE ARRAY
