@@ -241,11 +241,12 @@ clears the register.
 
 Unmapped offsets return SLVERR, and their reads return 0. Every other access returns OKAY.
 
-The 64-bit counters read atomically: a read of the low word captures the high word, and the next read of
-the high word returns the captured value. Reading the high word without first reading the low word returns
-the captured value of the last low-word read. The per-job counters (JOB_CYCLES, SKIP_*, TILES_*,
-GROUPS_DROPPED) are cleared when a doorbell starts a job and hold their values after the job ends.
-JOB_CYCLES counts from the cycle after the doorbell write completes to the cycle STATE leaves BUSY.
+The 64-bit counters read atomically. Each one captures its own high word when its low word is read, and
+a read of its high word returns the value captured by the last read of its own low word. The per-job
+counters (JOB_CYCLES, SKIP_*, TILES_*, GROUPS_DROPPED) are cleared when a doorbell starts a job and hold
+their values after the job ends. JOB_CYCLES counts the cycles in which STATE reads BUSY. Counter inputs are
+registered, so a counter follows the event that increments it by one cycle. A write to an RC register clears
+it whatever its WSTRB.
 
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
@@ -263,7 +264,8 @@ The ring is ``RING_SIZE`` entries of 256 bytes at ``RING_BASE``. Entry ``i`` is 
 A job is the sequence of entries from ``RING_HEAD`` up to and including the first entry whose LAST bit is
 set, wrapping from ``RING_SIZE - 1`` to 0.
 
-Doorbell. A write to RING_TAIL while STATE is not BUSY stores the value. If the new tail differs from
+Doorbell. Every write to RING_TAIL is a doorbell, and the value is merged under WSTRB. A write while STATE
+is not BUSY stores the value. If the new tail differs from
 RING_HEAD and is below RING_SIZE, a job starts: STATE becomes BUSY, ERR_CODE and ERR_ADDR are cleared, the
 per-job counters are cleared, and RING_BASE, RING_SIZE, RING_HEAD and RING_TAIL are taken for the job.
 Otherwise no job starts and IRQ_STATUS.DOORBELL_IGNORED is set. A write to RING_TAIL while STATE is BUSY is
@@ -642,12 +644,14 @@ ERR_CODE.LATER.
        unpooled output layout
    * - 7
      - WATCHDOG
-     - WATCHDOG is not 0 and that many cycles passed since the job started or a layer last finished
-     - address of the oldest unfinished descriptor
+     - WATCHDOG is not 0 and that many cycles passed since the job started (including the wait for
+       INIT_DONE) or a layer last finished
+     - address of the oldest unfinished descriptor, or, when every fetched descriptor has finished, of
+       the entry the job fetches next
    * - 8
      - ABORTED
      - software abort
-     - address of the oldest unfinished descriptor, or of the head entry if none was fetched
+     - as for WATCHDOG
 
 After the first error the block stops issuing work and drains:
 
@@ -666,8 +670,8 @@ recovers.
 
 Fault. Every detection of a double-bit error (scratchpad or accumulator) or a residue mismatch sets its flag
 in FAULT_STATUS, at any time, whether a job runs or not and whatever error the job recorded first. ``fault``
-is the OR of FAULT_STATUS and stays high until software clears the flags. Setting a flag also sets
-IRQ_STATUS.FAULT.
+is the OR of FAULT_STATUS and stays high until software clears the flags. Every detection also sets
+IRQ_STATUS.FAULT, even when its flag is already set.
 
 Single-bit errors in the scratchpad or the accumulator SRAM are corrected on every read and counted in
 SPAD_CE_COUNT and ACC_CE_COUNT. They never end a job.
@@ -711,6 +715,8 @@ Shared resources and ordering
      - ignored; the job ends with its own outcome
    * - an abort after an error was recorded
      - ignored; the first error stays
+   * - an error detected in the cycle the last store of the job finishes
+     - the job fails with that error
    * - two bytes written by the loads of one layer
      - the later transfer slot, and within a transfer the later row, wins
    * - two bytes written by the stores of one layer

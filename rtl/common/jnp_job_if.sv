@@ -19,16 +19,14 @@ interface jnp_job_if;
   logic [AXI_ADDR_W-1:0]      err_addr;
   logic [15:0]                err_later;    // errors after the first, saturating
   logic [15:0]                new_head;     // with done
-  logic                       head_valid;   // head moved past a finished descriptor
-  logic [15:0]                head;
 
   modport regs(
       output start, ring_base, ring_size, ring_head, ring_tail, abort,
-      input busy, done, failed, err_code, err_sub, err_addr, err_later, new_head, head_valid, head
+      input busy, done, failed, err_code, err_sub, err_addr, err_later, new_head
   );
 
   modport cmd(
       input start, ring_base, ring_size, ring_head, ring_tail, abort,
-      output busy, done, failed, err_code, err_sub, err_addr, err_later, new_head, head_valid, head
+      output busy, done, failed, err_code, err_sub, err_addr, err_later, new_head
   );
 endinterface

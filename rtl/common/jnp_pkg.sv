@@ -127,8 +127,7 @@ package jnp_pkg;
     SUB_SPAD_BOUNDS   = 8'd11,
     SUB_XFER          = 8'd12,
     SUB_XFER_BOUNDS   = 8'd13,
-    SUB_PAST_TAIL     = 8'd14,
-    SUB_RING          = 8'd15
+    SUB_PAST_TAIL     = 8'd14
   } sub_code_e;
 
   // fault status bits

@@ -14,3 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_pkg.sv" -match "*'waddr'*"
 
 // An empty named connection is how an output is marked as deliberately unused.
 lint_off -rule PINCONNECTEMPTY
+
+// The job interface's abort request keeps the register's name; it is a C++ keyword only to Verilator's output.
+lint_off -rule SYMRSVDWORD -file "*rtl/common/jnp_job_if.sv" -match "*'abort'*"

@@ -1,0 +1,1 @@
+rtl/regs/jnp_regs.sv

@@ -1,0 +1,217 @@
+// Assertions on the command processor.
+module jnp_cmd_sva
+  import jnp_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    job_start,
+    input logic                    job_busy,
+    input logic                    job_done,
+    input logic                    job_failed,
+    input logic                    desc_valid,
+    input logic                    desc_ready,
+    input logic   [AXI_ADDR_W-1:0] desc_addr,
+    input logic                    desc_beat_valid,
+    input logic                    desc_beat_last,
+    input logic                    xfer_valid,
+    input logic                    xfer_ready,
+    input xfer_t                   xfer,
+    input logic   [           3:0] xfer_tag,
+    input logic                    dma_flush,
+    input logic                    ctl_start,
+    input layer_t                  ctl_cfg,
+    input logic                    ctl_done,
+    input logic                    ctl_flush,
+    input logic                    all_idle
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic computing_q;
+  logic [3:0] beats_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl_flush) computing_q <= 1'b0;
+    else if (ctl_start) computing_q <= 1'b1;
+    else if (ctl_done) computing_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) beats_q <= '0;
+    else if (desc_beat_valid) beats_q <= desc_beat_last ? 4'd0 : beats_q + 4'd1;
+  end
+
+  // REQUEST HANDSHAKES
+  // A request may be withdrawn only in the cycle flush rises.
+  a_desc_held :
+  assert property (desc_valid && !desc_ready |=> desc_valid || dma_flush)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("descriptor request withdrawn before ready");
+  end
+  a_desc_stable :
+  assert property (desc_valid && !desc_ready ##1 desc_valid |-> $stable(desc_addr))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("descriptor address changed while waiting");
+  end
+  a_desc_aligned :
+  assert property (desc_valid |-> desc_addr[7:0] == 8'h0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("descriptor address not 256-byte aligned");
+  end
+  a_xfer_held :
+  assert property (xfer_valid && !xfer_ready |=> xfer_valid || dma_flush)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("transfer withdrawn before ready");
+  end
+  a_xfer_stable :
+  assert property (xfer_valid && !xfer_ready ##1 xfer_valid |-> $stable(xfer) && $stable(xfer_tag))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("transfer changed while waiting");
+  end
+  a_xfer_sized :
+  assert property (xfer_valid |-> xfer.size0 != '0 && xfer.count1 != '0 &&
+                                 xfer.count2 != '0 && xfer.count3 != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("transfer with a zero size or count");
+  end
+  a_desc_beats :
+  assert property (desc_beat_valid && desc_beat_last |-> beats_q == 4'(DESC_BEATS - 1))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("last descriptor beat is not the eighth");
+  end
+
+  // FLUSH
+  a_quiet_in_flush :
+  assert property (dma_flush |-> !desc_valid && !xfer_valid && !ctl_start)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("request or compute start during flush");
+  end
+  a_flush_same :
+  assert property (dma_flush == ctl_flush)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("flush differs between DMA and compute");
+  end
+  a_flush_hold :
+  assert property ($rose(dma_flush) |=> dma_flush [* 3])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("flush held for less than four cycles");
+  end
+  a_flush_until_idle :
+  assert property ($fell(dma_flush) |-> $past(all_idle))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("flush dropped before every unit was idle");
+  end
+  a_flush_in_job :
+  assert property (dma_flush |-> job_busy)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("flush outside a job");
+  end
+  a_failed_after_flush :
+  assert property (job_done && job_failed |-> $past(dma_flush))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("failed job without flush");
+  end
+  a_flush_then_done :
+  assert property ($fell(dma_flush) |-> job_done && job_failed)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("flush dropped without the end of the job");
+  end
+
+  // COMPUTE
+  a_start_pulse :
+  assert property (ctl_start |=> !ctl_start)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("compute start longer than a cycle");
+  end
+  a_one_layer :
+  assert property (ctl_start |-> !computing_q)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("compute started before the previous layer finished");
+  end
+  a_cfg_stable :
+  assert property (computing_q && !ctl_start |-> $stable(ctl_cfg))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("layer configuration changed during compute");
+  end
+
+  // JOB
+  a_start_idle :
+  assert property (job_start |-> !job_busy)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("job started while busy");
+  end
+  a_busy_after_start :
+  assert property (job_start |=> job_busy)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("busy low after start");
+  end
+  a_busy_until_done :
+  assert property (job_busy && !job_done |=> job_busy)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("busy dropped before done");
+  end
+  a_done_pulse :
+  assert property (job_done |-> job_busy ##1 !job_busy && !job_done)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("done outside busy or longer than a cycle");
+  end
+  a_idle_quiet :
+  assert property (!job_busy |-> !desc_valid && !xfer_valid && !ctl_start && !dma_flush)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("request, compute start or flush while idle");
+  end
+
+  c_flush :
+  cover property ($fell(dma_flush));
+  c_success :
+  cover property (job_done && !job_failed);
+
+endmodule
+
+bind jnp_cmd jnp_cmd_sva u_cmd_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_start      (job.start),
+    .job_busy       (job.busy),
+    .job_done       (job.done),
+    .job_failed     (job.failed),
+    .desc_valid     (dma.desc_valid),
+    .desc_ready     (dma.desc_ready),
+    .desc_addr      (dma.desc_addr),
+    .desc_beat_valid(dma.desc_beat_valid),
+    .desc_beat_last (dma.desc_beat_last),
+    .xfer_valid     (dma.xfer_valid),
+    .xfer_ready     (dma.xfer_ready),
+    .xfer           (dma.xfer),
+    .xfer_tag       (dma.xfer_tag),
+    .dma_flush      (dma.flush),
+    .ctl_start      (ctl.start),
+    .ctl_cfg        (ctl.cfg),
+    .ctl_done       (ctl.done),
+    .ctl_flush      (ctl.flush),
+    .all_idle       (all_idle)
+);
