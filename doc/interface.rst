@@ -564,8 +564,10 @@ An operand of ``B`` bits becomes ``N = B/4`` digits. With ``n_i`` the signed val
 h_{i-1}`` with ``h_{-1} = 0``. Every digit lies in [-8, 8] and ``sum(d_i * 16^i)`` equals the operand. For
 example -128 gives ``d1 = -8, d0 = 0``; 127 gives ``d1 = 8, d0 = -1``; INT16 -32768 gives ``d3 = -8`` and
 zeros; 32767 gives ``d3 = 8, d2 = 0, d1 = 0, d0 = -1``. Recoding is internal and exact, so it never shows in
-an output. A slice is zero when its digit is 0. SKIP_ACT and SKIP_WGT count the zero slices of the operand
-that the PEs skipped.
+an output. A slice is zero when its digit is 0. SKIP_ACT counts the zero slices of every activation word
+delivered to a PE that holds a valid output pixel, in mode A. That includes the zero words of padded input
+positions and the padding channels of a pixel's last word. For depthwise layers with mixed precisions only
+the digits of the stored precision count. SKIP_WGT counts the zero weight slices delivered in mode W.
 
 Accumulation
 ~~~~~~~~~~~~

@@ -17,3 +17,7 @@ lint_off -rule PINCONNECTEMPTY
 
 // The job interface's abort request keeps the register's name; it is a C++ keyword only to Verilator's output.
 lint_off -rule SYMRSVDWORD -file "*rtl/common/jnp_job_if.sv" -match "*'abort'*"
+
+// The monitor's margin and threshold feed the mode choice, which is held to mode A in merged order.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/monitor/jnp_monitor.sv" -match "*monitor_margin*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/monitor/jnp_monitor.sv" -match "*monitor_threshold*"

@@ -1,0 +1,908 @@
+// Feed testbench: sequencer, recoders, monitor and distribution network against direct convolution.
+module tb_feed;
+  import jnp_pkg::*;
+
+  localparam int SPAD_DEPTH = 1 << SPAD_WADDR_W;
+  localparam int LAYER_WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // TEST MODE
+  // +perf runs the throughput layer with PEs timed as the protocol allows, otherwise the
+  // PEs take random times and the layers cover shapes, strides and precisions.
+  bit perf_mode;
+  bit sparse_mode;
+  int errors = 0;
+
+  initial begin
+    sparse_mode = $test$plusargs("sparse");
+    perf_mode   = $test$plusargs("perf") || sparse_mode;
+  end
+
+  // UNITS
+  jnp_ctl_if ctl_if ();
+  jnp_csr_if csr_if ();
+  jnp_stats_if stats_if ();
+  jnp_choice_if choice_if ();
+  jnp_spad_if spad_row_if ();
+  jnp_spad_if spad_word_if ();
+  jnp_word_if row_word_if ();
+  jnp_word_if stream_word_if ();
+  jnp_slice_if row_slice_if ();
+  jnp_slice_if stream_slice_if ();
+  jnp_tile_if tile_if ();
+  jnp_ring_if ring_if ();
+  jnp_mag_if mag_if ();
+
+  jnp_seq u_seq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctl      (ctl_if.seq),
+      .stats    (stats_if.seq),
+      .choice   (choice_if.seq),
+      .spad_row (spad_row_if.client),
+      .spad_word(spad_word_if.client),
+      .row_out  (row_word_if.src),
+      .word_out (stream_word_if.src),
+      .tile     (tile_if.seq)
+  );
+
+  jnp_recoder u_recoder_row (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (row_word_if.dst),
+      .out  (row_slice_if.src)
+  );
+
+  jnp_recoder u_recoder_word (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (stream_word_if.dst),
+      .out  (stream_slice_if.src)
+  );
+
+  jnp_monitor u_monitor (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctl     (ctl_if.monitor),
+      .csr     (csr_if.monitor),
+      .row_mon (row_slice_if.mon),
+      .word_mon(stream_slice_if.mon),
+      .choice  (choice_if.monitor)
+  );
+
+  jnp_dist u_dist (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ctl    (ctl_if.net),
+      .stats  (stats_if.net),
+      .row_in (row_slice_if.dst),
+      .word_in(stream_slice_if.dst),
+      .ring   (ring_if.net),
+      .mag    (mag_if.net)
+  );
+
+  assign csr_if.monitor_margin = 8'd8;
+  assign csr_if.monitor_threshold = 16'd64;
+
+  // SCRATCHPAD MODEL
+  // Fixed read latency, random ready drops, and a bank conflict between the two fetch
+  // ports costs the loser its cycle.
+  logic [SPAD_WORD_W-1:0] spad_mem[SPAD_DEPTH];
+  logic [SPAD_RD_LATENCY-1:0] row_pipe_valid;
+  logic [SPAD_RD_LATENCY-1:0] word_pipe_valid;
+  logic [SPAD_WORD_W-1:0] row_pipe_data[SPAD_RD_LATENCY];
+  logic [SPAD_WORD_W-1:0] word_pipe_data[SPAD_RD_LATENCY];
+  logic row_lucky;
+  logic word_lucky;
+  logic word_wins;
+  logic conflict;
+  int drop_chance = 8;
+
+  assign conflict = spad_row_if.req_valid && spad_word_if.req_valid && spad_bank(
+      spad_row_if.req_addr
+  ) == spad_bank(
+      spad_word_if.req_addr
+  );
+  assign spad_row_if.req_ready = rst_n && row_lucky && !(conflict && word_wins);
+  assign spad_word_if.req_ready = rst_n && word_lucky && !(conflict && !word_wins);
+
+  always @(posedge clk) begin
+    row_lucky <= $urandom_range(0, 99) >= drop_chance;
+    word_lucky <= $urandom_range(0, 99) >= drop_chance;
+    word_wins <= $urandom_range(0, 1);
+    row_pipe_valid <= {
+      row_pipe_valid[SPAD_RD_LATENCY-2:0], rst_n && spad_row_if.req_valid && spad_row_if.req_ready
+    };
+    word_pipe_valid <= {
+      word_pipe_valid[SPAD_RD_LATENCY-2:0],
+      rst_n && spad_word_if.req_valid && spad_word_if.req_ready
+    };
+    for (int i = SPAD_RD_LATENCY - 1; i > 0; i--) begin
+      row_pipe_data[i]  <= row_pipe_data[i-1];
+      word_pipe_data[i] <= word_pipe_data[i-1];
+    end
+    row_pipe_data[0]  <= spad_mem[spad_row_if.req_addr];
+    word_pipe_data[0] <= spad_mem[spad_word_if.req_addr];
+    if (rst_n && spad_row_if.req_valid && spad_row_if.req_write) begin
+      errors++;
+      $error("write on the row fetch port");
+    end
+    if (rst_n && spad_word_if.req_valid && spad_word_if.req_write) begin
+      errors++;
+      $error("write on the word fetch port");
+    end
+  end
+
+  assign spad_row_if.rsp_valid  = row_pipe_valid[SPAD_RD_LATENCY-1];
+  assign spad_row_if.rsp_rdata  = row_pipe_data[SPAD_RD_LATENCY-1];
+  assign spad_row_if.rsp_error  = 1'b0;
+  assign spad_word_if.rsp_valid = word_pipe_valid[SPAD_RD_LATENCY-1];
+  assign spad_word_if.rsp_rdata = word_pipe_data[SPAD_RD_LATENCY-1];
+  assign spad_word_if.rsp_error = 1'b0;
+
+  // LAYER UNDER TEST
+  layer_t cfg;
+  int     act       [];  // A[y][x][c]
+  int     wgt       [];  // W[o][ky][kx][c], or W[ky][kx][c] for depthwise
+  int     act_words;
+  int     wgt_words;
+
+  function automatic int bits_of(input prec_e prec);
+    return prec == PREC_INT4 ? 4 : prec == PREC_INT8 ? 8 : 16;
+  endfunction
+
+  function automatic int elems_of(input prec_e prec);
+    return 128 / bits_of(prec);
+  endfunction
+
+  // A dense value has no zero digit, so every slice costs a PE cycle. A value of the
+  // sparse throughput run has exactly half of its digits zero.
+  function automatic int random_value(input prec_e prec, input int zero_percent, input bit dense);
+    int b;
+    int v;
+    b = bits_of(prec);
+    if ($urandom_range(0, 99) < zero_percent) return 0;
+    do begin
+      v = $urandom_range(0, (1 << b) - 1) - (1 << (b - 1));
+    end while (dense && zero_digits(
+        v, prec
+    ) != (sparse_mode ? b / 8 : 0));
+    return v;
+  endfunction
+
+  // recoding rule: digit i is nibble i read signed plus the top bit of nibble i-1
+  function automatic int zero_digits(input int value, input prec_e prec);
+    int k;
+    int carry;
+    int count;
+    k = bits_of(prec) / 4;
+    carry = 0;
+    count = 0;
+    for (int i = 0; i < k; i++) begin
+      int nibble;
+      nibble = (value >> (4 * i)) & 15;
+      if (nibble >= 8) nibble -= 16;
+      if (nibble + carry == 0) count++;
+      carry = (value >> (4 * i + 3)) & 1;
+    end
+    return count;
+  endfunction
+
+  function automatic int act_index(input int y, input int x, input int c);
+    return (y * int'(cfg.in_w) + x) * int'(cfg.in_c) + c;
+  endfunction
+
+  function automatic int wgt_index(input int o, input int ky, input int kx, input int c);
+    if (cfg.layer_type == LAYER_DWCONV) return (ky * int'(cfg.kernel_w) + kx) * int'(cfg.in_c) + c;
+    return ((o * int'(cfg.kernel_h) + ky) * int'(cfg.kernel_w) + kx) * int'(cfg.in_c) + c;
+  endfunction
+
+  function automatic void put_element(input int word, input int e, input prec_e prec,
+                                      input int value);
+    int b;
+    b = bits_of(prec);
+    for (int i = 0; i < b; i++) spad_mem[word][e*b+i] = value[i];
+  endfunction
+
+  function automatic int stored_element(input int word, input int e, input prec_e prec);
+    int b;
+    int v;
+    b = bits_of(prec);
+    v = 0;
+    for (int i = 0; i < b; i++) v[i] = spad_mem[word][e*b+i];
+    if (v >= (1 << (b - 1))) v -= 1 << b;
+    return v;
+  endfunction
+
+  // Builds the tensors and writes them in the scratchpad layouts, with random values in
+  // the padding elements of activation words.
+  task automatic load_layer(input int zero_percent, input bit dense);
+    int ea;
+    int ew;
+    int act_base;
+    int wgt_base;
+    int kernel_taps;
+    int outputs;
+    ea = elems_of(cfg.act_prec);
+    ew = elems_of(cfg.wgt_prec);
+    act_words = (int'(cfg.in_c) + ea - 1) / ea;
+    wgt_words = (int'(cfg.in_c) + ew - 1) / ew;
+    kernel_taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
+    outputs = cfg.layer_type == LAYER_DWCONV ? 1 : int'(cfg.out_c);
+    act = new[int'(cfg.in_h) * int'(cfg.in_w) * int'(cfg.in_c)];
+    wgt = new[outputs * kernel_taps * int'(cfg.in_c)];
+    act_base = 0;
+    wgt_base = int'(cfg.in_h) * int'(cfg.in_w) * act_words;
+    cfg.act_base = SPAD_ADDR_W'(act_base * 16);
+    cfg.wgt_base = SPAD_ADDR_W'(wgt_base * 16);
+    for (int w = 0; w < int'(cfg.in_h) * int'(cfg.in_w) * act_words; w++) begin
+      for (int i = 0; i < 4; i++) spad_mem[act_base+w][i*32+:32] = $urandom;
+    end
+    for (int w = 0; w < outputs * kernel_taps * wgt_words; w++) spad_mem[wgt_base+w] = '0;
+    foreach (act[i]) act[i] = random_value(cfg.act_prec, zero_percent, dense);
+    foreach (wgt[i]) wgt[i] = random_value(cfg.wgt_prec, zero_percent / 2, 1'b0);
+    for (int y = 0; y < int'(cfg.in_h); y++) begin
+      for (int x = 0; x < int'(cfg.in_w); x++) begin
+        for (int c = 0; c < int'(cfg.in_c); c++) begin
+          put_element(act_base + (y * int'(cfg.in_w) + x) * act_words + c / ea, c % ea,
+                      cfg.act_prec, act[act_index(y, x, c)]);
+        end
+      end
+    end
+    for (int o = 0; o < outputs; o++) begin
+      for (int t = 0; t < kernel_taps; t++) begin
+        for (int c = 0; c < int'(cfg.in_c); c++) begin
+          put_element(wgt_base + (o * kernel_taps + t) * wgt_words + c / ew, c % ew, cfg.wgt_prec,
+                      wgt[(o*kernel_taps+t)*int'(cfg.in_c)+c]);
+        end
+      end
+    end
+  endtask
+
+  // DIRECT CONVOLUTION
+  function automatic int expected_acc(input int y, input int x, input int o);
+    int sum;
+    sum = 0;
+    for (int ky = 0; ky < int'(cfg.kernel_h); ky++) begin
+      for (int kx = 0; kx < int'(cfg.kernel_w); kx++) begin
+        int iy;
+        int ix;
+        iy = y * int'(cfg.stride) + ky - int'(cfg.pad_top);
+        ix = x * int'(cfg.stride) + kx - int'(cfg.pad_left);
+        if (iy >= 0 && iy < int'(cfg.in_h) && ix >= 0 && ix < int'(cfg.in_w)) begin
+          if (cfg.layer_type == LAYER_DWCONV) begin
+            sum += act[act_index(iy, ix, o)] * wgt[wgt_index(0, ky, kx, o)];
+          end else begin
+            for (int c = 0; c < int'(cfg.in_c); c++) begin
+              sum += act[act_index(iy, ix, c)] * wgt[wgt_index(o, ky, kx, c)];
+            end
+          end
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  // PE ARRAY MODEL
+  // Written from the compute protocol: rows go to every ring, a queue word is multiplied
+  // slice by slice against its rows, and a word with group_last closes the tile.
+  typedef int acc_t[LANES];
+
+  ring_row_t                rings     [NUM_PE] [    $];
+  queue_word_t              queues    [NUM_PE] [    $];
+  acc_t                     results   [NUM_PE] [    $];
+  int                       acc       [NUM_PE] [LANES];
+  int                       busy      [NUM_PE];
+  bit                       working   [NUM_PE];
+  int                       words_seen[NUM_PE];
+  logic                     ring_ok_q;
+  logic        [NUM_PE-1:0] pop_q;
+  longint                   macs_done;
+
+  assign ring_if.ring_ok = ring_ok_q;
+  assign ring_if.q_pop   = pop_q;
+
+  function automatic int slice_value(input slice_t s);
+    return int'($signed(s));
+  endfunction
+
+  function automatic int k_of(input prec_e prec);
+    return bits_of(prec) / 4;
+  endfunction
+
+  // cycles a PE spends on a word: one per nonzero slice, at most two rows a cycle
+  function automatic int word_cycles(input queue_word_t word);
+    int k;
+    int steps;
+    k = k_of(word.mode.queue_prec);
+    steps = 0;
+    if (word.mode.diagonal) begin
+      for (int i = 0; i < k; i++) begin
+        bit any;
+        any = 0;
+        for (int c = 0; c < 32 / k; c++) any |= !word.zero_map[c*k+i];
+        steps += int'(any);
+      end
+    end else begin
+      for (int s = 0; s < LANES; s++) steps += int'(!word.zero_map[s]);
+      if (steps < (int'(word.rows) + 1) / 2) steps = (int'(word.rows) + 1) / 2;
+    end
+    return steps < 1 ? 1 : steps;
+  endfunction
+
+  task automatic apply_word(input int p, input queue_word_t word);
+    int ka;
+    int kw;
+    int groups;
+    ka = k_of(word.mode.queue_prec);
+    kw = k_of(word.mode.row_prec);
+    groups = 32 / kw;
+    for (int s = 0; s < LANES; s++) begin
+      if (word.zero_map[s] !== (word.slices[s] == '0)) begin
+        errors++;
+        $error("PE %0d: zero map bit %0d disagrees with slice %0d", p, s, slice_value(
+               word.slices[s]));
+      end
+    end
+    if (word.mode.diagonal) begin
+      ring_row_t r;
+      r = rings[p][0];
+      for (int c = 0; c < 32 / ka; c++) begin
+        for (int i = 0; i < ka; i++) begin
+          int q;
+          q = slice_value(word.slices[c*ka+i]);
+          if (!word.zero_map[c*ka+i]) begin
+            int sum;
+            sum = 0;
+            for (int j = 0; j < kw; j++) sum += q * slice_value(r.slices[c*kw+j]) <<< (4 * j);
+            acc[p][c] += sum <<< (4 * i);
+          end
+        end
+      end
+    end else begin
+      for (int e = 0; e < int'(word.rows); e++) begin
+        ring_row_t r;
+        r = rings[p][e];
+        if (r.group_last && !(word.group_last && e == int'(word.rows) - 1)) begin
+          errors++;
+          $error("PE %0d: row %0d of a word carries group_last", p, e);
+        end
+        for (int i = 0; i < ka; i++) begin
+          int q;
+          q = slice_value(word.slices[e*ka+i]);
+          if (!word.zero_map[e*ka+i]) begin
+            for (int g = 0; g < groups; g++) begin
+              int sum;
+              sum = 0;
+              for (int j = 0; j < kw; j++) sum += q * slice_value(r.slices[g*kw+j]) <<< (4 * j);
+              acc[p][g] += sum <<< (4 * i);
+            end
+          end
+        end
+      end
+    end
+    if (word.group_last) begin
+      acc_t done;
+      if (!rings[p][int'(word.rows)-1].group_last) begin
+        errors++;
+        $error("PE %0d: last word of a group without the group's last row", p);
+      end
+      foreach (done[g]) done[g] = acc[p][g];
+      results[p].push_back(done);
+      for (int g = 0; g < LANES; g++) acc[p][g] = 0;
+    end
+  endtask
+
+  task automatic clear_array();
+    for (int p = 0; p < NUM_PE; p++) begin
+      rings[p].delete();
+      queues[p].delete();
+      results[p].delete();
+      for (int g = 0; g < LANES; g++) acc[p][g] = 0;
+      busy[p] = 0;
+      working[p] = 0;
+      words_seen[p] = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    logic [NUM_PE-1:0] pops;
+    int                least_free;
+    pops = '0;
+    if (!rst_n || ctl_if.flush) begin
+      clear_array();
+      ring_ok_q <= 1'b0;
+    end else begin
+      // row broadcast
+      for (int r = 0; r < 2; r++) begin
+        if (ring_if.row_valid[r]) begin
+          if (!ring_ok_q) begin
+            errors++;
+            $error("row sent while ring_ok is low");
+          end
+          if (r == 1 && !ring_if.row_valid[0]) begin
+            errors++;
+            $error("row 1 sent without row 0");
+          end
+          for (int p = 0; p < NUM_PE; p++) rings[p].push_back(ring_if.row[r]);
+        end
+      end
+
+      // queue fill
+      for (int l = 0; l < QUEUE_LANES; l++) begin
+        if (ring_if.q_valid[l]) begin
+          int p;
+          p = int'(ring_if.q_pe[l]);
+          for (int m = 0; m < l; m++) begin
+            if (ring_if.q_valid[m] && ring_if.q_pe[m] == ring_if.q_pe[l]) begin
+              errors++;
+              $error("lanes %0d and %0d both fill PE %0d", m, l, p);
+            end
+          end
+          queues[p].push_back(ring_if.q_word[l]);
+          if (queues[p].size() > QUEUE_DEPTH) begin
+            errors++;
+            $error("queue of PE %0d overflows", p);
+          end
+        end
+      end
+
+      // PE steps
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (working[p]) begin
+          busy[p]--;
+          if (busy[p] <= 0) begin
+            queue_word_t word;
+            word = queues[p].pop_front();
+            for (int e = 0; e < (word.mode.diagonal ? 1 : int'(word.rows)); e++) begin
+              void'(rings[p].pop_front());
+            end
+            pops[p] = 1'b1;
+            working[p] = 0;
+          end
+        end
+        if (!working[p] && queues[p].size() > 0) begin
+          queue_word_t word;
+          int need;
+          word = queues[p][0];
+          need = word.mode.diagonal ? 1 : int'(word.rows);
+          if (rings[p].size() >= need) begin
+            apply_word(p, word);
+            words_seen[p]++;
+            working[p] = 1;
+            if (perf_mode) busy[p] = word_cycles(word);
+            else
+              busy[p] = $urandom_range(0, 19) == 0 ? $urandom_range(5, 40) : $urandom_range(1, 3);
+          end
+        end
+      end
+
+      least_free = RING_DEPTH;
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (RING_DEPTH - rings[p].size() < least_free) least_free = RING_DEPTH - rings[p].size();
+        if (rings[p].size() > RING_DEPTH) begin
+          errors++;
+          $error("ring of PE %0d overflows", p);
+        end
+      end
+      ring_ok_q <= least_free >= 4;
+    end
+    pop_q <= pops;
+  end
+
+  // TILE DESCRIPTORS AND SIDE OUTPUTS
+  tile_t  tiles         [$];
+  int     mag_index     [$];
+  int     mag_value     [$];
+  bit     mag_last      [$];
+  longint skip_total;
+  int     tiles_counted;
+
+  always @(posedge clk) begin
+    tile_if.ready <= $urandom_range(0, 3) != 0;
+    if (rst_n && tile_if.valid && tile_if.ready) tiles.push_back(tile_if.tile);
+    if (rst_n && mag_if.valid) begin
+      mag_index.push_back(int'(mag_if.index));
+      mag_value.push_back(int'(mag_if.mag));
+      mag_last.push_back(mag_if.last);
+    end
+    if (rst_n) begin
+      skip_total += longint'(stats_if.skip_act);
+      tiles_counted += int'(stats_if.tile_mode_a);
+      if (stats_if.skip_wgt != '0 || stats_if.tile_mode_w || stats_if.tile_high_first) begin
+        errors++;
+        $error("mode W or high-first activity");
+      end
+      if (stats_if.tile_mode_a !== stats_if.tile_merged) begin
+        errors++;
+        $error("mode A and merged tile pulses differ");
+      end
+    end
+  end
+
+  // LAYER CHECKS
+  function automatic int tile_count();
+    int channels;
+    int group;
+    int h;
+    int w;
+    int per_block;
+    channels = cfg.layer_type == LAYER_DWCONV ? int'(cfg.in_c) : int'(cfg.out_c);
+    group = cfg.layer_type == LAYER_DWCONV ? (elems_of(cfg.act_prec) < elems_of(cfg.wgt_prec) ?
+                                              elems_of(cfg.act_prec) : elems_of(cfg.wgt_prec)) :
+        elems_of(cfg.wgt_prec);
+    per_block = 0;
+    for (int c = 0; c < channels; c += 64) begin
+      per_block += ((channels - c > 64 ? 64 : channels - c) + group - 1) / group;
+    end
+    w = 1 << int'(tiles[0].width_log2);
+    h = 64 / w;
+    return ((int'(cfg.out_h) + h - 1) / h) * ((int'(cfg.out_w) + w - 1) / w) * per_block;
+  endfunction
+
+  task automatic check_layer(input string name);
+    int group;
+    int wide_elems;
+    int stored_k;
+    int kernel_taps;
+    int channels;
+    longint skip_expected;
+    int errors_before;
+    errors_before = errors;
+    kernel_taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
+    channels = cfg.layer_type == LAYER_DWCONV ? int'(cfg.in_c) : int'(cfg.out_c);
+    wide_elems = elems_of(cfg.act_prec);
+    if (cfg.layer_type == LAYER_DWCONV && elems_of(cfg.wgt_prec) < wide_elems) begin
+      wide_elems = elems_of(cfg.wgt_prec);
+    end
+    stored_k = k_of(cfg.act_prec);
+    group = cfg.layer_type == LAYER_DWCONV ? wide_elems : elems_of(cfg.wgt_prec);
+    skip_expected = 0;
+
+    if (tiles.size() == 0 || tiles.size() != tile_count()) begin
+      errors++;
+      $error("%s: %0d tile descriptors, expected %0d", name, tiles.size(),
+             tiles.size() == 0 ? -1 : tile_count());
+    end
+    if (tiles_counted != tiles.size()) begin
+      errors++;
+      $error("%s: %0d tile pulses for %0d tiles", name, tiles_counted, tiles.size());
+    end
+    if (mag_value.size() != tiles.size() * group) begin
+      errors++;
+      $error("%s: %0d magnitude sums for %0d tiles", name, mag_value.size(), tiles.size());
+    end
+
+    for (int t = 0; t < tiles.size(); t++) begin
+      tile_t tile;
+      int    w;
+      tile = tiles[t];
+      w = int'(tile.width_log2);
+      if (t == tiles.size() - 1 && !tile.layer_last || t != tiles.size() - 1 && tile.layer_last)
+      begin
+        errors++;
+        $error("%s: tile %0d layer_last is %b", name, t, tile.layer_last);
+      end
+      if (tile.mode_w || tile.high_first || int'(tile.channels) != group
+          || int'(tile.pixels) != NUM_PE) begin
+        errors++;
+        $error("%s: tile %0d has fields %p", name, t, tile);
+      end
+
+      // accumulators of every PE
+      for (int p = 0; p < NUM_PE; p++) begin
+        int y;
+        int x;
+        bit in_frame;
+        y = int'(tile.y0) + (p >> w);
+        x = int'(tile.x0) + (p & ((1 << w) - 1));
+        in_frame = y < int'(cfg.out_h) && x < int'(cfg.out_w);
+        if (tile.pe_active[p] !== in_frame) begin
+          errors++;
+          $error("%s: tile %0d PE %0d active bit %b", name, t, p, tile.pe_active[p]);
+        end
+        if (results[p].size() <= t) begin
+          if (errors < 20)
+            $error(
+                "%s: PE %0d finished %0d tiles of %0d", name, p, results[p].size(), tiles.size()
+            );
+          errors++;
+          continue;
+        end
+        for (int g = 0; g < 32; g++) begin
+          int want;
+          int c;
+          c = int'(tile.c0) + g;
+          want = in_frame && g < group && c < channels ? expected_acc(y, x, c) : 0;
+          if (results[p][t][g] !== want) begin
+            if (errors - errors_before < 10) begin
+              $error("%s: tile %0d (y0 %0d x0 %0d c0 %0d) PE %0d output %0d is %0d, expected %0d",
+                     name, t, tile.y0, tile.x0, tile.c0, p, g, results[p][t][g], want);
+            end
+            errors++;
+          end
+        end
+
+        // zero digits of the words this PE skips
+        if (in_frame) begin
+          int blocks;
+          blocks = cfg.layer_type == LAYER_DWCONV ? 1 : act_words;
+          for (int b = 0; b < blocks; b++) begin
+            for (int ky = 0; ky < int'(cfg.kernel_h); ky++) begin
+              for (int kx = 0; kx < int'(cfg.kernel_w); kx++) begin
+                int iy;
+                int ix;
+                iy = y * int'(cfg.stride) + ky - int'(cfg.pad_top);
+                ix = x * int'(cfg.stride) + kx - int'(cfg.pad_left);
+                if (iy < 0 || iy >= int'(cfg.in_h) || ix < 0 || ix >= int'(cfg.in_w)) begin
+                  skip_expected += wide_elems * stored_k;
+                end else begin
+                  int first;
+                  int word;
+                  first = cfg.layer_type == LAYER_DWCONV ? int'(tile.c0) : b * wide_elems;
+                  for (int e = first; e < first + wide_elems; e++) begin
+                    word = (iy * int'(cfg.in_w) + ix) * act_words + e / elems_of(cfg.act_prec);
+                    skip_expected += zero_digits(
+                        stored_element(word, e % elems_of(cfg.act_prec), cfg.act_prec), cfg.act_prec
+                    );
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // magnitude sums of the broadcast operand
+      for (int g = 0; g < group && t * group + g < mag_value.size(); g++) begin
+        int want;
+        int c;
+        int n;
+        n = t * group + g;
+        c = int'(tile.c0) + g;
+        want = 0;
+        for (int k = 0; k < kernel_taps; k++) begin
+          if (cfg.layer_type == LAYER_DWCONV) begin
+            for (int cc = int'(tile.c0); cc < int'(tile.c0) + group && cc < channels; cc++) begin
+              want += wgt[k*channels+cc] < 0 ? -wgt[k*channels+cc] : wgt[k*channels+cc];
+            end
+          end else if (c < channels) begin
+            for (int cc = 0; cc < int'(cfg.in_c); cc++) begin
+              int v;
+              v = wgt[(c*kernel_taps+k)*int'(cfg.in_c)+cc];
+              want += v < 0 ? -v : v;
+            end
+          end
+        end
+        if (mag_value[n] != want || mag_index[n] != (int'(tile.c0) % 64) + g
+            || mag_last[n] != (g == group - 1)) begin
+          if (errors - errors_before < 10) begin
+            $error("%s: tile %0d magnitude %0d: index %0d value %0d last %b, expected %0d %0d",
+                   name, t, g, mag_index[n], mag_value[n], mag_last[n], (int'(tile.c0) % 64) + g,
+                   want);
+          end
+          errors++;
+        end
+      end
+    end
+
+    for (int p = 0; p < NUM_PE; p++) begin
+      if (results[p].size() > tiles.size()) begin
+        errors++;
+        $error("%s: PE %0d finished %0d tiles, more than %0d", name, p, results[p].size(),
+               tiles.size());
+      end
+    end
+    if (skip_total != skip_expected) begin
+      errors++;
+      $error("%s: %0d skipped slices counted, expected %0d", name, skip_total, skip_expected);
+    end
+    $display("%s: %0d tiles of %0dx%0d pixels, %0d errors", name, tiles.size(),
+             tiles.size() > 0 ? 64 >> tiles[0].width_log2 : 0,
+             tiles.size() > 0 ? 1 << tiles[0].width_log2 : 0, errors - errors_before);
+  endtask
+
+  // LAYER RUN
+  function automatic bit array_empty();
+    for (int p = 0; p < NUM_PE; p++) begin
+      if (rings[p].size() != 0 || queues[p].size() != 0 || working[p]) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic run_layer(input string name, input int zero_percent, input bit dense,
+                           output int cycles);
+    load_layer(zero_percent, dense);
+    tiles.delete();
+    mag_index.delete();
+    mag_value.delete();
+    mag_last.delete();
+    skip_total = 0;
+    tiles_counted = 0;
+    clear_array();
+    @(posedge clk);
+    ctl_if.cfg   <= cfg;
+    ctl_if.start <= 1'b1;
+    @(posedge clk);
+    ctl_if.start <= 1'b0;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > LAYER_WATCHDOG) $fatal(1, "%s: watchdog expired after %0d cycles", name, cycles);
+    end while (!(ctl_if.seq_idle && ctl_if.dist_idle && array_empty() && cycles > 20 &&
+                 !ring_if.q_valid && !ring_if.row_valid));
+    repeat (8) @(posedge clk);
+    check_layer(name);
+  endtask
+
+  function automatic layer_t make_layer(
+      input layer_type_e kind, input prec_e act_prec, input prec_e wgt_prec, input int in_h,
+      input int in_w, input int in_c, input int out_c, input int kernel, input int stride,
+      input int pad_top, input int pad_bottom, input int pad_left, input int pad_right);
+    layer_t l;
+    l = '0;
+    l.layer_type = kind;
+    l.act_prec = act_prec;
+    l.wgt_prec = wgt_prec;
+    l.out_prec = PREC_INT8;
+    l.skip_mode = SKIP_AUTO;
+    l.slice_order = ORDER_AUTO;
+    l.in_h = DIM_W'(in_h);
+    l.in_w = DIM_W'(in_w);
+    l.in_c = DIM_W'(in_c);
+    l.out_c = DIM_W'(kind == LAYER_DWCONV ? in_c : out_c);
+    l.kernel_h = 4'(kernel);
+    l.kernel_w = 4'(kernel);
+    l.stride = 2'(stride);
+    l.pad_top = 4'(pad_top);
+    l.pad_bottom = 4'(pad_bottom);
+    l.pad_left = 4'(pad_left);
+    l.pad_right = 4'(pad_right);
+    l.out_h = DIM_W'((in_h + pad_top + pad_bottom - kernel) / stride + 1);
+    l.out_w = DIM_W'((in_w + pad_left + pad_right - kernel) / stride + 1);
+    return l;
+  endfunction
+
+  // FLUSH
+  int flush_points[2] = '{40, 700};
+
+  task automatic flush_layer(input int after);
+    int cycles;
+    load_layer(20, 1'b0);
+    @(posedge clk);
+    ctl_if.cfg   <= cfg;
+    ctl_if.start <= 1'b1;
+    @(posedge clk);
+    ctl_if.start <= 1'b0;
+    repeat (after) @(posedge clk);
+    ctl_if.flush <= 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 1000) $fatal(1, "flush: units not idle after %0d cycles", cycles);
+    end while (!(ctl_if.seq_idle && ctl_if.dist_idle && ctl_if.monitor_idle && cycles > 2));
+    ctl_if.flush <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int cycles;
+    ctl_if.cfg = '0;
+    ctl_if.start = 1'b0;
+    ctl_if.flush = 1'b0;
+    pop_q = '0;
+    ring_ok_q = 1'b0;
+    skip_total = 0;
+    tiles_counted = 0;
+    clear_array();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    if (perf_mode) begin
+      longint macs;
+      real    utilization;
+      drop_chance = 2;
+      cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 24, 24, 64, 64, 3, 1, 1, 1, 1, 1);
+      run_layer(
+          sparse_mode ? "conv 3x3 24x24x64 to 64 INT8, half the activation slices zero"
+                : "conv 3x3 24x24x64 to 64 INT8, dense",
+          0, 1'b1, cycles);
+      macs = longint'(cfg.out_h) * cfg.out_w * cfg.out_c * cfg.in_c * 9;
+      utilization = real'(macs) / (real'(cycles) * 512.0);
+      if (sparse_mode) begin
+        $display("%0d cycles, %0.1f%% of the dense count of %0d (target at most 65%%)", cycles,
+                 100.0 * real'(cycles) / real'(macs / 512), macs / 512);
+        if (real'(cycles) > 0.65 * real'(macs / 512)) begin
+          errors++;
+          $error("sparse layer above 65%% of the dense cycle count");
+        end
+      end else begin
+        $display("%0d cycles for %0d MACs, %0.1f%% of 512 MACs a cycle (target at least 85%%)",
+                 cycles, macs, 100.0 * utilization);
+        if (utilization < 0.85) begin
+          errors++;
+          $error("utilization below target");
+        end
+      end
+      if (errors == 0 && jnp_sva_pkg::failures == 0) begin
+        $display("TEST PASSED %s", sparse_mode ? "feed_sparse" : "feed_perf");
+      end else begin
+        $display("TEST FAILED %s: %0d errors, %0d assertion failures",
+                 sparse_mode ? "feed_sparse" : "feed_perf", errors, jnp_sva_pkg::failures);
+      end
+      $finish;
+    end
+
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 20, 3, 1, 1, 1, 1, 1);
+    run_layer("conv 3x3 s1 INT8 x INT8", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT8, 11, 13, 12, 40, 5, 2, 2, 1, 1, 2);
+    run_layer("conv 5x5 s2 INT4 x INT8", 30, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT4, 9, 9, 10, 9, 7, 2, 3, 3, 3, 3);
+    run_layer("conv 7x7 s2 INT16 x INT4", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 6, 20, 33, 70, 3, 1, 0, 0, 0, 0);
+    run_layer("conv 3x3 4x16 tiles INT4 x INT4", 40, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT8, 8, 8, 40, 40, 3, 1, 1, 1, 1, 1);
+    run_layer("depthwise 3x3 s1 INT8 x INT8", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT4, PREC_INT8, 9, 9, 24, 24, 3, 2, 1, 0, 1, 0);
+    run_layer("depthwise 3x3 s2 INT4 x INT8", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT16, 6, 7, 20, 20, 5, 1, 2, 2, 2, 2);
+    run_layer("depthwise 5x5 s1 INT8 x INT16", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT16, PREC_INT4, 5, 6, 12, 12, 3, 1, 1, 1, 0, 0);
+    run_layer("depthwise 3x3 s1 INT16 x INT4", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_MATMUL, PREC_INT8, PREC_INT16, 70, 1, 40, 24, 1, 1, 0, 0, 0, 0);
+    run_layer("matmul 70x40x24 INT8 x INT16", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT8, 1, 100, 17, 33, 1, 1, 0, 0, 0, 0);
+    run_layer("matmul 100x17x33 INT16 x INT8", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT4, 7, 70, 3, 5, 7, 1, 0, 0, 0, 0);
+    run_layer("conv 7x7 1x64 tiles INT8 x INT4", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 20, 5, 8, 10, 3, 1, 1, 1, 0, 0);
+    run_layer("conv 3x3 16x4 tiles INT16 x INT16", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT16, 30, 6, 16, 8, 1, 2, 0, 0, 0, 0);
+    run_layer("conv 1x1 s2 16x4 tiles INT4 x INT16", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT4, PREC_INT4, 5, 5, 100, 100, 3, 1, 1, 1, 1, 1);
+    run_layer("depthwise 3x3 two super-tiles INT4 x INT4", 30, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 1, 130, 20, 17, 1, 2, 0, 0, 0, 0);
+    run_layer("conv 1x1 s2 one row INT8 x INT8", 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 130, 1, 9, 20, 1, 2, 0, 0, 0, 0);
+    run_layer("conv 1x1 s2 one column INT16 x INT8", 20, 1'b0, cycles);
+
+    // flush early and in the middle of a layer, each time followed by a clean layer
+    foreach (flush_points[i]) begin
+      cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 20, 3, 1, 1, 1, 1, 1);
+      flush_layer(flush_points[i]);
+      run_layer($sformatf("conv 3x3 s1 INT8 x INT8 after a flush at cycle %0d", flush_points[i]),
+                20, 1'b0, cycles);
+    end
+
+    if (errors == 0 && jnp_sva_pkg::failures == 0) $display("TEST PASSED feed");
+    else
+      $display(
+          "TEST FAILED feed: %0d errors, %0d assertion failures", errors, jnp_sva_pkg::failures
+      );
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/dist/jnp_dist_rows.sv
+rtl/dist/jnp_dist_patch.sv
+rtl/dist/jnp_dist.sv

@@ -1,0 +1,124 @@
+// Distribution network: ring rows, queue words, skip counts and magnitude sums.
+module jnp_dist
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          jnp_ctl_if.net   ctl,
+          jnp_stats_if.net stats,
+          jnp_slice_if.dst row_in,
+          jnp_slice_if.dst word_in,
+          jnp_ring_if.net  ring,
+          jnp_mag_if.net   mag
+);
+
+  // Words still inside the recoder pipeline when a flush starts are taken and dropped
+  // before idle is reported, so none of them reaches the next layer.
+  localparam int FLUSH_QUIET = 8;
+
+  feed_plan_t plan;
+  logic       plan_ready;
+  logic       flush;
+  logic       rows_idle;
+  logic       patch_idle;
+
+  assign flush = ctl.flush;
+
+  jnp_seq_plan u_plan (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(ctl.start),
+      .cfg  (ctl.cfg),
+      .ready(plan_ready),
+      .plan (plan)
+  );
+
+  // ROWS
+  jnp_dist_rows u_rows (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .start     (ctl.start),
+      .plan_ready(plan_ready),
+      .plan      (plan),
+      .row_in    (row_in),
+      .row_valid (ring.row_valid),
+      .row       (ring.row),
+      .ring_ok   (ring.ring_ok),
+      .mag_valid (mag.valid),
+      .mag_index (mag.index),
+      .mag_value (mag.mag),
+      .mag_last  (mag.last),
+      .idle      (rows_idle)
+  );
+
+  // QUEUE WORDS
+  logic [QUEUE_LANES-1:0] lane_active;
+
+  jnp_dist_patch u_patch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .start     (ctl.start),
+      .plan_ready(plan_ready),
+      .plan      (plan),
+      .cfg       (ctl.cfg),
+      .word_in   (word_in),
+      .q_valid   (ring.q_valid),
+      .q_pe      (ring.q_pe),
+      .q_word    (ring.q_word),
+      .q_active  (lane_active),
+      .q_pop     (ring.q_pop),
+      .idle      (patch_idle)
+  );
+
+  // SKIPPED SLICES
+  // Widened depthwise activations carry extra high digits that are always zero, and only
+  // the digits of the stored precision are counted.
+  logic [      LANES-1:0]      digit_mask;
+  logic [QUEUE_LANES-1:0][5:0] lane_zeros;
+  logic [            8:0]      zero_sum;
+
+  always_comb begin
+    logic [2:0] stored;
+    logic [2:0] recoded;
+    stored  = 3'd1 << (3'd5 - elems_log2(ctl.cfg.act_prec));
+    recoded = 3'd1 << (3'd5 - plan.act_elems_log2);
+    for (int s = 0; s < LANES; s++) digit_mask[s] = (3'(s) & (recoded - 3'd1)) < stored;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < QUEUE_LANES; l++) begin
+      lane_zeros[l] <= ring.q_valid[l] && lane_active[l] ?
+          6'($countones(ring.q_word[l].zero_map & digit_mask)) : '0;
+    end
+  end
+
+  always_comb begin
+    zero_sum = '0;
+    for (int l = 0; l < QUEUE_LANES; l++) zero_sum += 9'(lane_zeros[l]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stats.skip_act <= '0;
+    else stats.skip_act <= 16'(zero_sum);
+  end
+
+  assign stats.skip_wgt = '0;
+
+  // IDLE
+  logic [3:0] quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !flush || row_in.valid || word_in.valid) quiet <= '0;
+    else if (quiet != 4'(FLUSH_QUIET)) quiet <= quiet + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctl.dist_idle <= 1'b1;
+    else if (flush) ctl.dist_idle <= quiet == 4'(FLUSH_QUIET);
+    else ctl.dist_idle <= rows_idle && patch_idle && !ctl.start;
+  end
+
+endmodule

@@ -1,0 +1,259 @@
+// Transposes broadcast-operand words into ring rows and sums their magnitudes per output.
+module jnp_dist_rows
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       start,
+    input logic       plan_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The plan serves every walker, and each reads its own fields.
+    input feed_plan_t plan,
+    // verilator lint_on UNUSEDSIGNAL
+
+    jnp_slice_if.dst row_in,
+
+    // RING ROWS
+    output logic      [1:0] row_valid,
+    output ring_row_t [1:0] row,
+    input  logic            ring_ok,
+
+    // MAGNITUDE SUMS
+    output logic        mag_valid,
+    output logic [ 5:0] mag_index,
+    output logic [31:0] mag_value,
+    output logic        mag_last,
+
+    output logic idle
+);
+
+  localparam int ROWS_W = 6;
+
+  typedef struct packed {
+    logic [TAG_PART_W-1:0] part;
+    logic                  tile_end;
+  } group_info_t;
+
+  // TRANSPOSER STORAGE
+  // A word is written as one column of every row, so a row is read out whole.
+  slice_t      [LANES-1:0]      store_slices                             [2] [LANES];
+  logic        [LANES-1:0][1:0] store_res                                [2] [LANES];
+  logic        [      1:0]      full;
+  group_info_t                  info                                     [2];
+  logic                         write_buf;
+  logic                         read_buf;
+  logic        [      5:0]      lane;
+
+  logic        [      1:0]      slice_log2;  // slices per weight element
+  assign slice_log2 = 2'(3'd5 - plan.wgt_elems_log2);
+
+  // MAGNITUDES
+  logic [31:0] mag_acc       [LANES];
+  logic [31:0] mag_out       [LANES];
+  logic        mag_busy;
+  logic [ 5:0] mag_count;
+  logic [ 5:0] mag_base;
+  logic [ 5:0] tile_in_super;
+  logic [ 3:0] last_super;
+
+  // WRITE SIDE
+  logic        live;
+  logic        take;
+  logic        tile_done;
+  logic        count_mag;
+  logic        room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign tile_done = row_in.meta.last && row_in.meta.tag[TAG_TILE_END];
+  assign room = plan_ready && !full[write_buf] && !(tile_done && mag_busy);
+  assign row_in.ready = live && (flush || room);
+  assign take = row_in.valid && row_in.ready && !flush;
+
+  // a weight word shared by several blocks is summed once, on its first block
+  assign count_mag = plan.depthwise || row_in.meta.tag[TAG_PART_W-1:0] == '0;
+
+  // column of every row that the incoming word fills, by slices per weight element
+  slice_t [LANES-1:0] column_slices[LANES];
+  logic   [LANES-1:0] column_enable[LANES];
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      for (int s = 0; s < LANES; s++) begin
+        column_slices[j][s] = row_in.word.slices[j];
+        column_enable[j][s] = s == int'(lane);
+        if (slice_log2 == 2'd1) begin
+          column_slices[j][s] = row_in.word.slices[(2*j+s%2)%LANES];
+          column_enable[j][s] = s / 2 == int'(lane) && j < LANES / 2;
+        end
+        if (slice_log2 == 2'd2) begin
+          column_slices[j][s] = row_in.word.slices[(4*j+s%4)%LANES];
+          column_enable[j][s] = s / 4 == int'(lane) && j < LANES / 4;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && plan.depthwise) begin
+      store_slices[write_buf][0] <= row_in.word.slices;
+      store_res[write_buf][0] <= row_in.word.elem_res;
+    end
+    for (int j = 0; j < LANES; j++) begin
+      for (int s = 0; s < LANES; s++) begin
+        if (take && !plan.depthwise && column_enable[j][s]) begin
+          store_slices[write_buf][j][s] <= column_slices[j][s];
+        end
+      end
+      if (take && !plan.depthwise) begin
+        if (lane == '0) store_res[write_buf][j] <= (2 * LANES)'(row_in.word.elem_res[j]);
+        else store_res[write_buf][j][lane[4:0]] <= row_in.word.elem_res[j];
+      end
+    end
+    if (take && row_in.meta.last) begin
+      info[write_buf] <= '{
+          part: row_in.meta.tag[TAG_PART_W-1:0],
+          tile_end: row_in.meta.tag[TAG_TILE_END]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_buf <= 1'b0;
+      lane <= '0;
+    end else if (take) begin
+      lane <= row_in.meta.last ? '0 : lane + 1'b1;
+      if (row_in.meta.last) write_buf <= !write_buf;
+    end
+  end
+
+  // READ SIDE
+  logic [       1:0] held;
+  logic [ROWS_W-1:0] first_row;
+  logic [ROWS_W-1:0] row_count;
+  logic [ROWS_W-1:0] offset;
+  logic [       4:0] read_row;
+  logic              load;
+  logic              two;
+  logic [ROWS_W-1:0] advance;
+  logic              buffer_done;
+  logic [       2:0] common_log2;
+
+  assign common_log2 = plan.act_elems_log2 < plan.wgt_elems_log2 ? plan.act_elems_log2
+      : plan.wgt_elems_log2;
+  assign row_count = plan.depthwise ? ROWS_W'(1) : ROWS_W'(1) << common_log2;
+  assign first_row = plan.depthwise ? '0 : ROWS_W'(info[read_buf].part) << plan.act_elems_log2;
+  assign read_row = 5'(first_row + offset);
+  assign load = held == 2'b00 || ring_ok;
+  assign two = row_count - offset >= ROWS_W'(2);
+  assign advance = two ? ROWS_W'(2) : ROWS_W'(1);
+  assign buffer_done = load && full[read_buf] && offset + advance == row_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      full <= '0;
+      read_buf <= 1'b0;
+      offset <= '0;
+    end else begin
+      if (take && row_in.meta.last) full[write_buf] <= 1'b1;
+      if (buffer_done) begin
+        full[read_buf] <= 1'b0;
+        read_buf <= !read_buf;
+        offset <= '0;
+      end else if (load && full[read_buf]) begin
+        offset <= offset + advance;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) held <= 2'b00;
+    else if (load) held <= full[read_buf] ? (two ? 2'b11 : 2'b01) : 2'b00;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load && full[read_buf]) begin
+      for (int r = 0; r < 2; r++) begin
+        row[r].slices <= store_slices[read_buf][read_row+5'(r)];
+        row[r].elem_res <= store_res[read_buf][read_row+5'(r)];
+        row[r].group_last <= info[read_buf].tile_end && offset + ROWS_W'(r) + 1'b1 == row_count;
+        row[r].pass_last <= info[read_buf].tile_end && offset + ROWS_W'(r) + 1'b1 == row_count;
+      end
+    end
+  end
+
+  assign row_valid = held & {2{ring_ok}};
+
+  // MAGNITUDE SUMS
+  logic super_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      tile_in_super <= '0;
+      last_super <= '0;
+      super_seen <= 1'b0;
+    end else if (take && row_in.meta.first && row_in.meta.tag[TAG_FIRST_GROUP]) begin
+      super_seen <= 1'b1;
+      last_super <= row_in.meta.tag[7:TAG_SUPER_LSB];
+      tile_in_super <= super_seen && row_in.meta.tag[7:TAG_SUPER_LSB] == last_super ?
+          tile_in_super + 1'b1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int g = 0; g < LANES; g++) mag_acc[g] <= '0;
+    end else if (take) begin
+      if (tile_done) begin
+        for (int g = 0; g < LANES; g++) mag_acc[g] <= '0;
+      end else if (count_mag) begin
+        mag_acc[lane[4:0]] <= mag_acc[lane[4:0]] + 32'(row_in.word.mag_sum);
+      end
+    end
+  end
+
+  // A depthwise word holds one tap of every channel of the group, so its sum bounds each
+  // of them and every channel gets the group's total.
+  logic [31:0] mag_final;
+  assign mag_final = mag_acc[lane[4:0]] + (count_mag ? 32'(row_in.word.mag_sum) : '0);
+
+  always_ff @(posedge clk) begin
+    if (take && tile_done) begin
+      for (int g = 0; g < LANES; g++) mag_out[g] <= plan.depthwise ? mag_final : mag_acc[g];
+      mag_out[lane[4:0]] <= mag_final;
+      mag_base <= 6'(tile_in_super << plan.wgt_elems_log2);
+    end
+  end
+
+  // One sum a cycle leaves after the tile's last weight word, and the next tile end
+  // waits if they have not all left.
+  logic [5:0] group_size;
+  assign group_size = 6'd1 << plan.wgt_elems_log2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      mag_busy  <= 1'b0;
+      mag_count <= '0;
+    end else if (take && tile_done) begin
+      mag_busy  <= 1'b1;
+      mag_count <= '0;
+    end else if (mag_busy) begin
+      mag_count <= mag_count + 1'b1;
+      if (mag_count == group_size - 1'b1) mag_busy <= 1'b0;
+    end
+  end
+
+  assign mag_valid = mag_busy;
+  assign mag_index = mag_base + mag_count;
+  assign mag_value = mag_out[mag_count[4:0]];
+  assign mag_last = mag_busy && mag_count == group_size - 1'b1;
+
+  assign idle = full == '0 && held == '0 && !mag_busy && lane == '0;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/monitor/jnp_monitor.sv

@@ -1,0 +1,1 @@
+rtl/recoder/jnp_recoder.sv

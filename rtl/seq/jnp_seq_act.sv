@@ -1,0 +1,226 @@
+// Walks the input patch of every tile and block and requests its activation words.
+module jnp_seq_act
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    // verilator lint_off UNUSEDSIGNAL
+    // The plan and the layer serve every walker, and each reads its own fields.
+    input layer_t     cfg,
+    input feed_plan_t plan,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic      tile_valid,
+    output logic      tile_pop,
+    input  tile_rec_t tile,
+
+    output logic                          item_valid,
+    input  logic                          item_ready,
+    output logic                          item_fetch,
+    output logic       [SPAD_WADDR_W-1:0] item_addr,
+    output prec_e                         item_prec,
+    output logic       [             1:0] item_widen,
+    output logic       [             1:0] item_part,
+    output word_meta_t                    item_meta,
+
+    output logic idle
+);
+
+  localparam int CALC_W = 24;  // signed word addresses and positions around padding
+  localparam int POS_W = 18;  // signed input rows and columns
+
+  typedef enum logic [2:0] {
+    ACT_IDLE,
+    ACT_ORIGIN,
+    ACT_PRODUCT,
+    ACT_SUM,
+    ACT_BASE,
+    ACT_PLANE,
+    ACT_LIMITS,
+    ACT_WORDS
+  } act_state_e;
+
+  act_state_e                    state;
+  logic        [           15:0] row_pitch;  // words per input row
+  logic signed [     CALC_W-1:0] step_x;
+  logic signed [     CALC_W-1:0] step_y;
+  logic signed [      POS_W-1:0] rows_end;  // past the last input row, rounded up to the stride
+  logic signed [      POS_W-1:0] cols_end;
+  logic signed [      POS_W-1:0] tile_y;  // input row of patch row 0
+  logic signed [      POS_W-1:0] tile_x;
+  logic signed [     CALC_W-1:0] tile_y_words;
+  logic signed [     CALC_W-1:0] tile_x_words;
+  logic signed [     CALC_W-1:0] tile_offset;
+  logic signed [     CALC_W-1:0] tile_addr;
+  logic signed [      POS_W-1:0] plane_y;
+  logic signed [      POS_W-1:0] plane_x;
+  logic signed [     CALC_W-1:0] plane_row_part;
+  logic signed [     CALC_W-1:0] plane_col_part;
+  logic signed [     CALC_W-1:0] row_addr;
+  logic signed [     CALC_W-1:0] addr;
+  logic        [      DIM_W-1:0] block;
+  logic        [            1:0] plane;
+  logic        [PATCH_DIM_W-1:0] col;
+  logic        [PATCH_DIM_W-1:0] row;
+  logic        [PATCH_DIM_W-1:0] row_first;  // patch rows of the plane that lie inside the image
+  logic        [PATCH_DIM_W-1:0] row_stop;
+  logic        [PATCH_DIM_W-1:0] col_first;
+  logic        [PATCH_DIM_W-1:0] col_stop;
+
+  // LAYER CONSTANTS
+  always_ff @(posedge clk) begin
+    row_pitch <= 16'(cfg.in_w * plan.act_words);
+    step_x <= CALC_W'(plan.act_words) <<< plan.stride2;
+    step_y <= CALC_W'(row_pitch) <<< plan.stride2;
+    rows_end <= POS_W'(cfg.in_h) + POS_W'(plan.stride2);
+    cols_end <= POS_W'(cfg.in_w) + POS_W'(plan.stride2);
+  end
+
+  // PLANE AND BLOCK
+  logic                   y_odd;
+  logic                   x_odd;
+  logic [PATCH_DIM_W-1:0] plane_rows;
+  logic [PATCH_DIM_W-1:0] plane_cols;
+  logic                   last_plane;
+  logic                   last_block;
+  logic [      DIM_W-1:0] channel_block;
+  logic [      DIM_W-1:0] stored_word;
+  logic [            1:0] part;
+
+  assign y_odd = plane[1];
+  assign x_odd = plane[0];
+  assign plane_rows = y_odd ? plan.rows_odd : plan.rows_even;
+  assign plane_cols = x_odd ? plan.cols_odd : plan.cols_even;
+  assign last_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane) == 2'd0;
+  assign last_block = plan.depthwise || block == plan.blocks - 1'b1;
+
+  // A depthwise tile reads the one block of its channel group, possibly half or a quarter
+  // of a stored word when the activations are widened.
+  assign channel_block = plan.depthwise ? tile.c0 >> plan.wgt_elems_log2 : block;
+  assign stored_word = channel_block >> plan.act_widen;
+  assign part = 2'(channel_block) & ((2'd1 << plan.act_widen) - 2'd1);
+
+  // LIMITS
+  // Patch rows before the image or past it are padding, found once per plane so that
+  // a word request only compares counters.
+  function automatic logic [PATCH_DIM_W-1:0] clip(input logic signed [POS_W-1:0] count);
+    if (count < 0) return '0;
+    if (count > POS_W'(255)) return '1;
+    return PATCH_DIM_W'(count);
+  endfunction
+
+  // WALK
+  logic last_col;
+  logic last_row;
+
+  assign last_col = col == plane_cols - 1'b1;
+  assign last_row = row == plane_rows - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state <= ACT_IDLE;
+    end else begin
+      case (state)
+        ACT_IDLE:    if (tile_valid) state <= ACT_ORIGIN;
+        ACT_ORIGIN:  state <= ACT_PRODUCT;
+        ACT_PRODUCT: state <= ACT_SUM;
+        ACT_SUM:     state <= ACT_BASE;
+        ACT_BASE:    state <= ACT_PLANE;
+        ACT_PLANE:   state <= ACT_LIMITS;
+        ACT_LIMITS:  state <= ACT_WORDS;
+        ACT_WORDS: begin
+          if (item_ready && last_col && last_row) begin
+            state <= last_plane && last_block ? ACT_IDLE : ACT_PLANE;
+          end
+        end
+        default:     state <= ACT_IDLE;
+      endcase
+    end
+  end
+
+  assign tile_pop = state == ACT_WORDS && item_ready && last_col && last_row && last_plane
+      && last_block;
+
+  always_ff @(posedge clk) begin
+    case (state)
+      ACT_ORIGIN: begin
+        tile_y <= (POS_W'(tile.y0) <<< plan.stride2) - POS_W'(cfg.pad_top);
+        tile_x <= (POS_W'(tile.x0) <<< plan.stride2) - POS_W'(cfg.pad_left);
+        block  <= '0;
+        plane  <= '0;
+      end
+      ACT_PRODUCT: begin
+        tile_y_words <= CALC_W'(tile_y * $signed({1'b0, row_pitch}));
+        tile_x_words <= CALC_W'(tile_x * $signed({1'b0, plan.act_words}));
+      end
+      ACT_SUM:  tile_offset <= tile_y_words + tile_x_words;
+      ACT_BASE: tile_addr <= tile_offset + CALC_W'(cfg.act_base >> 4);
+      ACT_PLANE: begin
+        plane_y <= tile_y + POS_W'(y_odd);
+        plane_x <= tile_x + POS_W'(x_odd);
+        plane_row_part <= tile_addr + (y_odd ? CALC_W'(row_pitch) : '0);
+        plane_col_part <= CALC_W'(stored_word) + (x_odd ? CALC_W'(plan.act_words) : '0);
+      end
+      ACT_LIMITS: begin
+        row_first <= plane_y < 0 ? clip(
+            (~plane_y + POS_W'(plan.stride2) + 1'b1) >>> plan.stride2
+        ) : '0;
+        row_stop <= clip((rows_end - plane_y) >>> plan.stride2);
+        col_first <= plane_x < 0 ? clip(
+            (~plane_x + POS_W'(plan.stride2) + 1'b1) >>> plan.stride2
+        ) : '0;
+        col_stop <= clip((cols_end - plane_x) >>> plan.stride2);
+        row_addr <= plane_row_part + plane_col_part;
+        addr <= plane_row_part + plane_col_part;
+        row <= '0;
+        col <= '0;
+      end
+      ACT_WORDS: begin
+        if (item_ready) begin
+          if (!last_col) begin
+            col  <= col + 1'b1;
+            addr <= addr + step_x;
+          end else if (!last_row) begin
+            col <= '0;
+            row <= row + 1'b1;
+            row_addr <= row_addr + step_y;
+            addr <= row_addr + step_y;
+          end else begin
+            plane <= following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
+            if (last_plane) block <= block + 1'b1;
+          end
+        end
+      end
+      default:  ;
+    endcase
+  end
+
+  // WORD REQUEST
+  logic first_word;
+  logic last_word;
+
+  assign first_word = plane == '0 && row == '0 && col == '0;
+  assign last_word  = last_plane && last_row && last_col;
+
+  assign item_valid = state == ACT_WORDS;
+  assign item_fetch = row >= row_first && row < row_stop && col >= col_first && col < col_stop;
+  assign item_addr  = SPAD_WADDR_W'(addr);
+  assign item_prec  = cfg.act_prec;
+  assign item_widen = plan.act_widen;
+  assign item_part  = part;
+
+  always_comb begin
+    item_meta = '0;
+    item_meta.operand = 1'b0;
+    item_meta.first = first_word;
+    item_meta.last = last_word;
+    item_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
+    item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0;
+    item_meta.tag[TAG_TILE_END] = last_block;
+  end
+
+  assign idle = state == ACT_IDLE;
+
+endmodule

@@ -1,0 +1,151 @@
+// Fetches operand words in order, inserting zero words, and widens them for the recoder.
+module jnp_seq_fetch
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // WORD REQUESTS
+    input  logic                          item_valid,
+    output logic                          item_ready,
+    input  logic                          item_fetch,  // 0: a zero word without a fetch
+    input  logic       [SPAD_WADDR_W-1:0] item_addr,
+    input  prec_e                         item_prec,   // as stored
+    input  logic       [             1:0] item_widen,  // log2 of recoded words per stored word
+    input  logic       [             1:0] item_part,   // which of them
+    input  word_meta_t                    item_meta,
+
+    jnp_spad_if.client spad,
+    jnp_word_if.src    out,
+
+    output logic idle
+);
+
+  localparam int PTR_W = $clog2(FETCH_DEPTH);
+
+  typedef struct packed {
+    logic       fetch;
+    prec_e      prec;
+    logic [1:0] widen;
+    logic [1:0] part;
+    word_meta_t meta;
+  } slot_t;
+
+  // RESERVED SLOTS
+  slot_t                     slot_mem   [FETCH_DEPTH];
+  logic  [  SPAD_WORD_W-1:0] data_mem   [FETCH_DEPTH];
+  logic  [        PTR_W-1:0] slot_wr;
+  logic  [        PTR_W-1:0] slot_rd;
+  logic  [FETCH_COUNT_W-1:0] slot_count;
+  logic  [        PTR_W-1:0] data_wr;
+  logic  [        PTR_W-1:0] data_rd;
+  logic  [FETCH_COUNT_W-1:0] data_count;
+  logic  [FETCH_COUNT_W-1:0] in_flight;
+  logic                      live;
+  logic                      has_room;
+  logic                      take;
+  logic                      pop;
+  logic                      fetched;
+  slot_t                     head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  // A slot is reserved when the word is requested, so read data always has a place
+  // to land although the scratchpad cannot be stalled. A request still open when a flush
+  // starts stays valid for that cycle, and its data is dropped like any other in flight.
+  assign has_room = slot_count < FETCH_COUNT_W'(FETCH_DEPTH) && live;
+  assign spad.req_valid = item_valid && item_fetch && has_room;
+  assign spad.req_write = 1'b0;
+  assign spad.req_addr = item_addr;
+  assign spad.req_wdata = '0;
+  assign spad.req_wmask = '0;
+  assign item_ready = has_room && (!item_fetch || spad.req_ready);
+  assign take = item_valid && item_ready;
+  assign fetched = spad.rsp_valid && !flush;
+
+  assign head = slot_mem[slot_rd];
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      slot_mem[slot_wr] <= '{
+          fetch: item_fetch,
+          prec: item_prec,
+          widen: item_widen,
+          part: item_part,
+          meta: item_meta
+      };
+    end
+    if (fetched) data_mem[data_wr] <= spad.rsp_rdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      slot_wr <= '0;
+      slot_rd <= '0;
+      slot_count <= '0;
+      data_wr <= '0;
+      data_rd <= '0;
+      data_count <= '0;
+    end else begin
+      if (take) slot_wr <= slot_wr + 1'b1;
+      if (pop) slot_rd <= slot_rd + 1'b1;
+      slot_count <= slot_count + FETCH_COUNT_W'(take) - FETCH_COUNT_W'(pop);
+      if (fetched) data_wr <= data_wr + 1'b1;
+      if (pop && head.fetch) data_rd <= data_rd + 1'b1;
+      data_count <= data_count + FETCH_COUNT_W'(fetched) - FETCH_COUNT_W'(pop && head.fetch);
+    end
+  end
+
+  // Reads accepted before a flush still return, and are dropped.
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_flight <= '0;
+    else
+      in_flight <= in_flight + FETCH_COUNT_W'(spad.req_valid && spad.req_ready)
+                      - FETCH_COUNT_W'(spad.rsp_valid);
+  end
+
+  // WIDENING
+  function automatic logic [SPAD_WORD_W-1:0] widen(input logic [SPAD_WORD_W-1:0] data,
+                                                   input prec_e prec, input logic [1:0] ratio,
+                                                   input logic [1:0] part);
+    logic [SPAD_WORD_W-1:0] wide;
+    wide = data;
+    if (prec == PREC_INT4 && ratio == 2'd1) begin
+      for (int e = 0; e < 16; e++) wide[e*8+:8] = 8'($signed(data[(int'(part[0])*16+e)*4+:4]));
+    end else if (prec == PREC_INT4 && ratio == 2'd2) begin
+      for (int e = 0; e < 8; e++) wide[e*16+:16] = 16'($signed(data[(int'(part)*8+e)*4+:4]));
+    end else if (prec == PREC_INT8 && ratio == 2'd1) begin
+      for (int e = 0; e < 8; e++) wide[e*16+:16] = 16'($signed(data[(int'(part[0])*8+e)*8+:8]));
+    end
+    return wide;
+  endfunction
+
+  function automatic prec_e widened(input prec_e prec, input logic [1:0] ratio);
+    return prec_e'(2'(prec) + ratio);
+  endfunction
+
+  // OUTPUT REGISTER
+  assign pop = slot_count != '0 && (!head.fetch || data_count != '0) && (!out.valid || out.ready)
+               && !flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) out.valid <= 1'b0;
+    else if (!out.valid || out.ready) out.valid <= pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      out.data <= head.fetch ? widen(data_mem[data_rd], head.prec, head.widen, head.part) : '0;
+      out.prec <= widened(head.prec, head.widen);
+      out.meta <= head.meta;
+    end
+  end
+
+  assign idle = slot_count == '0 && in_flight == '0 && !out.valid;
+
+endmodule

@@ -1,0 +1,180 @@
+// Derives the tile shape and patch geometry of a layer.
+module jnp_seq_plan
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       start,
+    // verilator lint_off UNUSEDSIGNAL
+    // The plan needs the shape fields of the layer only.
+    input  layer_t     cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       ready,
+    output feed_plan_t plan
+);
+
+  typedef enum logic [2:0] {
+    PLAN_IDLE,
+    PLAN_LAYER,
+    PLAN_SHAPE,
+    PLAN_SIZE,
+    PLAN_CHECK,
+    PLAN_OFFSETS,
+    PLAN_READY
+  } plan_state_e;
+
+  plan_state_e                   state;
+  logic        [            2:0] candidate;
+  logic        [PATCH_DIM_W-1:0] patch_rows;
+  logic        [           16:0] patch_size;
+  logic        [           15:0] even_size;
+  logic        [           15:0] odd_size;
+
+  // CONTROL
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= PLAN_IDLE;
+    end else if (start) begin
+      state <= PLAN_LAYER;
+    end else begin
+      case (state)
+        PLAN_LAYER:   state <= PLAN_SHAPE;
+        PLAN_SHAPE:   state <= PLAN_SIZE;
+        PLAN_SIZE:    state <= PLAN_CHECK;
+        PLAN_CHECK:   state <= patch_size <= 17'(PATCH_WORDS) ? PLAN_OFFSETS : PLAN_SHAPE;
+        PLAN_OFFSETS: state <= PLAN_READY;
+        default:      state <= state;
+      endcase
+    end
+  end
+
+  assign ready = state == PLAN_READY;
+
+  // LAYER FIELDS
+  logic [2:0] act_stored_log2;
+  logic [2:0] wgt_stored_log2;
+  logic [2:0] shared_log2;
+  logic       depthwise;
+
+  assign act_stored_log2 = elems_log2(cfg.act_prec);
+  assign wgt_stored_log2 = elems_log2(cfg.wgt_prec);
+  assign shared_log2 = act_stored_log2 < wgt_stored_log2 ? act_stored_log2 : wgt_stored_log2;
+  assign depthwise = cfg.layer_type == LAYER_DWCONV;
+
+  always_ff @(posedge clk) begin
+    if (state == PLAN_LAYER) begin
+      plan.depthwise <= depthwise;
+      plan.stride2 <= cfg.stride == 2'd2;
+      plan.taps <= 6'(cfg.kernel_h * cfg.kernel_w);
+      plan.act_words <= (cfg.in_c + (DIM_W'(1) << act_stored_log2) - 1) >> act_stored_log2;
+      plan.wgt_words <= (cfg.in_c + (DIM_W'(1) << wgt_stored_log2) - 1) >> wgt_stored_log2;
+
+      // Depthwise lanes pair channel c of both operands, so the narrower operand is
+      // sign-extended to the wider precision.
+      if (depthwise) begin
+        plan.act_prec <= cfg.act_prec > cfg.wgt_prec ? cfg.act_prec : cfg.wgt_prec;
+        plan.wgt_prec <= cfg.act_prec > cfg.wgt_prec ? cfg.act_prec : cfg.wgt_prec;
+        plan.act_widen <= 2'(act_stored_log2 - shared_log2);
+        plan.wgt_widen <= 2'(wgt_stored_log2 - shared_log2);
+        plan.act_elems_log2 <= shared_log2;
+        plan.wgt_elems_log2 <= shared_log2;
+        plan.subgroups_log2 <= 2'd0;
+        plan.split_log2 <= 2'd0;
+        plan.blocks <= (cfg.in_c + (DIM_W'(1) << shared_log2) - 1) >> shared_log2;
+        plan.channels <= cfg.in_c;
+      end else begin
+        plan.act_prec <= cfg.act_prec;
+        plan.wgt_prec <= cfg.wgt_prec;
+        plan.act_widen <= 2'd0;
+        plan.wgt_widen <= 2'd0;
+        plan.act_elems_log2 <= act_stored_log2;
+        plan.wgt_elems_log2 <= wgt_stored_log2;
+        plan.subgroups_log2 <= act_stored_log2 > wgt_stored_log2 ?
+            2'(act_stored_log2 - wgt_stored_log2) : 2'd0;
+        plan.split_log2 <= wgt_stored_log2 > act_stored_log2 ?
+            2'(wgt_stored_log2 - act_stored_log2) : 2'd0;
+        plan.blocks <= (cfg.in_c + (DIM_W'(1) << act_stored_log2) - 1) >> act_stored_log2;
+        plan.channels <= cfg.out_c;
+      end
+    end
+  end
+
+  // SHAPE CANDIDATES
+  // Start from 8x8, widen for a short output, narrow for a thin one, and step back
+  // toward 8x8 while the patch does not fit one half of the buffer.
+  logic [2:0] width_span;
+  logic [2:0] height_span;
+  logic [2:0] preferred;
+
+  assign width_span  = span_log2(cfg.out_w);
+  assign height_span = span_log2(cfg.out_h);
+
+  always_comb begin
+    preferred = 3'd6 - height_span > 3'd3 ? 3'd6 - height_span : 3'd3;
+    if (width_span < preferred) preferred = width_span;
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == PLAN_LAYER) candidate <= preferred;
+    else if (state == PLAN_CHECK && patch_size > 17'(PATCH_WORDS)) begin
+      candidate <= candidate > 3'd3 ? candidate - 3'd1 : candidate + 3'd1;
+    end
+  end
+
+  // PATCH SIZE OF A CANDIDATE
+  logic [PATCH_DIM_W-1:0] tile_rows;
+  logic [PATCH_DIM_W-1:0] tile_cols;
+  logic [PATCH_DIM_W-1:0] rows;
+  logic [PATCH_DIM_W-1:0] cols;
+  logic [PATCH_DIM_W-1:0] cols_even;
+
+  assign tile_rows = PATCH_DIM_W'(NUM_PE >> candidate);
+  assign tile_cols = PATCH_DIM_W'(1) << candidate;
+  assign rows = ((tile_rows - 1'b1) << plan.stride2) + PATCH_DIM_W'(cfg.kernel_h);
+  assign cols = ((tile_cols - 1'b1) << plan.stride2) + PATCH_DIM_W'(cfg.kernel_w);
+  assign cols_even = plan.stride2 ? (cols + 1'b1) >> 1 : cols;
+
+  always_ff @(posedge clk) begin
+    if (state == PLAN_SHAPE) begin
+      plan.width_log2 <= candidate;
+      patch_rows <= rows;
+      plan.rows_even <= plan.stride2 ? (rows + 1'b1) >> 1 : rows;
+      plan.rows_odd <= plan.stride2 ? rows >> 1 : '0;
+      plan.cols_even <= cols_even;
+      plan.cols_odd <= plan.stride2 ? cols >> 1 : '0;
+      // Below eight columns a fill group spans several tile rows, and a pitch congruent
+      // to the tile width keeps its eight words in eight different banks.
+      plan.pitch <= candidate >= 3'd3 ? cols_even
+          : cols_even + ((tile_cols - cols_even) & PATCH_DIM_W'(PATCH_BANKS - 1));
+    end
+    if (state == PLAN_SIZE) begin
+      patch_size <= 17'(patch_rows * plan.pitch) << plan.stride2;
+      even_size  <= plan.rows_even * plan.pitch;
+      odd_size   <= plan.rows_odd * plan.pitch;
+    end
+  end
+
+  // OFFSETS OF THE CHOSEN SHAPE
+  always_ff @(posedge clk) begin
+    if (state == PLAN_OFFSETS) begin
+      plan.plane_base[0] <= '0;
+      plan.plane_base[1] <= PATCH_ADDR_W'(even_size);
+      plan.plane_base[2] <= PATCH_ADDR_W'(even_size << 1);
+      plan.plane_base[3] <= PATCH_ADDR_W'((even_size << 1) + odd_size);
+      for (int i = 0; i < PATCH_BANKS; i++) begin
+        logic [PATCH_ADDR_W-1:0] lane_row;
+        logic [PATCH_ADDR_W-1:0] group_row;
+        logic [PATCH_ADDR_W-1:0] column_mask;
+        column_mask = (PATCH_ADDR_W'(1) << plan.width_log2) - 1'b1;
+        lane_row = PATCH_ADDR_W'(i) >> plan.width_log2;
+        group_row = PATCH_ADDR_W'(8 * i) >> plan.width_log2;
+        plan.lane_offset[i] <= PATCH_ADDR_W'(lane_row * plan.pitch)
+            + (PATCH_ADDR_W'(i) & column_mask);
+        plan.group_offset[i] <= PATCH_ADDR_W'(group_row * plan.pitch)
+            + (PATCH_ADDR_W'(8 * i) & column_mask);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,179 @@
+// Requests the weight words of every tile in transposer groups, in reduction order.
+module jnp_seq_wgt
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    // verilator lint_off UNUSEDSIGNAL
+    // The plan and the layer serve every walker, and each reads its own fields.
+    input layer_t     cfg,
+    input feed_plan_t plan,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic      tile_valid,
+    output logic      tile_pop,
+    // verilator lint_off UNUSEDSIGNAL
+    // Weights depend on the channels of a tile only.
+    input  tile_rec_t tile,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic                          item_valid,
+    input  logic                          item_ready,
+    output logic                          item_fetch,
+    output logic       [SPAD_WADDR_W-1:0] item_addr,
+    output prec_e                         item_prec,
+    output logic       [             1:0] item_widen,
+    output logic       [             1:0] item_part,
+    output word_meta_t                    item_meta,
+
+    output logic idle
+);
+
+  localparam int CALC_W = 24;
+
+  typedef enum logic [2:0] {
+    WGT_IDLE,
+    WGT_TILE,
+    WGT_BASE,
+    WGT_GROUP,
+    WGT_WORDS
+  } wgt_state_e;
+
+  wgt_state_e              state;
+  logic       [      15:0] channel_stride;  // words from one output channel to the next
+  logic       [CALC_W-1:0] channel_offset;
+  logic       [CALC_W-1:0] tile_base;
+  logic       [CALC_W-1:0] tap_base;
+  logic       [CALC_W-1:0] addr;
+  logic       [ DIM_W-1:0] block;
+  logic       [       5:0] tap;
+  logic       [       1:0] subgroup;
+  logic       [       5:0] lane;  // output channel within the group
+  logic       [ DIM_W-1:0] channel;
+
+  // LAYER CONSTANTS
+  always_ff @(posedge clk) begin
+    channel_stride <= 16'(plan.taps * plan.wgt_words);
+  end
+
+  // GROUP POSITION
+  logic [      5:0] group_size;
+  logic             last_lane;
+  logic             last_subgroup;
+  logic             last_tap;
+  logic             last_block;
+  logic             last_group;
+  logic [DIM_W-1:0] channel_block;
+  logic [DIM_W-1:0] stored_word;
+  logic [      1:0] part;
+  logic [      1:0] shared_part;
+
+  assign group_size = plan.depthwise ? 6'd1 : 6'd1 << plan.wgt_elems_log2;
+  assign last_lane = lane == group_size - 1'b1;
+  assign last_subgroup = subgroup == (2'd1 << plan.subgroups_log2) - 2'd1;
+  assign last_tap = tap == plan.taps - 1'b1;
+  assign last_block = plan.depthwise || block == plan.blocks - 1'b1;
+  assign last_group = last_subgroup && last_tap && last_block;
+
+  // A conv block narrower than a weight word reads the word once per block, and a
+  // depthwise group may take half or a quarter of a word when the weights are widened.
+  always_comb begin
+    channel_block = tile.c0 >> plan.wgt_elems_log2;
+    part = '0;
+    shared_part = 2'(block) & ((2'd1 << plan.split_log2) - 2'd1);
+    if (plan.depthwise) begin
+      stored_word = channel_block >> plan.wgt_widen;
+      part = 2'(channel_block) & ((2'd1 << plan.wgt_widen) - 2'd1);
+    end else if (plan.split_log2 != '0) begin
+      stored_word = block >> plan.split_log2;
+    end else begin
+      stored_word = (block << plan.subgroups_log2) | DIM_W'(subgroup);
+    end
+  end
+
+  // WALK
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state <= WGT_IDLE;
+    end else begin
+      case (state)
+        WGT_IDLE:  if (tile_valid) state <= WGT_TILE;
+        WGT_TILE:  state <= WGT_BASE;
+        WGT_BASE:  state <= WGT_GROUP;
+        WGT_GROUP: state <= WGT_WORDS;
+        WGT_WORDS: begin
+          if (item_ready && last_lane) state <= last_group ? WGT_IDLE : WGT_GROUP;
+        end
+        default:   state <= WGT_IDLE;
+      endcase
+    end
+  end
+
+  assign tile_pop = state == WGT_WORDS && item_ready && last_lane && last_group;
+
+  always_ff @(posedge clk) begin
+    case (state)
+      WGT_TILE: begin
+        channel_offset <= plan.depthwise ? '0 : CALC_W'(tile.c0 * channel_stride);
+        block <= '0;
+        tap <= '0;
+        subgroup <= '0;
+      end
+      WGT_BASE: begin
+        tile_base <= channel_offset + CALC_W'(cfg.wgt_base >> 4);
+        tap_base  <= channel_offset + CALC_W'(cfg.wgt_base >> 4);
+      end
+      WGT_GROUP: begin
+        addr <= tap_base + CALC_W'(stored_word);
+        lane <= '0;
+        channel <= tile.c0;
+      end
+      WGT_WORDS: begin
+        if (item_ready) begin
+          lane <= lane + 1'b1;
+          channel <= channel + 1'b1;
+          addr <= addr + CALC_W'(channel_stride);
+          if (last_lane) begin
+            if (!last_subgroup) begin
+              subgroup <= subgroup + 1'b1;
+            end else if (!last_tap) begin
+              subgroup <= '0;
+              tap <= tap + 1'b1;
+              tap_base <= tap_base + CALC_W'(plan.wgt_words);
+            end else begin
+              subgroup <= '0;
+              tap <= '0;
+              tap_base <= tile_base;
+              block <= block + 1'b1;
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // WORD REQUEST
+  assign item_valid = state == WGT_WORDS;
+  assign item_fetch = channel < plan.channels && stored_word < plan.wgt_words;
+  assign item_addr  = SPAD_WADDR_W'(addr);
+  assign item_prec  = cfg.wgt_prec;
+  assign item_widen = plan.wgt_widen;
+  assign item_part  = part;
+
+  always_comb begin
+    item_meta = '0;
+    item_meta.operand = 1'b1;
+    item_meta.first = lane == '0;
+    item_meta.last = last_lane;
+    item_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
+    item_meta.tag[TAG_FIRST_GROUP] = block == '0 && tap == '0 && subgroup == '0;
+    item_meta.tag[TAG_TILE_END] = last_group;
+    item_meta.tag[TAG_PART_W-1:0] = shared_part;
+  end
+
+  assign idle = state == WGT_IDLE;
+
+endmodule

@@ -1,0 +1,210 @@
+// Checkers of the distribution network: ring flow control, credits, lanes and buffers.
+module jnp_dist_sva
+  import jnp_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 flush,
+    input logic [            1:0]               row_valid,
+    input logic                                 ring_ok,
+    input logic [QUEUE_LANES-1:0]               q_valid,
+    input logic [QUEUE_LANES-1:0][PE_IDX_W-1:0] q_pe,
+    input logic                                 row_in_ready,
+    input logic                                 word_in_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); rows_with_ring_ok_a :
+  assert property (row_valid != '0 |-> ring_ok)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("ring rows sent while ring_ok is low");
+  end
+
+  rows_in_order_a :
+  assert property (row_valid[1] |-> row_valid[0])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("row 1 sent without row 0");
+  end
+
+  for (genvar a = 0; a < QUEUE_LANES; a++) begin : g_lane
+    for (genvar b = a + 1; b < QUEUE_LANES; b++) begin : g_other
+      distinct_pe_a :
+      assert property (q_valid[a] && q_valid[b] |-> q_pe[a] != q_pe[b])
+      else begin
+        jnp_sva_pkg::failures++;
+        $error("lanes %0d and %0d both fill PE %0d", a, b, q_pe[a]);
+      end
+    end
+  end
+
+  flush_drains_a :
+  assert property (flush |-> row_in_ready && word_in_ready)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("words refused during a flush");
+  end
+
+endmodule
+
+module jnp_dist_patch_sva
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              flush,
+    input logic [       2:0] credit    [NUM_PE],
+    input logic [NUM_PE-1:0] spend,
+    input logic [NUM_PE-1:0] q_pop,
+    input logic              take,
+    input logic              first,
+    input logic              last,
+    input logic [       1:0] half_full,
+    input logic              write_half,
+    input logic              read_half,
+    input logic              issue,
+    input logic              at_start,
+    input logic              at_end
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // CREDITS
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
+    credit_bound_a :
+    assert property (credit[p] <= 3'(QUEUE_DEPTH))
+    else begin
+      jnp_sva_pkg::failures++;
+      $error("PE %0d holds %0d credits", p, credit[p]);
+    end
+
+    credit_spent_a :
+    assert property (spend[p] |-> credit[p] != '0)
+    else begin
+      jnp_sva_pkg::failures++;
+      $error("queue word sent to PE %0d without a credit", p);
+    end
+
+    credit_returned_a :
+    assert property (q_pop[p] |-> credit[p] - 3'(spend[p]) < 3'(QUEUE_DEPTH))
+    else begin
+      jnp_sva_pkg::failures++;
+      $error("PE %0d returned a credit it did not hold", p);
+    end
+  end
+
+  // PATCH HALVES
+  write_free_half_a :
+  assert property (take |-> !half_full[write_half])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("patch word written into a full half");
+  end
+
+  read_full_half_a :
+  assert property (issue |-> half_full[read_half])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("queue words read from a half that is not full");
+  end
+
+  patch_order_a :
+  assert property (take |-> (first == at_start) && (last == at_end))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("patch word order differs from the plan: first %b last %b", first, last);
+  end
+
+endmodule
+
+module jnp_dist_rows_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       take,
+    input logic       last,
+    input logic       depthwise,
+    input logic [5:0] lane,
+    input logic [5:0] group_size,
+    input logic       mag_valid,
+    input logic [5:0] mag_index,
+    input logic       mag_last
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush); group_size_a :
+  assert property (take |-> (last == (depthwise || lane == group_size - 1'b1)) && lane < group_size)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("transposer group of the wrong size ends at lane %0d", lane);
+  end
+
+  mag_index_a :
+  assert property (mag_valid && $past(
+      mag_valid && !mag_last
+  ) |-> mag_index == $past(
+      mag_index
+  ) + 1'b1)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("magnitude sums of a tile out of order");
+  end
+
+  mag_last_a :
+  assert property (mag_valid |-> mag_last == ((mag_index + 1'b1) % group_size == '0))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("magnitude sum %0d marked last %b", mag_index, mag_last);
+  end
+
+endmodule
+
+bind jnp_dist jnp_dist_sva u_dist_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (ctl.flush),
+    .row_valid    (ring.row_valid),
+    .ring_ok      (ring.ring_ok),
+    .q_valid      (ring.q_valid),
+    .q_pe         (ring.q_pe),
+    .row_in_ready (row_in.ready),
+    .word_in_ready(word_in.ready)
+);
+
+bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .credit    (credit),
+    .spend     (spend),
+    .q_pop     (q_pop),
+    .take      (take),
+    .first     (word_in.meta.first),
+    .last      (word_in.meta.last),
+    .half_full (half_full),
+    .write_half(write_half),
+    .read_half (read_half),
+    .issue     (issue),
+    .at_start  (plane == '0 && row == '0 && col == '0),
+    .at_end    (next_plane == '0 && row == plane_rows - 1'b1 && col == plane_cols - 1'b1)
+);
+
+bind jnp_dist_rows jnp_dist_rows_sva u_rows_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .take      (take),
+    .last      (row_in.meta.last),
+    .depthwise (plan.depthwise),
+    .lane      (lane),
+    .group_size(group_size),
+    .mag_valid (mag_valid),
+    .mag_index (mag_index),
+    .mag_last  (mag_last)
+);

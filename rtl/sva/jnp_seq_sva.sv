@@ -1,0 +1,241 @@
+// Checkers of the loop sequencer: stream handshakes, fetch slots and tile records.
+module jnp_seq_sva
+  import jnp_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          flush,
+    input logic                          row_valid,
+    input logic                          row_ready,
+    input logic       [ SPAD_WORD_W-1:0] row_data,
+    input word_meta_t                    row_meta,
+    input logic                          word_valid,
+    input logic                          word_ready,
+    input logic       [ SPAD_WORD_W-1:0] word_data,
+    input word_meta_t                    word_meta,
+    input logic                          tile_valid,
+    input logic                          tile_ready,
+    input tile_t                         tile,
+    input logic                          row_req_valid,
+    input logic                          row_req_ready,
+    input logic       [SPAD_WADDR_W-1:0] row_req_addr,
+    input logic                          row_req_write,
+    input logic                          word_req_valid,
+    input logic                          word_req_ready,
+    input logic       [SPAD_WADDR_W-1:0] word_req_addr,
+    input logic                          word_req_write,
+    input logic                          choice_valid,
+    input logic                          choice_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // HANDSHAKES
+  jnp_handshake_sva #(
+      .WIDTH(SPAD_WORD_W + $bits(word_meta_t))
+  ) u_row_sva (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .valid(row_valid),
+      .ready(row_ready),
+      .data ({row_data, row_meta})
+  );
+
+  jnp_handshake_sva #(
+      .WIDTH(SPAD_WORD_W + $bits(word_meta_t))
+  ) u_word_sva (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .valid(word_valid),
+      .ready(word_ready),
+      .data ({word_data, word_meta})
+  );
+
+  jnp_handshake_sva #(
+      .WIDTH($bits(tile_t))
+  ) u_tile_sva (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .valid(tile_valid),
+      .ready(tile_ready),
+      .data (tile)
+  );
+
+  jnp_handshake_sva #(
+      .WIDTH(SPAD_WADDR_W + 1)
+  ) u_row_req_sva (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .valid(row_req_valid),
+      .ready(row_req_ready),
+      .data ({row_req_addr, row_req_write})
+  );
+
+  jnp_handshake_sva #(
+      .WIDTH(SPAD_WADDR_W + 1)
+  ) u_word_req_sva (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .valid(word_req_valid),
+      .ready(word_req_ready),
+      .data ({word_req_addr, word_req_write})
+  );
+
+  // REQUESTS AND TILES
+  reads_only_a :
+  assert property ((row_req_valid || word_req_valid) |-> !row_req_write && !word_req_write)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("the sequencer requested a write");
+  end
+
+  choice_taken_when_offered_a :
+  assert property (choice_ready |-> choice_valid)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("choice taken while none is offered");
+  end
+
+  tile_has_pixels_a :
+  assert property (tile_valid |-> tile.pe_active != '0 && !tile.mode_w && !tile.high_first)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile descriptor without active PEs or in a mode that is not built");
+  end
+
+endmodule
+
+module jnp_seq_fetch_sva
+  import jnp_feed_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     flush,
+    input logic [FETCH_COUNT_W-1:0] slot_count,
+    input logic [FETCH_COUNT_W-1:0] data_count,
+    input logic [FETCH_COUNT_W-1:0] in_flight,
+    input logic                     rsp_valid,
+    input logic                     pop,
+    input logic                     head_fetch
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // every read in flight and every word waiting holds a reserved slot
+  slots_bound_a :
+  assert property (disable iff (!rst_n || flush) slot_count <= FETCH_COUNT_W'(FETCH_DEPTH)
+                   && {1'b0, data_count} + {1'b0, in_flight} <= {1'b0, slot_count})
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("fetch slots out of bounds: %0d slots, %0d words, %0d in flight", slot_count,
+           data_count, in_flight);
+  end
+
+  response_expected_a :
+  assert property (rsp_valid |-> in_flight != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("read data returned without a read in flight");
+  end
+
+  response_has_slot_a :
+  assert property (rsp_valid && !flush |-> data_count < slot_count)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("read data returned without a reserved slot");
+  end
+
+  data_before_pop_a :
+  assert property (pop && head_fetch |-> data_count != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("fetched word passed on before its data returned");
+  end
+
+endmodule
+
+module jnp_seq_queue_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic push,
+    input logic full,
+    input logic pop,
+    input logic valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush); queue_push_a :
+  assert property (push |-> !full)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile record pushed into a full queue");
+  end
+
+  queue_pop_a :
+  assert property (pop |-> valid)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile record popped from an empty queue");
+  end
+
+endmodule
+
+bind jnp_seq jnp_seq_sva u_seq_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (ctl.flush),
+    .row_valid     (row_out.valid),
+    .row_ready     (row_out.ready),
+    .row_data      (row_out.data),
+    .row_meta      (row_out.meta),
+    .word_valid    (word_out.valid),
+    .word_ready    (word_out.ready),
+    .word_data     (word_out.data),
+    .word_meta     (word_out.meta),
+    .tile_valid    (tile.valid),
+    .tile_ready    (tile.ready),
+    .tile          (tile.tile),
+    .row_req_valid (spad_row.req_valid),
+    .row_req_ready (spad_row.req_ready),
+    .row_req_addr  (spad_row.req_addr),
+    .row_req_write (spad_row.req_write),
+    .word_req_valid(spad_word.req_valid),
+    .word_req_ready(spad_word.req_ready),
+    .word_req_addr (spad_word.req_addr),
+    .word_req_write(spad_word.req_write),
+    .choice_valid  (choice.valid),
+    .choice_ready  (choice.ready)
+);
+
+bind jnp_seq_fetch jnp_seq_fetch_sva u_fetch_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .slot_count(slot_count),
+    .data_count(data_count),
+    .in_flight (in_flight),
+    .rsp_valid (spad.rsp_valid),
+    .pop       (pop),
+    .head_fetch(head.fetch)
+);
+
+bind jnp_seq_queue jnp_seq_queue_sva u_queue_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .push (push),
+    .full (full),
+    .pop  (pop),
+    .valid(valid)
+);
