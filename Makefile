@@ -84,3 +84,10 @@ FORCE:
 
 clean:
 	rm -rf build/test build/lint build/elab
+
+# MUTANTS
+# Runs the rows of the units in MUTANT_UNITS, or every row when it is not set.
+.PHONY: mutants
+
+mutants: tools
+	dv/mutants/run.sh

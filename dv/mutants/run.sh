@@ -1,0 +1,219 @@
+#!/usr/bin/env bash
+set -uo pipefail
+cd "$(git rev-parse --show-toplevel)"
+
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+work=${MUTANT_DIR:-build/mutants}
+parallel=$(nproc)
+[ "${MUTANT_JOBS:-$parallel}" -lt "$parallel" ] && parallel=$MUTANT_JOBS
+max_waivers=2
+
+fail() {
+  echo "error: $*"
+  exit 1
+}
+
+[ -s "$table" ] || fail "no table $table"
+mapfile -t rows < <(grep -v '^#' "$table" | grep -v '^[[:space:]]*$')
+[ "${#rows[@]}" -gt 0 ] || fail "$table has no rows"
+
+# WAIVERS
+declare -A waived=()
+if [ -f "$waivers" ]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ -z $id || $id == '#'* ]] && continue
+    [ -n "$reason" ] || fail "waiver $id has no reason"
+    printf '%s\n' "${rows[@]}" | cut -f1 | grep -qx "$id" || fail "waiver $id names no row of $table"
+    waived[$id]=$reason
+  done <"$waivers"
+fi
+[ "${#waived[@]}" -le "$max_waivers" ] || fail "${#waived[@]} waivers, at most $max_waivers are allowed"
+
+# SELECTION
+selected=()
+if [ $# -gt 0 ]; then
+  for id in "$@"; do
+    row=$(printf '%s\n' "${rows[@]}" | awk -F'\t' -v id="$id" '$1 == id')
+    [ -n "$row" ] || fail "no row $id in $table"
+    selected+=("$row")
+  done
+elif [ -n "${MUTANT_UNITS+set}" ]; then
+  for unit in $MUTANT_UNITS; do
+    [ -f "rtl/$unit/$unit.f" ] || fail "no unit $unit"
+  done
+  for row in "${rows[@]}"; do
+    unit=$(cut -f3 <<<"$row")
+    [[ " $MUTANT_UNITS " == *" $unit "* ]] && selected+=("$row")
+  done
+else
+  selected=("${rows[@]}")
+fi
+
+# LOG MARKERS
+trim() {
+  sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$1"
+}
+
+# A build error is a compiler message with a file and line, and a failed check is a run-time
+# message followed by its simulation time.
+markers() {
+  NAME=$2 awk '
+    /^[^[:space:]]+:[0-9]+: error: / { build = 1 }
+    message && /^[[:space:]]+Time: [0-9]+/ { check = 1 }
+    { message = /^(ERROR|FATAL): / }
+    /^TEST FAILED/ { check = 1 }
+    {
+      text = $0
+      gsub(/^[[:space:]]+|[[:space:]]+$/, "", text)
+      if (text == "TEST PASSED " ENVIRON["NAME"]) passed = 1
+    }
+    END { print build + 0, check + 0, passed + 0 }' "$1"
+}
+
+# JUDGE ONE TEST
+judge() {
+  local folder=$1 test=$2 status build check passed
+  [ -f "$folder/$test.log" ] && [ -f "$folder/$test.rc" ] || { echo "no verdict|missing log"; return; }
+  status=$(<"$folder/$test.rc")
+  case $status in
+    124 | 137) echo "no verdict|wall-clock time-out"; return ;;
+  esac
+  read -r build check passed < <(markers "$folder/$test.log" "$test")
+
+  if [ "$build" = 1 ] && [ "$check" = 1 ]; then
+    echo "no verdict|both build errors and failed checks in the log"
+  elif [ "$build" = 1 ]; then
+    echo "no build|"
+  elif [ "$status" = 0 ] && [ "$passed" = 1 ]; then
+    echo "passed|"
+  elif [ "$check" = 1 ]; then
+    echo "killed|"
+  else
+    echo "no verdict|exit code $status without a failed check"
+  fi
+}
+
+# Untracked files are copied too, because a unit can be tested before it is committed.
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  git ls-files -z --cached --others --exclude-standard |
+    while IFS= read -r -d '' path; do [ -e "$path" ] && printf '%s\0' "$path"; done |
+    xargs -0 cp -P --parents -t "$1"
+}
+
+run_tests() {
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$1" --no-print-directory test \
+    T="$2" TEST_DIR=build/test NPROC="$3" >>"$1/make.log" 2>&1
+}
+
+# RUN ONE ROW
+run_row() {
+  local id class unit file line old new tests copy text found result verdict note test
+  IFS=$'\t' read -r id class unit file line old new tests <<<"$1"
+  copy=$work/$id
+  copy_tree "$copy"
+
+  # The old text is sought at its own line first, then as the one such line of the file.
+  text=$(sed -n "${line}p" "$copy/$file" 2>/dev/null)
+  if [ "$(trim "$text")" != "$old" ]; then
+    found=$(OLD="$old" awk '{ gsub(/^[[:space:]]+|[[:space:]]+$/, "") } $0 == ENVIRON["OLD"] { print FNR }' \
+      "$copy/$file" 2>/dev/null)
+    if [ -z "$found" ] || [ "$(wc -l <<<"$found")" -ne 1 ]; then
+      printf '%s\tline gone\t\t%s:%s\n' "$id" "$file" "$line" >"$copy/verdict"
+      return
+    fi
+    line=$found
+  fi
+
+  # APPLY
+  NEW="$new" awk -v target="$line" '
+    FNR == target { match($0, /^[[:space:]]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
+    { print }' "$copy/$file" >"$copy/$file.mutant"
+  if [ -z "$tests" ] || cmp -s "$copy/$file" "$copy/$file.mutant"; then
+    printf '%s\tno verdict\t\t%s:%s has no test or no change\n' "$id" "$file" "$line" >"$copy/verdict"
+    return
+  fi
+  mv "$copy/$file.mutant" "$copy/$file"
+
+  # TESTS
+  # The first kill ends the row. A build failure ends it too, since every test builds the same file.
+  verdict=survived
+  note=''
+  for test in ${tests//,/ }; do
+    run_tests "$copy" "$test" 1
+    result=$(judge "$copy/build/test" "$test")
+    case ${result%%|*} in
+      killed | "no build")
+        verdict=${result%%|*}
+        note=$test
+        break
+        ;;
+      "no verdict")
+        verdict="no verdict"
+        note="$test ${result#*|}"
+        ;;
+    esac
+  done
+
+  [ "$verdict" = survived ] && [ -n "${waived[$id]:-}" ] && verdict=waived
+  printf '%s\t%s\t%s\t%s:%s\n' "$id" "$verdict" "$note" "$file" "$line" >"$copy/verdict"
+}
+
+# BASELINE
+# Every test of the selection must pass on the unmutated tree, or its failures would count as kills.
+[ "${#selected[@]}" -gt 0 ] || fail "no row selected"
+baseline=$(printf '%s\n' "${selected[@]}" | cut -f8 | tr ',' '\n' | grep -v '^$' | sort -u | tr '\n' ' ')
+for test in $baseline; do
+  awk -v name="$test" '$1 == name { found = 1 } END { exit !found }' dv/tests.list || fail "no test $test in dv/tests.list"
+done
+mkdir -p "$work"
+copy_tree "$work/base"
+run_tests "$work/base" "$baseline" "$parallel"
+for test in $baseline; do
+  result=$(judge "$work/base/build/test" "$test")
+  [ "${result%%|*}" = passed ] || fail "$test fails on the unmutated tree ($work/base/build/test/$test.log)"
+done
+
+# PARALLEL RUN
+for row in "${selected[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
+  (
+    run_row "$row"
+    id=$(cut -f1 <<<"$row")
+    if [ -f "$work/$id/verdict" ]; then
+      cut -f1-4 "$work/$id/verdict" | tr '\t' ' ' | tr -s ' '
+    fi
+  ) &
+done
+wait
+
+# SUMMARY
+declare -A count=()
+verdicts=$work/verdicts.tsv
+: >"$verdicts"
+for row in "${selected[@]}"; do
+  id=$(cut -f1 <<<"$row")
+  if [ -f "$work/$id/verdict" ]; then
+    cat "$work/$id/verdict" >>"$verdicts"
+    verdict=$(cut -f2 "$work/$id/verdict")
+  else
+    printf '%s\tno verdict\t\trow did not finish\n' "$id" >>"$verdicts"
+    verdict="no verdict"
+  fi
+  count[$verdict]=$((${count[$verdict]:-0} + 1))
+  if [ -n "${waived[$id]:-}" ] && [ "$verdict" != waived ]; then
+    echo "note: $id is waived but was $verdict"
+  fi
+done
+
+echo "mutants: ${count[killed]:-0} killed, ${count[survived]:-0} survived, ${count[waived]:-0} waived, ${count[no build]:-0} no build"
+echo "mutants: ${count[line gone]:-0} line gone, ${count[no verdict]:-0} no verdict, ${#selected[@]} rows"
+
+# A row that does not build or whose line is gone must leave the table, so it fails the run as well.
+for verdict in survived "no build" "line gone" "no verdict"; do
+  [ "${count[$verdict]:-0}" -eq 0 ] || exit 1
+done
