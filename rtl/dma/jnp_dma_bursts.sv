@@ -1,0 +1,94 @@
+// Splits each row into INCR bursts that end at 512-byte boundaries.
+module jnp_dma_bursts
+  import jnp_pkg::*;
+  import jnp_dma_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      purge,
+    input  logic      plan_valid,
+    output logic      plan_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The scratchpad word count serves the store reader.
+    input  row_plan_t plan,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      burst_valid,
+    input  logic      burst_ready,
+    output burst_t    burst,
+    output logic      busy
+);
+
+  // ROW IN PROGRESS
+  logic                     active;
+  logic                     first;
+  logic   [BEAT_ADDR_W-1:0] beat_addr;
+  logic   [ROW_BEATS_W-1:0] left_m1;
+  logic                     xfer_last;
+  logic   [            3:0] tag;
+  align_t                   align;
+  logic   [    CHUNK_W-1:0] chunk;
+
+  logic                     emit;
+  logic   [            3:0] room_m1;
+  logic                     last;
+  logic   [            3:0] len_m1;
+
+  // A burst stops at the next 16-beat boundary, so it never crosses 4 KiB.
+  assign room_m1 = ~beat_addr[3:0];
+  assign last = left_m1 <= ROW_BEATS_W'(room_m1);
+  assign len_m1 = last ? left_m1[3:0] : room_m1;
+  assign emit = active && (!burst_valid || burst_ready);
+  assign plan_ready = !purge && (!active || (emit && last));
+  assign busy = active || burst_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || purge) begin
+      active <= 1'b0;
+    end else if (plan_valid && plan_ready) begin
+      active <= 1'b1;
+    end else if (emit && last) begin
+      active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_valid && plan_ready) begin
+      first <= 1'b1;
+      beat_addr <= plan.ext_addr[AXI_ADDR_W-1:5];
+      left_m1 <= plan.beats_m1;
+      xfer_last <= plan.xfer_last;
+      tag <= plan.tag;
+      align <= plan.align;
+      chunk <= plan.spad_addr[SPAD_ADDR_W-1:5];
+    end else if (emit) begin
+      first <= 1'b0;
+      beat_addr <= {beat_addr[BEAT_ADDR_W-1:4] + 1'b1, 4'd0};
+      left_m1 <= left_m1 - ROW_BEATS_W'(room_m1) - 1'b1;
+    end
+  end
+
+  // BURST OUTPUT
+  always_ff @(posedge clk) begin
+    if (!rst_n || purge) begin
+      burst_valid <= 1'b0;
+    end else if (emit) begin
+      burst_valid <= 1'b1;
+    end else if (burst_ready) begin
+      burst_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      burst.beat_addr <= beat_addr;
+      burst.len_m1 <= len_m1;
+      burst.row_first <= first;
+      burst.row_last <= last;
+      burst.xfer_last <= xfer_last && last;
+      burst.tag <= tag;
+      burst.align <= align;
+      burst.chunk <= chunk;
+    end
+  end
+
+endmodule
