@@ -464,7 +464,8 @@ descriptor's address in ERR_ADDR. Layers of the job that are still running are a
    * - 8
      - POOL
      - POOL_MODE 3, or pooling with POOL_SIZE not 2 or 3, POOL_STRIDE not 1 or 2, or ``OUT_H`` or ``OUT_W``
-       below POOL_SIZE
+       below POOL_SIZE; in this release also any POOL_MODE other than 0, because the pooling stage is not
+       built
    * - 9
      - OPTION
      - SKIP_MODE 3 or SLICE_ORDER 3

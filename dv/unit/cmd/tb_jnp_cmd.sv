@@ -5,6 +5,7 @@ module tb_jnp_cmd;
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int MAX_LAYERS = 32;
   localparam int SPAD_END = 524_288;
+  localparam bit POOLING_BUILT = 1'b0;  // pooled layers fail validation in this release
 
   typedef logic [DESC_WORDS-1:0][31:0] desc_t;
 
@@ -205,6 +206,7 @@ module tb_jnp_cmd;
     end
 
     if (pool_mode == 3) return SUB_POOL;
+    if (pool_on && !POOLING_BUILT) return SUB_POOL;
     if (pool_on && ((pool_size != 2 && pool_size != 3) || (pool_stride != 1 && pool_stride != 2) ||
                     out_h < pool_size || out_w < pool_size)) begin
       return SUB_POOL;
@@ -377,7 +379,7 @@ module tb_jnp_cmd;
     if (typ != 3 && pick(0, 2) == 0) begin
       pool_size   = pick(2, 3);
       pool_stride = pick(1, 2);
-      if (out_h >= pool_size && out_w >= pool_size) pool_mode = pick(1, 2);
+      if (POOLING_BUILT && out_h >= pool_size && out_w >= pool_size) pool_mode = pick(1, 2);
     end
     oh = pool_mode != 0 ? (out_h - pool_size) / pool_stride + 1 : out_h;
     ow = pool_mode != 0 ? (out_w - pool_size) / pool_stride + 1 : out_w;
