@@ -2,7 +2,7 @@
 package jnp_sva_pkg;
 
   // Testbenches read this count before they declare a pass.
-  int unsigned failures = 0;
+  int unsigned failures;  // 2-state, so it starts at 0
 
 endpackage
 
