@@ -1,0 +1,560 @@
+// PE array testbench with sums computed here from the elements.
+module tb_pe_array;
+  import jnp_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int OUTPUTS = LANES;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  jnp_ctl_if ctl_if ();
+  jnp_ring_if ring_if ();
+  jnp_drain_if drain_if ();
+  jnp_spec_if spec_if ();
+
+  jnp_pe_array u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl_if.pe),
+      .ring (ring_if.pe),
+      .drain(drain_if.pe),
+      .spec (spec_if.pe)
+  );
+
+  // SCENARIO
+  string scenario;
+  string test_name;
+  int drain_ready_pct;
+  int row_pct;
+  int errors = 0;
+  int cycle = 0;
+
+  // STREAMS
+  ring_row_t rows[$];
+  queue_word_t words[NUM_PE][$];
+  int row_sent;
+  int word_sent[NUM_PE];
+  int credits[NUM_PE];
+
+  // EXPECTED RESULTS, one entry per tile
+  int tile_outputs[$];
+  longint tile_exact[$];  // (tile * NUM_PE + pe) * OUTPUTS + output
+  bit tile_fault[$];  // tile * NUM_PE + pe
+  int tiles_checked;
+  int beats_seen;
+  bit pe_seen[NUM_PE];
+  bit upper_due[NUM_PE];
+  int position_count[LANES];
+  int single_position;
+  int two_rows;
+  longint cycle_bound;  // pops at one a cycle and rows at two a cycle, slowest PE per tile
+
+  // ELEMENT ARITHMETIC
+  function automatic int slices_of(input int prec);
+    return prec == 0 ? 1 : prec == 1 ? 2 : 4;
+  endfunction
+
+  function automatic longint wrap_bits(input longint value, input int bits);
+    longint masked;
+    masked = value & ((64'sd1 <<< bits) - 1);
+    if (masked[bits-1]) masked = masked - (64'sd1 <<< bits);
+    return masked;
+  endfunction
+
+  function automatic int mod3(input longint value);
+    longint r;
+    r = value % 3;
+    if (r < 0) r = r + 3;
+    return int'(r);
+  endfunction
+
+  // Digit i is nibble i read as a signed number plus the top bit of nibble i-1.
+  function automatic void recode(input longint value, input int k, output int digit[4]);
+    for (int i = 0; i < 4; i++) begin
+      int nibble;
+      int carry;
+      digit[i] = 0;
+      if (i < k) begin
+        nibble = int'((value >>> (4 * i)) & 15);
+        if (nibble >= 8) nibble = nibble - 16;
+        carry = i == 0 ? 0 : int'((value >>> (4 * i - 1)) & 1);
+        digit[i] = nibble + carry;
+      end
+    end
+  endfunction
+
+  // style 0 zero, 1 dense, 2 sparse digits, 3 extreme, 4 small
+  function automatic longint make_elem(input int prec, input int style);
+    int     k;
+    longint value;
+    k = slices_of(prec);
+    case (style)
+      0: value = 0;
+      1: value = longint'($urandom) ^ (longint'($urandom) << 32);
+      2: begin
+        value = 0;
+        for (int i = 0; i < k; i++) begin
+          if ($urandom_range(1, 0) == 1) value += longint'($urandom_range(15, 0) - 8) << (4 * i);
+        end
+      end
+      3:
+      value = $urandom_range(1, 0) == 1 ? -(64'sd1 <<< (4 * k - 1)) : (64'sd1 <<< (4 * k - 1)) - 1;
+      default: value = longint'($urandom_range(6, 0)) - 3;
+    endcase
+    return wrap_bits(value, 4 * k);
+  endfunction
+
+  function automatic ring_row_t make_row(input longint weight[OUTPUTS], input int prec,
+                                         input bit last);
+    ring_row_t row;
+    int        k;
+    int        digit[4];
+    k   = slices_of(prec);
+    row = '0;
+    for (int g = 0; g < LANES / k; g++) begin
+      recode(weight[g], k, digit);
+      for (int i = 0; i < k; i++) row.slices[g*k+i] = slice_t'(digit[i]);
+      row.elem_res[g] = 2'(mod3(weight[g]));
+    end
+    row.group_last = last;
+    row.pass_last  = last;
+    return row;
+  endfunction
+
+  function automatic queue_word_t make_word(input longint elem[OUTPUTS], input int queue_prec,
+                                            input int row_prec, input bit diagonal, input bit last);
+    queue_word_t word;
+    int          k;
+    int          digit[4];
+    k = slices_of(queue_prec);
+    word = '0;
+    for (int e = 0; e < LANES / k; e++) begin
+      recode(elem[e], k, digit);
+      for (int i = 0; i < k; i++) begin
+        word.slices[e*k+i]    = slice_t'(digit[i]);
+        word.zero_map[e*k+i]  = digit[i] == 0;
+        word.slice_res[e*k+i] = 2'(mod3(digit[i]));
+      end
+    end
+    word.rows            = diagonal ? 6'd1 : 6'(LANES / k);
+    word.mode.row_prec   = prec_e'(row_prec);
+    word.mode.queue_prec = prec_e'(queue_prec);
+    word.mode.diagonal   = diagonal;
+    word.group_last      = last;
+    return word;
+  endfunction
+
+  // TILE GENERATION
+  // A tile is one group per PE. Inactive PEs get zero words, as the distribution network sends
+  // them.
+  task automatic add_tile(input int row_prec, input int queue_prec, input bit diagonal,
+                          input int word_count, input int style_max, input bit inject_fault);
+    int     kr;
+    int     kq;
+    int     outputs;
+    int     elems;
+    int     base;
+    int     fault_pe;
+    longint weight   []        [OUTPUTS];
+    longint elem     [OUTPUTS];
+    bit     active   [NUM_PE ];
+    int     slowest;
+    kr = slices_of(row_prec);
+    kq = slices_of(queue_prec);
+    outputs = LANES / kr;
+    elems = diagonal ? 1 : LANES / kq;
+    base = tile_outputs.size() * NUM_PE;
+    tile_outputs.push_back(outputs);
+    for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
+    for (int p = 0; p < NUM_PE; p++) tile_fault.push_back(1'b0);
+    for (int p = 0; p < NUM_PE; p++) active[p] = $urandom_range(9, 0) != 0;
+    fault_pe = inject_fault ? int'($urandom_range(NUM_PE - 1, 0)) : -1;
+    if (fault_pe >= 0) active[fault_pe] = 1'b1;
+
+    // rows
+    weight = new[word_count * elems];
+    for (int r = 0; r < word_count * elems; r++) begin
+      int style;
+      style = $urandom_range(style_max, 1);
+      for (int g = 0; g < OUTPUTS; g++) weight[r][g] = g < outputs ? make_elem(row_prec, style) : 0;
+      rows.push_back(make_row(weight[r], row_prec, r == word_count * elems - 1));
+    end
+
+    // queue words
+    slowest = 0;
+    for (int p = 0; p < NUM_PE; p++) begin
+      int pe_cycles;
+      pe_cycles = 0;
+      for (int w = 0; w < word_count; w++) begin
+        queue_word_t word;
+        int          style;
+        // styles past style_max give one nonzero slice, then an all-zero word
+        style = active[p] ? int'($urandom_range(style_max + 2, 0)) : 0;
+        for (int e = 0; e < OUTPUTS; e++) elem[e] = 0;
+        if (style == style_max + 1 && !diagonal) begin
+          int position;
+          int digit;
+          position = single_position;
+          single_position = (single_position + 1) % LANES;
+          digit = int'($urandom_range(13, 0)) - 7;
+          if (digit >= 0) digit++;
+          elem[position/kq] = longint'(digit) <<< (4 * (position % kq));
+          position_count[position]++;
+        end else if (style <= style_max) begin
+          for (int e = 0; e < (diagonal ? LANES / kq : elems); e++) begin
+            elem[e] = make_elem(queue_prec, style);
+          end
+        end
+        word = make_word(elem, queue_prec, row_prec, diagonal, w == word_count - 1);
+        if (p == fault_pe && w == 0) begin
+          int victim;
+          victim = -1;
+          for (int s = 0; s < LANES; s++) if (word.zero_map[s] && victim < 0) victim = s;
+          if (victim < 0) begin
+            victim = LANES - 1;
+            elem[(LANES-1)/kq] = 0;
+            for (int i = 0; i < kq; i++) begin
+              word.slices[LANES-kq+i]    = '0;
+              word.zero_map[LANES-kq+i]  = 1'b1;
+              word.slice_res[LANES-kq+i] = '0;
+            end
+          end
+          word.slice_res[victim] = 2'(1 + $urandom_range(1, 0));
+          tile_fault[base+p] = 1'b1;
+        end
+        words[p].push_back(word);
+        pe_cycles += word_cycles(word);
+
+        // sums
+        if (diagonal) begin
+          for (int c = 0; c < outputs; c++) begin
+            tile_exact[(base+p)*OUTPUTS+c] += elem[c] * weight[w][c];
+          end
+        end else begin
+          for (int e = 0; e < elems; e++) begin
+            for (int g = 0; g < outputs; g++) begin
+              tile_exact[(base+p)*OUTPUTS+g] += elem[e] * weight[w*elems+e][g];
+            end
+          end
+        end
+      end
+      if (pe_cycles > slowest) slowest = pe_cycles;
+    end
+    cycle_bound += slowest;
+  endtask
+
+  function automatic int word_cycles(input queue_word_t word);
+    int pops;
+    int steps;
+    pops  = 0;
+    steps = 0;
+    for (int s = 0; s < LANES; s++) if (!word.zero_map[s]) pops++;
+    for (int i = 0; i < slices_of(int'(word.mode.queue_prec)); i++) begin
+      for (int c = 0; c < LANES / slices_of(int'(word.mode.queue_prec)); c++) begin
+        if (!word.zero_map[c*slices_of(int'(word.mode.queue_prec))+i]) begin
+          steps++;
+          break;
+        end
+      end
+    end
+    if (word.mode.diagonal) return steps > 0 ? steps : 1;
+    return pops > (int'(word.rows) + 1) / 2 ? pops : (int'(word.rows) + 1) / 2;
+  endfunction
+
+  // DRIVERS
+  task automatic drive_cycle(input bit feed);
+    int lane;
+    int start;
+    ring_if.row_valid = '0;
+    ring_if.q_valid   = '0;
+    ring_if.q_pe      = '0;
+    ring_if.row       = '0;
+    ring_if.q_word    = '0;
+    drain_if.ready    = $urandom_range(99, 0) < drain_ready_pct;
+    if (!feed) return;
+    if (ring_if.ring_ok && $urandom_range(99, 0) < row_pct) begin
+      int count;
+      count = two_rows ? 2 : $urandom_range(2, 1);
+      for (int r = 0; r < count; r++) begin
+        if (row_sent < rows.size()) begin
+          ring_if.row_valid[r] = 1'b1;
+          ring_if.row[r]       = rows[row_sent];
+          row_sent++;
+        end
+      end
+    end
+    lane  = 0;
+    start = $urandom_range(NUM_PE - 1, 0);
+    for (int i = 0; i < NUM_PE && lane < QUEUE_LANES; i++) begin
+      int p;
+      p = (start + i) % NUM_PE;
+      if (credits[p] > 0 && word_sent[p] < words[p].size() && $urandom_range(3, 0) != 0) begin
+        ring_if.q_valid[lane] = 1'b1;
+        ring_if.q_pe[lane]    = PE_IDX_W'(p);
+        ring_if.q_word[lane]  = words[p][word_sent[p]];
+        word_sent[p]++;
+        credits[p]--;
+        lane++;
+      end
+    end
+  endtask
+
+  // DRAIN CHECK
+  task automatic check_beat(input drain_beat_t beat);
+    int p;
+    int outputs;
+    int base;
+    int wrap_sum;
+    int lane_sum;
+    p = int'(beat.pe);
+    if (tiles_checked >= tile_outputs.size()) begin
+      $error("beat after the last tile: pe %0d", p);
+      errors++;
+      return;
+    end
+    outputs = tile_outputs[tiles_checked];
+    base = (tiles_checked * NUM_PE + p) * OUTPUTS;
+    if (pe_seen[p]) begin
+      $error("tile %0d: pe %0d drained twice", tiles_checked, p);
+      errors++;
+    end
+    if (beat.upper != upper_due[p]) begin
+      $error("tile %0d: pe %0d upper %0b, expected %0b", tiles_checked, p, beat.upper,
+             upper_due[p]);
+      errors++;
+    end
+    for (int j = 0; j < DRAIN_LANES; j++) begin
+      int     g;
+      longint expect_value;
+      g = int'(beat.upper) * DRAIN_LANES + j;
+      expect_value = g < outputs ? wrap_bits(tile_exact[base+g], ACC_W) : 0;
+      if ($signed(beat.values[j]) != expect_value) begin
+        $error("tile %0d pe %0d output %0d: got %0d, expected %0d", tiles_checked, p, g,
+               $signed(beat.values[j]), expect_value);
+        errors++;
+      end
+    end
+    if (beat.pe_last != (outputs <= DRAIN_LANES || beat.upper)) begin
+      $error("tile %0d pe %0d: pe_last %0b wrong", tiles_checked, p, beat.pe_last);
+      errors++;
+    end
+    if (!beat.pe_last) begin
+      upper_due[p] = 1'b1;
+      return;
+    end
+    upper_due[p] = 1'b0;
+    pe_seen[p]   = 1'b1;
+    beats_seen++;
+    wrap_sum = 0;
+    lane_sum = 0;
+    for (int g = 0; g < outputs; g++) begin
+      longint exact;
+      exact = tile_exact[base+g];
+      lane_sum += mod3(exact);
+      wrap_sum += mod3((exact - wrap_bits(exact, ACC_W)) >>> 32);
+    end
+    // A corrupted residue on a diagonal step also reaches the lane, so only res_fault is checked.
+    if (!tile_fault[tiles_checked*NUM_PE+p] &&
+        (int'(beat.lane_res) != lane_sum % 3 || int'(beat.wrap_res) != wrap_sum % 3)) begin
+      $error("tile %0d pe %0d: lane_res %0d wrap_res %0d, expected %0d %0d", tiles_checked, p,
+             beat.lane_res, beat.wrap_res, lane_sum % 3, wrap_sum % 3);
+      errors++;
+    end
+    if (beat.res_fault != tile_fault[tiles_checked*NUM_PE+p]) begin
+      $error("tile %0d pe %0d: res_fault %0b", tiles_checked, p, beat.res_fault);
+      errors++;
+    end
+    if (beat.tile_last != (beats_seen == NUM_PE)) begin
+      $error("tile %0d: tile_last %0b after %0d PEs", tiles_checked, beat.tile_last, beats_seen);
+      errors++;
+    end
+    if (beats_seen == NUM_PE) begin
+      tiles_checked++;
+      beats_seen = 0;
+      for (int q = 0; q < NUM_PE; q++) pe_seen[q] = 1'b0;
+    end
+  endtask
+
+  // RUN
+  // Feeds every stream and checks every beat until all tiles have drained, or flushes after
+  // abort_after cycles when it is positive.
+  task automatic run_streams(input int abort_after);
+    int start;
+    start = cycle;
+    row_sent = 0;
+    tiles_checked = 0;
+    beats_seen = 0;
+    for (int p = 0; p < NUM_PE; p++) begin
+      word_sent[p] = 0;
+      credits[p]   = QUEUE_DEPTH;
+      pe_seen[p]   = 1'b0;
+      upper_due[p] = 1'b0;
+    end
+    while (tiles_checked < tile_outputs.size()) begin
+      @(posedge clk);
+      #1;
+      drive_cycle(1'b1);
+      @(negedge clk);
+      for (int p = 0; p < NUM_PE; p++) if (ring_if.q_pop[p]) credits[p]++;
+      if (drain_if.valid && drain_if.ready) check_beat(drain_if.beat);
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (credits[p] > QUEUE_DEPTH) begin
+          $error("pe %0d returned more credits than it had words", p);
+          errors++;
+          credits[p] = QUEUE_DEPTH;
+        end
+      end
+      if (abort_after > 0 && cycle - start >= abort_after) break;
+    end
+    $display("streams: %0d tiles drained in %0d cycles, %0d at the issue limit", tiles_checked,
+             cycle - start, cycle_bound);
+  endtask
+
+  task automatic flush_array();
+    @(posedge clk);
+    #1;
+    drive_cycle(1'b0);
+    ctl_if.flush = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      drive_cycle(1'b0);
+    end
+    if (!ctl_if.pe_idle) begin
+      $error("pe_idle low while flushing");
+      errors++;
+    end
+    ctl_if.flush = 1'b0;
+    @(posedge clk);
+    #1;
+    if (ring_if.ring_ok !== 1'b1 && ring_if.ring_ok !== 1'b0) begin
+      $error("ring_ok unknown after flush");
+      errors++;
+    end
+  endtask
+
+  task automatic clear_streams();
+    rows.delete();
+    for (int p = 0; p < NUM_PE; p++) words[p].delete();
+    tile_outputs.delete();
+    tile_exact.delete();
+    tile_fault.delete();
+    cycle_bound = 0;
+  endtask
+
+  task automatic expect_idle();
+    repeat (20) @(posedge clk);
+    #1;
+    if (!ctl_if.pe_idle) begin
+      $error("pe_idle low after every tile drained");
+      errors++;
+    end
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "pairings";
+    if (!$value$plusargs("name=%s", test_name)) test_name = {"pe_", scenario};
+    if (!$value$plusargs("drain_ready=%d", drain_ready_pct)) drain_ready_pct = 70;
+    if (!$value$plusargs("row_rate=%d", row_pct)) row_pct = 90;
+    single_position = 0;
+    cycle_bound = 0;
+    two_rows = $test$plusargs("two_rows");
+    for (int s = 0; s < LANES; s++) position_count[s] = 0;
+    ctl_if.cfg         = '0;
+    ctl_if.start       = 1'b0;
+    ctl_if.flush       = 1'b0;
+    spec_if.drop_valid = 1'b0;
+    spec_if.drop       = '0;
+    ring_if.row_valid  = '0;
+    ring_if.row        = '0;
+    ring_if.q_valid    = '0;
+    ring_if.q_pe       = '0;
+    ring_if.q_word     = '0;
+    drain_if.ready     = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    case (scenario)
+      // every precision pairing with skip patterns, two tiles each
+      "pairings": begin
+        for (int rp = 0; rp < 3; rp++) begin
+          for (int qp = 0; qp < 3; qp++) begin
+            add_tile(rp, qp, 1'b0, 1 + $urandom_range(2, 0), 2, 1'b0);
+            add_tile(rp, qp, 1'b0, 1 + $urandom_range(1, 0), 4, 1'b0);
+          end
+        end
+        run_streams(0);
+        for (int s = 0; s < LANES; s++) begin
+          if (position_count[s] == 0) begin
+            $error("slice position %0d never carried a single nonzero slice", s);
+            errors++;
+          end
+        end
+      end
+      "depthwise": begin
+        for (int prec = 0; prec < 3; prec++) begin
+          add_tile(prec, prec, 1'b1, 9, 2, 1'b0);
+          add_tile(prec, prec, 1'b1, 4, 4, 1'b0);
+        end
+        run_streams(0);
+      end
+      // extreme INT16 and INT8 values overflow the accumulators several times
+      "wrap": begin
+        add_tile(2, 2, 1'b0, 6, 3, 1'b0);
+        add_tile(1, 2, 1'b0, 4, 3, 1'b0);
+        add_tile(2, 1, 1'b0, 4, 3, 1'b0);
+        add_tile(2, 2, 1'b1, 12, 3, 1'b0);
+        run_streams(0);
+      end
+      "fault": begin
+        add_tile(1, 1, 1'b0, 2, 2, 1'b1);
+        add_tile(0, 0, 1'b0, 1, 2, 1'b0);
+        add_tile(2, 2, 1'b1, 3, 2, 1'b1);
+        run_streams(0);
+      end
+      "flush": begin
+        add_tile(1, 1, 1'b0, 3, 2, 1'b0);
+        add_tile(0, 1, 1'b0, 3, 2, 1'b0);
+        run_streams(150);
+        flush_array();
+        clear_streams();
+        add_tile(1, 0, 1'b0, 2, 2, 1'b0);
+        add_tile(2, 1, 1'b0, 2, 4, 1'b0);
+        run_streams(0);
+      end
+      // issue rate with the drain always ready and two rows a cycle
+      "rate": begin
+        int start;
+        add_tile(1, 1, 1'b0, 8, 1, 1'b0);
+        add_tile(0, 0, 1'b0, 8, 2, 1'b0);
+        add_tile(2, 0, 1'b0, 6, 2, 1'b0);
+        add_tile(0, 0, 1'b1, 12, 2, 1'b0);
+        start = cycle;
+        run_streams(0);
+        if (cycle - start > cycle_bound + cycle_bound / 10 + 200) begin
+          $error("%0d cycles, above the issue limit of %0d by more than 10%% and 200",
+                 cycle - start, cycle_bound);
+          errors++;
+        end
+      end
+      default: $fatal(1, "unknown scenario %s", scenario);
+    endcase
+
+    expect_idle();
+    errors += jnp_sva_pkg::failures;
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,370 @@
+// Processing element: queue, ring and the zero-slice scheduler in front of the multipliers.
+module jnp_pe
+  import jnp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // RING AND QUEUE FILL
+    input  logic        [1:0] row_valid,
+    input  ring_row_t   [1:0] row,
+    input  logic              q_valid,
+    input  queue_word_t       q_word,
+    output logic              q_pop,
+    output logic              ring_room,  // four free rows after this cycle's writes
+
+    // DRAIN
+    output logic                              drain_req,
+    output logic                              drain_upper,
+    output logic                              drain_last,
+    output logic [DRAIN_LANES-1:0][ACC_W-1:0] drain_values,
+    output logic [            1:0]            drain_lane_res,
+    output logic [            1:0]            drain_wrap_res,
+    output logic                              drain_res_fault,
+    input  logic                              drain_take,
+
+    output logic idle
+);
+
+  localparam int ROW_W = $bits(ring_row_t);
+  localparam int BANK_ROWS = RING_DEPTH / 2;
+  localparam int BANK_AW = $clog2(BANK_ROWS);
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int COUNT_W = RING_IDX_W + 1;
+  localparam int ROOM_MIN = 4;
+  localparam int SLICE_IDX_W = $clog2(LANES);
+  localparam int CURSOR_W = SLICE_IDX_W + 1;
+
+  // QUEUE
+  queue_word_t queue[QUEUE_DEPTH];
+  logic [QUEUE_PTR_W-1:0] queue_head;
+  logic [QUEUE_PTR_W-1:0] queue_tail;
+  logic [QUEUE_PTR_W:0] queue_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // The slice position is only read in high-first order, which the scheduler does not run.
+  queue_word_t head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic head_valid;
+
+  // RING POINTERS
+  logic [RING_IDX_W-1:0] ring_wptr;
+  logic [RING_IDX_W-1:0] ring_rptr;
+  logic [COUNT_W-1:0] ring_count;
+  logic [1:0] row_writes;
+
+  // SCHEDULER STATE
+  logic [CURSOR_W-1:0] cursor;  // next slice of the head word to look at
+  logic [CURSOR_W-1:0] word_row;  // rows of the head word already freed
+  logic acc_bank;  // bank the open group accumulates into
+  logic [1:0] bank_held;  // closed, waiting for the pipeline and the drain
+  logic group_open;
+  logic [1:0] bank_release;
+
+  // SCHEDULER DECISION
+  logic [1:0] queue_lg;
+  logic [1:0] row_lg;
+  logic [1:0] step_mask;
+  logic [LANES-1:0] nonzero;
+  logic [LANES-1:0] remaining;
+  logic [LANES-1:0] remaining_after;
+  logic [SLICE_IDX_W-1:0] slice_first;
+  logic [SLICE_IDX_W-1:0] slice_second;
+  logic any_first;
+  logic any_second;
+  logic [CURSOR_W-1:0] elem_first;
+  logic [CURSOR_W-1:0] elem_second;
+  logic [CURSOR_W-1:0] elem_next;
+  logic any_next;
+  logic can_run;
+  logic pop;
+  logic pop_ahead;  // popped slice belongs to the second row of the window
+  logic free_first;
+  logic free_second;
+  logic [1:0] rows_freed;
+  logic word_done;
+  logic close;
+  logic [RING_IDX_W-1:0] read_index;
+  logic word_fault;
+  slice_t [LANES-1:0] operand_next;
+  logic [LANES-1:0][1:0] res_next;
+
+  // STAGE 1
+  logic s1_valid;
+  logic s1_bank;
+  logic s1_ring_bank;
+  logic [1:0] s1_shift;
+  slice_t [LANES-1:0] s1_operand;
+  logic [LANES-1:0][1:0] s1_res;
+  logic [1:0] s1_row_lg;
+  logic s1_close;
+  logic s1_fault;
+  logic mac_busy;
+
+  // RING BANKS
+  logic even_we;
+  logic odd_we;
+  logic [BANK_AW-1:0] even_waddr;
+  logic [BANK_AW-1:0] odd_waddr;
+  ring_row_t even_wdata;
+  ring_row_t odd_wdata;
+  logic [BANK_AW-1:0] write_next;  // bank row after the write pointer's
+  ring_row_t even_rdata;
+  ring_row_t odd_rdata;
+
+  // QUEUE STORAGE
+  assign head = queue[queue_head];
+  assign head_valid = queue_count != '0;
+
+  always_ff @(posedge clk) begin
+    if (q_valid && !flush) queue[queue_tail] <= q_word;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (q_valid) queue_tail <= queue_tail + 1'b1;
+      if (word_done) queue_head <= queue_head + 1'b1;
+      queue_count <= queue_count + (QUEUE_PTR_W + 1)'(q_valid) - (QUEUE_PTR_W + 1)'(word_done);
+    end
+  end
+
+  assign q_pop = word_done;
+
+  // RING WRITE
+  // Consecutive rows always fall into different banks, so both rows of a cycle are written at once.
+  assign write_next = ring_wptr[RING_IDX_W-1:1] + 1'b1;
+  assign row_writes = !rst_n || flush ? 2'd0 : 2'(row_valid[0]) + 2'(row_valid[1]);
+
+  always_comb begin
+    even_we    = 1'b0;
+    odd_we     = 1'b0;
+    even_waddr = ring_wptr[RING_IDX_W-1:1];
+    odd_waddr  = ring_wptr[RING_IDX_W-1:1];
+    even_wdata = row[0];
+    odd_wdata  = row[0];
+    if (rst_n && !flush && row_valid[0]) begin
+      if (ring_wptr[0]) begin
+        odd_we     = 1'b1;
+        even_we    = row_valid[1];
+        even_waddr = write_next;
+        even_wdata = row[1];
+      end else begin
+        even_we   = 1'b1;
+        odd_we    = row_valid[1];
+        odd_wdata = row[1];
+      end
+    end
+  end
+
+  assign ring_room = ring_count + COUNT_W'(row_writes) <= COUNT_W'(RING_DEPTH - ROOM_MIN);
+
+  jnp_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(BANK_ROWS)
+  ) u_ring_even (
+      .clk  (clk),
+      .we   (even_we),
+      .waddr(even_waddr),
+      .wdata(even_wdata),
+      .re   (pop && !read_index[0]),
+      .raddr(read_index[RING_IDX_W-1:1]),
+      .rdata(even_rdata)
+  );
+
+  jnp_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(BANK_ROWS)
+  ) u_ring_odd (
+      .clk  (clk),
+      .we   (odd_we),
+      .waddr(odd_waddr),
+      .wdata(odd_wdata),
+      .re   (pop && read_index[0]),
+      .raddr(read_index[RING_IDX_W-1:1]),
+      .rdata(odd_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ring_wptr  <= '0;
+      ring_rptr  <= '0;
+      ring_count <= '0;
+    end else begin
+      ring_wptr  <= ring_wptr + RING_IDX_W'(row_writes);
+      ring_rptr  <= ring_rptr + RING_IDX_W'(rows_freed);
+      ring_count <= ring_count + COUNT_W'(row_writes) - COUNT_W'(rows_freed);
+    end
+  end
+
+  // NONZERO MAP
+  // In diagonal mode bit i stands for step i, the digit position i of every channel at once.
+  assign queue_lg  = prec_log(head.mode.queue_prec);
+  assign row_lg    = prec_log(head.mode.row_prec);
+  assign step_mask = {queue_lg == 2'd2, queue_lg != 2'd0};
+
+  always_comb begin
+    logic [LANES-1:0] steps;
+    logic [LANES-1:0] span;
+    steps = '0;
+    for (int s = 0; s < LANES; s++) begin
+      if (!head.zero_map[s]) steps[SLICE_IDX_W'(2'(s)&step_mask)] = 1'b1;
+    end
+    span = '1;
+    if ((32'(head.rows) << queue_lg) < LANES) span = ~(LANES'('1) << (32'(head.rows) << queue_lg));
+    nonzero = head.mode.diagonal ? steps : ~head.zero_map & span;
+  end
+
+  // SLICE SELECTION
+  assign remaining = nonzero & (LANES'('1) << cursor);
+  assign remaining_after = remaining & (remaining - 1'b1);
+
+  always_comb begin
+    slice_first  = '0;
+    slice_second = '0;
+    for (int s = LANES - 1; s >= 0; s--) begin
+      if (remaining[s]) slice_first = SLICE_IDX_W'(s);
+      if (remaining_after[s]) slice_second = SLICE_IDX_W'(s);
+    end
+  end
+
+  assign any_first = remaining != '0;
+  assign any_second = remaining_after != '0;
+  assign elem_first = CURSOR_W'(slice_first >> queue_lg);
+  assign elem_second = CURSOR_W'(slice_second >> queue_lg);
+
+  // Rows are freed in order, at most two a cycle, and only after they have arrived.
+  assign can_run = head_valid && !bank_held[acc_bank] && !flush;
+  assign pop_ahead = elem_first != word_row;
+  assign pop = can_run && any_first && (elem_first == word_row ? ring_count >= COUNT_W'(1) :
+      elem_first == word_row + 1'b1 && ring_count >= COUNT_W'(2));
+
+  assign any_next = pop ? any_second : any_first;
+  assign elem_next = pop ? elem_second : elem_first;
+
+  assign free_first = can_run && word_row < CURSOR_W'(head.rows) && ring_count >= COUNT_W'(1) &&
+      (!any_next || elem_next > word_row);
+  assign free_second = free_first && word_row + 1'b1 < CURSOR_W'(head.rows) &&
+      ring_count >= COUNT_W'(2) && (!any_next || elem_next > word_row + 1'b1);
+  assign rows_freed = 2'(free_first) + 2'(free_second);
+
+  assign word_done = can_run && word_row + CURSOR_W'(rows_freed) == CURSOR_W'(head.rows);
+  assign close = word_done && head.group_last;
+  assign read_index = ring_rptr + RING_IDX_W'(pop_ahead);
+
+  // A zero-marked slice with a nonzero residue was skipped although it may have carried a value.
+  always_comb begin
+    word_fault = 1'b0;
+    for (int s = 0; s < LANES; s++) begin
+      if (head.zero_map[s] && head.slice_res[s] != 2'd0) word_fault = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cursor     <= '0;
+      word_row   <= '0;
+      acc_bank   <= 1'b0;
+      bank_held  <= '0;
+      group_open <= 1'b0;
+    end else begin
+      if (word_done) begin
+        cursor   <= '0;
+        word_row <= '0;
+      end else begin
+        if (pop) cursor <= CURSOR_W'(slice_first) + 1'b1;
+        word_row <= word_row + CURSOR_W'(rows_freed);
+      end
+      if (close) acc_bank <= ~acc_bank;
+      if (word_done) group_open <= !head.group_last;
+      for (int b = 0; b < 2; b++) begin
+        if (close && acc_bank == 1'(b)) bank_held[b] <= 1'b1;
+        else if (bank_release[b]) bank_held[b] <= 1'b0;
+      end
+    end
+  end
+
+  // STAGE 1 OPERANDS
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s1_valid <= 1'b0;
+      s1_close <= 1'b0;
+      s1_fault <= 1'b0;
+    end else begin
+      s1_valid <= pop;
+      s1_close <= close;
+      s1_fault <= word_done && word_fault;
+    end
+  end
+
+  // Diagonal lanes take the same digit of their own channel, ordinary lanes share the popped slice.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [SLICE_IDX_W-1:0] source;
+      logic [SLICE_IDX_W-1:0] res_source;
+      source = (SLICE_IDX_W'(l) & ~SLICE_IDX_W'(step_mask)) | SLICE_IDX_W'(slice_first[1:0]);
+      res_source = SLICE_IDX_W'(l << queue_lg) | SLICE_IDX_W'(slice_first[1:0]);
+      if (head.mode.diagonal) begin
+        operand_next[l] = head.zero_map[source] ? slice_t'(0) : head.slices[source];
+        res_next[l]     = head.slice_res[res_source];
+      end else begin
+        operand_next[l] = head.slices[slice_first];
+        res_next[l]     = head.slice_res[slice_first];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop || word_done) begin
+      s1_bank      <= acc_bank;
+      s1_ring_bank <= read_index[0];
+      s1_shift     <= slice_first[1:0] & step_mask;
+      s1_row_lg    <= row_lg;
+      s1_operand   <= operand_next;
+      s1_res       <= res_next;
+    end
+  end
+
+  // MULTIPLY AND ACCUMULATE
+  jnp_pe_mac u_mac (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .in_valid       (s1_valid),
+      .in_bank        (s1_bank),
+      .in_ring_bank   (s1_ring_bank),
+      .in_shift       (s1_shift),
+      .in_operand     (s1_operand),
+      .in_res         (s1_res),
+      .in_row_lg      (s1_row_lg),
+      .in_close       (s1_close),
+      .in_fault       (s1_fault),
+      .even_rdata     (even_rdata),
+      .odd_rdata      (odd_rdata),
+      .bank_release   (bank_release),
+      .drain_req      (drain_req),
+      .drain_upper    (drain_upper),
+      .drain_last     (drain_last),
+      .drain_values   (drain_values),
+      .drain_lane_res (drain_lane_res),
+      .drain_wrap_res (drain_wrap_res),
+      .drain_res_fault(drain_res_fault),
+      .drain_take     (drain_take),
+      .busy           (mac_busy)
+  );
+
+  assign idle = queue_count == '0 && ring_count == '0 && !group_open && bank_held == '0 &&
+      !s1_valid && !s1_close && !mac_busy;
+
+  function automatic logic [1:0] prec_log(input prec_e prec);
+    case (prec)
+      PREC_INT4: return 2'd0;
+      PREC_INT8: return 2'd1;
+      default:   return 2'd2;
+    endcase
+  endfunction
+
+endmodule

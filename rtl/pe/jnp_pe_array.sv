@@ -1,0 +1,177 @@
+// Array of 64 processing elements with ring flow control and the drain arbiter.
+module jnp_pe_array
+  import jnp_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+          jnp_ctl_if.pe   ctl,
+          jnp_ring_if.pe  ring,
+          jnp_drain_if.pe drain,
+          jnp_spec_if.pe  spec
+);
+
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int DONE_W = PE_IDX_W + 1;
+
+  // PE SIDE
+  logic [NUM_PE-1:0] pe_q_valid;
+  queue_word_t [NUM_PE-1:0] pe_q_word;
+  logic [NUM_PE-1:0] pe_room;
+  logic [NUM_PE-1:0] pe_req;
+  logic [NUM_PE-1:0] pe_upper;
+  logic [NUM_PE-1:0] pe_last;
+  logic [NUM_PE-1:0][DRAIN_LANES-1:0][ACC_W-1:0] pe_values;
+  logic [NUM_PE-1:0][1:0] pe_lane_res;
+  logic [NUM_PE-1:0][1:0] pe_wrap_res;
+  logic [NUM_PE-1:0] pe_res_fault;
+  logic [NUM_PE-1:0] pe_take;
+  logic [NUM_PE-1:0] pe_idle;
+  logic flush;
+
+  // DRAIN ARBITER
+  logic [NUM_PE-1:0] tile_done;  // PE already drained the current tile
+  logic [DONE_W-1:0] done_count;
+  logic [NUM_PE-1:0] eligible;
+  logic [PE_IDX_W-1:0] pick;
+  logic grant;
+  logic grant_tile_last;
+  logic take_valid;
+  logic [PE_IDX_W-1:0] take_pe;
+  logic take_upper;
+  logic take_pe_last;
+  logic take_tile_last;
+  drain_beat_t take_beat;
+
+  // OUTPUT QUEUE
+  logic [OUT_COUNT_W-1:0] out_count;
+
+  assign flush = ctl.flush;
+
+  // QUEUE WORD ROUTING
+  always_comb begin
+    for (int p = 0; p < NUM_PE; p++) begin
+      pe_q_valid[p] = 1'b0;
+      pe_q_word[p]  = ring.q_word[0];
+      for (int l = 0; l < QUEUE_LANES; l++) begin
+        if (ring.q_valid[l] && ring.q_pe[l] == PE_IDX_W'(p)) begin
+          pe_q_valid[p] = 1'b1;
+          pe_q_word[p]  = ring.q_word[l];
+        end
+      end
+    end
+  end
+
+  // PROCESSING ELEMENTS
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
+    jnp_pe u_pe (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .flush          (flush),
+        .row_valid      (ring.row_valid),
+        .row            (ring.row),
+        .q_valid        (pe_q_valid[p]),
+        .q_word         (pe_q_word[p]),
+        .q_pop          (ring.q_pop[p]),
+        .ring_room      (pe_room[p]),
+        .drain_req      (pe_req[p]),
+        .drain_upper    (pe_upper[p]),
+        .drain_last     (pe_last[p]),
+        .drain_values   (pe_values[p]),
+        .drain_lane_res (pe_lane_res[p]),
+        .drain_wrap_res (pe_wrap_res[p]),
+        .drain_res_fault(pe_res_fault[p]),
+        .drain_take     (pe_take[p]),
+        .idle           (pe_idle[p])
+    );
+  end
+
+  // RING FLOW CONTROL
+  // Registered, so rows sent while ring_ok is high must fit in the four rows every ring kept free.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) ring.ring_ok <= 1'b0;
+    else ring.ring_ok <= &pe_room;
+  end
+
+  // DRAIN GRANT
+  // The PE in flight is masked for one cycle because it advances its beat only when taken.
+  always_comb begin
+    eligible = pe_req & ~tile_done;
+    if (take_valid) eligible[take_pe] = 1'b0;
+    pick = '0;
+    for (int p = NUM_PE - 1; p >= 0; p--) begin
+      if (eligible[p]) pick = PE_IDX_W'(p);
+    end
+  end
+
+  assign grant = eligible != '0 &&
+      OUT_COUNT_W'(out_count) + OUT_COUNT_W'(take_valid) < OUT_COUNT_W'(OUT_DEPTH);
+  assign grant_tile_last = pe_last[pick] && done_count == DONE_W'(NUM_PE - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      take_valid <= 1'b0;
+      tile_done  <= '0;
+      done_count <= '0;
+    end else begin
+      take_valid <= grant;
+      if (grant && grant_tile_last) begin
+        tile_done  <= '0;
+        done_count <= '0;
+      end else if (grant && pe_last[pick]) begin
+        tile_done[pick] <= 1'b1;
+        done_count      <= done_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      take_pe        <= pick;
+      take_upper     <= pe_upper[pick];
+      take_pe_last   <= pe_last[pick];
+      take_tile_last <= grant_tile_last;
+    end
+  end
+
+  // DRAIN CAPTURE
+  always_comb begin
+    pe_take = '0;
+    if (take_valid) pe_take[take_pe] = 1'b1;
+    take_beat           = '0;
+    take_beat.pe        = take_pe;
+    take_beat.upper     = take_upper;
+    take_beat.values    = pe_values[take_pe];
+    take_beat.pe_last   = take_pe_last;
+    take_beat.tile_last = take_tile_last;
+    if (take_pe_last) begin
+      take_beat.lane_res  = pe_lane_res[take_pe];
+      take_beat.wrap_res  = pe_wrap_res[take_pe];
+      take_beat.res_fault = pe_res_fault[take_pe];
+    end
+  end
+
+  // The grant is issued against the free entries, so the queue never refuses a beat.
+  jnp_fifo #(
+      .WIDTH($bits(drain_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (take_valid),
+      .in_ready (),
+      .in_data  (take_beat),
+      .out_valid(drain.valid),
+      .out_ready(drain.ready),
+      .out_data (drain.beat),
+      .count    (out_count)
+  );
+
+  // SPECULATION, not used in merged order
+  assign spec.top_pass_done = 1'b0;
+
+  // IDLE
+  assign ctl.pe_idle = &pe_idle && !take_valid && out_count == '0;
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/pe/jnp_pe_mac.sv
+rtl/pe/jnp_pe.sv
+rtl/pe/jnp_pe_array.sv

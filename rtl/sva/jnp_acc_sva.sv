@@ -1,0 +1,245 @@
+// Assertions on the accumulator unit and its SRAM.
+module jnp_acc_sva
+  import jnp_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   flush,
+    input logic                   tile_valid,
+    input logic                   tile_ready,
+    input logic                   tile_mode_w,
+    input logic                   tile_high_first,
+    input logic      [NUM_PE-1:0] tile_pe_active,
+    input logic                   drain_ready,
+    input logic                   out_valid,
+    input logic                   out_ready,
+    input out_beat_t              out_beat,
+    input logic                   err_valid,
+    input err_code_e              err_code,
+    input logic                   bypass_push,
+    input logic                   sram_push,
+    input logic                   out_push,
+    input logic                   out_space,
+    input logic                   write_push,
+    input logic                   write_space,
+    input logic                   region_push,
+    input logic                   region_space,
+    input logic                   meta_push,
+    input logic                   meta_space,
+    input logic                   tile_push,
+    input logic                   tile_space,
+    input logic                   rec_pop,
+    input logic                   rec_valid
+);
+
+  logic in_tile;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !tile_ready && !drain_ready)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a port accepts a transfer in reset");
+  end
+
+  // TILE DESCRIPTORS
+  // Mode W and high-first tiles are not handled yet, and every tile has at least one pixel.
+  a_tile_mode :
+  assert property (tile_valid |-> !tile_mode_w && !tile_high_first)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("mode W or high-first tile");
+  end
+
+  a_tile_active :
+  assert property (tile_valid |-> tile_pe_active != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile without an active PE");
+  end
+
+  // OUTPUT HANDSHAKE
+  a_out_held :
+  assert property (out_valid && !out_ready |=> out_valid)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("output beat withdrawn before ready");
+  end
+
+  a_out_stable :
+  assert property (out_valid && !out_ready |=> $stable(out_beat))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("output beat changed while waiting for ready");
+  end
+
+  a_out_lanes :
+  assert property (out_valid |-> out_beat.lane_valid != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("output beat without a valid channel");
+  end
+
+  // TILE ORDER AT THE OUTPUT
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) in_tile <= 1'b0;
+    else if (out_valid && out_ready) in_tile <= !out_beat.tile_last;
+  end
+
+  a_tile_first :
+  assert property (out_valid |-> out_beat.tile_first == !in_tile)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile_first does not open the tile");
+  end
+
+  a_layer_last :
+  assert property (out_valid && out_beat.layer_last |-> out_beat.tile_last)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("layer_last without tile_last");
+  end
+
+  a_one_source :
+  assert property (!(bypass_push && sram_push))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("bypass and SRAM beats pushed in the same cycle");
+  end
+
+  // QUEUES WITHOUT BACKPRESSURE
+  // These queues are pushed against credits, so a push into a full queue would be lost.
+  a_out_space :
+  assert property (out_push |-> out_space)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("output queue overflow");
+  end
+
+  a_write_space :
+  assert property (write_push |-> write_space)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("write buffer overflow");
+  end
+
+  a_region_space :
+  assert property (region_push |-> region_space)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("region record overflow");
+  end
+
+  a_meta_space :
+  assert property (meta_push |-> meta_space)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("read tag overflow");
+  end
+
+  a_tile_space :
+  assert property (tile_push |-> tile_space)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile queue overflow");
+  end
+
+  // PAIRING
+  a_descriptor_first :
+  assert property (rec_pop |-> rec_valid)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile finished without its descriptor");
+  end
+
+  // ERRORS
+  a_err_code :
+  assert property (err_valid |-> err_code inside {ERR_ACC_DED, ERR_RESIDUE})
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("unexpected error code %0d", err_code);
+  end
+
+endmodule
+
+module jnp_acc_sram_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic wr_valid,
+    input logic wr_grant,
+    input logic rd_valid,
+    input logic rd_grant
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Every bank does the same access in a cycle, so one grant means one access per bank.
+  a_one_access :
+  assert property (!(wr_grant && rd_grant))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("read and write granted in the same cycle");
+  end
+
+  a_grant_requested :
+  assert property ((!wr_grant || wr_valid) && (!rd_grant || rd_valid))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("grant without a request");
+  end
+
+  a_no_starve :
+  assert property (rd_valid && wr_valid |-> wr_grant || rd_grant)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("both ports waiting and neither granted");
+  end
+
+endmodule
+
+// ACCUMULATOR UNIT
+bind jnp_acc jnp_acc_sva u_acc_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .tile_valid     (tile.valid),
+    .tile_ready     (tile.ready),
+    .tile_mode_w    (tile.tile.mode_w),
+    .tile_high_first(tile.tile.high_first),
+    .tile_pe_active (tile.tile.pe_active),
+    .drain_ready    (drain.ready),
+    .out_valid      (out.valid),
+    .out_ready      (out.ready),
+    .out_beat       (out.beat),
+    .err_valid      (err.valid),
+    .err_code       (err.code),
+    .bypass_push    (p1_valid && !p1_sram && p1_emit),
+    .sram_push      (meta_pop),
+    .out_push       (out_push),
+    .out_space      (u_out.in_ready),
+    .write_push     (write_push),
+    .write_space    (u_writes.in_ready),
+    .region_push    (u_regions.in_valid),
+    .region_space   (u_regions.in_ready),
+    .meta_push      (u_meta.in_valid),
+    .meta_space     (u_meta.in_ready),
+    .tile_push      (u_intake.u_queue.in_valid),
+    .tile_space     (u_intake.u_queue.in_ready),
+    .rec_pop        (rec_pop),
+    .rec_valid      (rec_valid)
+);
+
+bind jnp_acc_sram jnp_acc_sram_sva u_sram_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .wr_valid(wr_valid),
+    .wr_grant(wr_grant),
+    .rd_valid(rd_valid),
+    .rd_grant(rd_grant)
+);

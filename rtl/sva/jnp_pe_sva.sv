@@ -1,0 +1,285 @@
+// Assertions on the processing elements and the PE array.
+module jnp_pe_sva
+  import jnp_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                flush,
+    input logic        [                  1:0] row_valid,
+    input logic        [         RING_IDX_W:0] ring_count,
+    input logic        [                  1:0] row_writes,
+    input logic        [                  1:0] rows_freed,
+    input logic                                q_valid,
+    input logic        [$clog2(QUEUE_DEPTH):0] queue_count,
+    input logic                                word_done,
+    input logic                                pop,
+    input logic                                head_valid,
+    input logic        [            LANES-1:0] zero_map,
+    input array_mode_t                         mode,
+    input logic        [                  5:0] rows,
+    input logic        [    $clog2(LANES)-1:0] slice_first,
+    input logic                                acc_bank,
+    input logic        [                  1:0] bank_held
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // RING
+  a_rows_in_order :
+  assert property (row_valid[1] |-> row_valid[0])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("row[1] sent without row[0]");
+  end
+
+  a_ring_no_overflow :
+  assert property (
+      (RING_IDX_W + 2)'(ring_count) + (RING_IDX_W + 2)'(row_writes) <=
+      (RING_IDX_W + 2)'(RING_DEPTH))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("ring overflow: %0d rows held, %0d written", ring_count, row_writes);
+  end
+
+  a_ring_no_underflow :
+  assert property ((RING_IDX_W + 1)'(rows_freed) <= ring_count)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("ring freed a row it did not hold");
+  end
+
+  // QUEUE
+  a_queue_no_overflow :
+  assert property (q_valid |-> queue_count < ($clog2(QUEUE_DEPTH) + 1)'(QUEUE_DEPTH))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("queue word sent to a full queue");
+  end
+
+  a_queue_no_underflow :
+  assert property (word_done |-> queue_count != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("queue word finished from an empty queue");
+  end
+
+  // SKIPPING
+  a_zero_never_popped :
+  assert property (pop && !mode.diagonal |-> !zero_map[slice_first])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("slice %0d popped although marked zero", slice_first);
+  end
+
+  // WORD FORMAT
+  // Only merged order is scheduled, and a diagonal word pairs one row of its own precision.
+  a_merged_order :
+  assert property (head_valid |-> !mode.high_first)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("high-first queue word");
+  end
+
+  a_word_rows :
+  assert property (head_valid |-> rows == (mode.diagonal ? 6'd1 : 6'(LANES >> prec_lg(
+      mode.queue_prec
+  ))))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("queue word spans %0d rows", rows);
+  end
+
+  a_diagonal_precision :
+  assert property (head_valid && mode.diagonal |-> mode.row_prec == mode.queue_prec)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("diagonal word with different row and queue precisions");
+  end
+
+  a_pop_into_free_bank :
+  assert property (pop |-> !bank_held[acc_bank])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("slice popped into a held accumulator bank");
+  end
+
+  function automatic int prec_lg(input prec_e prec);
+    return prec == PREC_INT4 ? 0 : prec == PREC_INT8 ? 1 : 2;
+  endfunction
+
+endmodule
+
+module jnp_pe_mac_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       s5_valid,
+    input logic       s5_bank,
+    input logic [1:0] bank_final,
+    input logic       drain_req,
+    input logic       drain_take
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush); a_no_add_after_final :
+  assert property (s5_valid |-> !bank_final[s5_bank])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("accumulate into a bank that is already final");
+  end
+
+  a_take_requested :
+  assert property (drain_take |-> drain_req)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("drain beat taken from a PE without a final bank");
+  end
+
+endmodule
+
+module jnp_pe_array_sva
+  import jnp_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        flush,
+    input logic        [            1:0]               row_valid,
+    input logic                                        ring_ok,
+    input logic        [QUEUE_LANES-1:0]               q_valid,
+    input logic        [QUEUE_LANES-1:0][PE_IDX_W-1:0] q_pe,
+    input logic                                        drain_valid,
+    input logic                                        drain_ready,
+    input drain_beat_t                                 drain_beat
+);
+
+  logic [NUM_PE-1:0] drained;  // PEs whose group of the current tile has fully drained
+  logic [NUM_PE-1:0] upper_due;
+  logic [NUM_PE-1:0] drained_next;
+  logic              accept;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // RING AND QUEUE PROTOCOL
+  a_rows_need_ring_ok :
+  assert property (row_valid != '0 |-> ring_ok)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("rows sent while ring_ok is low");
+  end
+
+  for (genvar l = 0; l < QUEUE_LANES; l++) begin : g_lane
+    for (genvar m = l + 1; m < QUEUE_LANES; m++) begin : g_other
+      a_distinct_pe :
+      assert property (q_valid[l] && q_valid[m] |-> q_pe[l] != q_pe[m])
+      else begin
+        jnp_sva_pkg::failures++;
+        $error("queue lanes %0d and %0d address the same PE", l, m);
+      end
+    end
+  end
+
+  // DRAIN HANDSHAKE
+  a_drain_held :
+  assert property (drain_valid && !drain_ready |=> drain_valid)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("drain beat withdrawn before ready");
+  end
+
+  a_drain_stable :
+  assert property (drain_valid && !drain_ready |=> $stable(drain_beat))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("drain beat changed while waiting for ready");
+  end
+
+  // TILE ORDER
+  // Each PE drains its group once per tile, the upper beat after the lower one, and tile_last
+  // closes the tile on the 64th group.
+  assign accept = drain_valid && drain_ready;
+  assign drained_next = drained | (NUM_PE'(drain_beat.pe_last) << drain_beat.pe);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      drained   <= '0;
+      upper_due <= '0;
+    end else if (accept) begin
+      upper_due[drain_beat.pe] <= !drain_beat.pe_last;
+      drained <= drain_beat.tile_last ? '0 : drained_next;
+    end
+  end
+
+  a_group_once :
+  assert property (accept |-> !drained[drain_beat.pe])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("PE %0d drained twice in one tile", drain_beat.pe);
+  end
+
+  a_upper_order :
+  assert property (accept |-> drain_beat.upper == upper_due[drain_beat.pe])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("PE %0d drained its beats out of order", drain_beat.pe);
+  end
+
+  a_tile_last :
+  assert property (accept |-> drain_beat.tile_last == (drained_next == '1))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile_last does not match the 64th drained group");
+  end
+
+endmodule
+
+// PROCESSING ELEMENT
+bind jnp_pe jnp_pe_sva u_pe_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .row_valid  (row_valid),
+    .ring_count (ring_count),
+    .row_writes (row_writes),
+    .rows_freed (rows_freed),
+    .q_valid    (q_valid),
+    .queue_count(queue_count),
+    .word_done  (word_done),
+    .pop        (pop),
+    .head_valid (head_valid),
+    .zero_map   (head.zero_map),
+    .mode       (head.mode),
+    .rows       (head.rows),
+    .slice_first(slice_first),
+    .acc_bank   (acc_bank),
+    .bank_held  (bank_held)
+);
+
+bind jnp_pe_mac jnp_pe_mac_sva u_mac_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .s5_valid  (s5_valid),
+    .s5_bank   (s5_bank),
+    .bank_final(bank_final),
+    .drain_req (drain_req),
+    .drain_take(drain_take)
+);
+
+// PE ARRAY
+bind jnp_pe_array jnp_pe_array_sva u_array_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .row_valid  (ring.row_valid),
+    .ring_ok    (ring.ring_ok),
+    .q_valid    (ring.q_valid),
+    .q_pe       (ring.q_pe),
+    .drain_valid(drain.valid),
+    .drain_ready(drain.ready),
+    .drain_beat (drain.beat)
+);
