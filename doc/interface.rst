@@ -611,7 +611,8 @@ Errors and recovery
 -------------------
 
 The first error of a job is recorded in ERR_CODE and ERR_ADDR. Later errors of the job only increment
-ERR_CODE.LATER.
+ERR_CODE.LATER. The syndrome registers are written when the job ends, in the cycle STATE becomes FAILED, so
+they read 0 while the job drains.
 
 .. list-table::
    :header-rows: 1
