@@ -238,15 +238,41 @@ clears the register.
      - RW
      - 64
      - ``[15:0]`` estimated saving in cycles below which the monitor keeps the previous mode
+   * - 0x0C0
+     - MONITOR_ZEROS_ACT
+     - RO
+     - 0
+     - zero slices of the activation words of the last super-tile the monitor reported
+   * - 0x0C4
+     - MONITOR_ZEROS_WGT
+     - RO
+     - 0
+     - zero slices of the weight words of that super-tile
+   * - 0x0C8
+     - MONITOR_ESTIMATE_A
+     - RO
+     - 0
+     - estimated cycles of that super-tile in mode A, merged order
+   * - 0x0CC
+     - MONITOR_ESTIMATE_W
+     - RO
+     - 0
+     - estimated cycles of that super-tile in mode W, merged order
+   * - 0x0D0
+     - MONITOR_SUPER_TILE
+     - RO
+     - 0
+     - ``[15:0]`` INDEX of that super-tile within its layer, ``[16]`` VALID (a super-tile was reported
+       in the job)
 
 Unmapped offsets return SLVERR, and their reads return 0. Every other access returns OKAY.
 
 The 64-bit counters read atomically. Each one captures its own high word when its low word is read, and
 a read of its high word returns the value captured by the last read of its own low word. The per-job
-counters (JOB_CYCLES, SKIP_*, TILES_*, GROUPS_DROPPED) are cleared when a doorbell starts a job and hold
-their values after the job ends. JOB_CYCLES counts the cycles in which STATE reads BUSY. Counter inputs are
-registered, so a counter follows the event that increments it by one cycle. A write to an RC register clears
-it whatever its WSTRB.
+counters (JOB_CYCLES, SKIP_*, TILES_*, GROUPS_DROPPED) and the MONITOR_* registers from 0x0C0 are cleared
+when a doorbell starts a job and hold their values after the job ends. JOB_CYCLES counts the cycles in which
+STATE reads BUSY. Counter inputs are registered, so a counter follows the event that increments it by one
+cycle. A write to an RC register clears it whatever its WSTRB.
 
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
@@ -606,6 +632,37 @@ SKIP_MODE, SLICE_ORDER and SPEC_EN change only the cycle count and the counters,
 this release the sparsity monitor selects mode A (activations skipped) and merged order for every tile, and
 the forced values 2 of SKIP_MODE and SLICE_ORDER run as mode A and merged order. TILES_MODE_W,
 TILES_HIGH_FIRST and GROUPS_DROPPED therefore stay 0.
+
+Sparsity monitor
+~~~~~~~~~~~~~~~~
+
+A super-tile is the group of array tiles that share one block of 64 output pixels and one range of up to
+64 output channels. Super-tiles are numbered from 0 within a layer in the order they are issued. For every
+super-tile the monitor counts the recoded words of both operands that stream to the distribution network,
+and their zero slices (32 slices a word). The sequencer picks one tile shape of TH x TW pixels (TH*TW = 64)
+per layer. An array tile holds ``G = E_w`` output channels, or ``G = E = min(E_a, E_w)`` channels in a
+depthwise layer, and it streams these words.
+
+* Activations. For every input-channel block (``B = ceil(IN_C/E_a)`` blocks, or one in a depthwise layer)
+  there is one word for every position of the input patch of ``(TH-1)*STRIDE + KERNEL_H`` rows by
+  ``(TW-1)*STRIDE + KERNEL_W`` columns. Positions outside the input give all-zero words.
+* Weights. For every block, tap and output channel there are the weight words that hold the block's input
+  channels, which is ``E_a/E_w`` words when ``E_a > E_w`` and one word otherwise. Channels past OUT_C give
+  all-zero words. A depthwise tile streams one word per tap.
+
+Depthwise words carry ``E`` channels, with the narrower operand sign-extended to the wider precision, and
+all digits of the wider precision are counted. Padding elements of activation words are counted as stored.
+
+For an operand with ``n`` words and ``z`` zero slices, let ``d = 32n`` and ``s = max(0, L - 16)``, where
+``L`` is the bit length of ``d``. The nonzero fraction is ``q = floor(256 * floor((d - z) / 2^s) /
+floor(d / 2^s))``, and the estimate is ``2 * floor(c * q / 512)``. Here ``c`` is the dense cycle count of the
+super-tile, ``32 * T * B * K`` for convolution and matrix multiply and ``T * K * 32/E`` for depthwise layers,
+with ``T = ceil(C/G)`` array tiles for the ``C`` output channels of the super-tile and ``K = KERNEL_H *
+KERNEL_W`` taps. MONITOR_ESTIMATE_A uses the activation counts and MONITOR_ESTIMATE_W the weight counts.
+
+A super-tile is reported once both operands have passed its last word and both estimates are done, some 45
+cycles later. The report updates the five MONITOR_* registers together. Every super-tile of a layer is
+reported, in order, unless the next layer starts before its estimates are done.
 
 Errors and recovery
 -------------------

@@ -2,6 +2,7 @@
 module jnp_monitor
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
+  import jnp_monitor_pkg::*;
 (
     input logic                 clk,
     input logic                 rst_n,
@@ -9,110 +10,81 @@ module jnp_monitor
           jnp_csr_if.monitor    csr,
           jnp_slice_if.mon      row_mon,
           jnp_slice_if.mon      word_mon,
-          jnp_choice_if.monitor choice
+          jnp_choice_if.monitor choice,
+          jnp_stats_if.monitor  stats
 );
 
-  localparam int COUNT_W = 32;
   localparam int EST_W = 32;
   localparam int DEN_W = 16;  // divisor width after normalization
   localparam int FRACTION_W = 8;  // density in 1/256
 
-  typedef struct packed {
-    logic [3:0]         id;
-    logic [COUNT_W-1:0] words;
-    logic [COUNT_W-1:0] zeros;
-  } tally_t;
-
   logic flush;
+  logic clear;
+
   assign flush = ctl.flush;
-
-  // COUNTS PER SUPER-TILE
-  // Each stream closes the counts of a super-tile when its first word of the next one
-  // passes. The last super-tile of a layer is never estimated, as nothing follows it.
-  tally_t open_act;
-  tally_t open_wgt;
-  tally_t done_act;
-  tally_t done_wgt;
-  logic   act_seen;
-  logic   wgt_seen;
-  logic   act_done;
-  logic   wgt_done;
-  logic   act_take;
-  logic   wgt_take;
-  logic   estimate_start;
-
-  assign act_take = word_mon.valid && word_mon.ready;
-  assign wgt_take = row_mon.valid && row_mon.ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || ctl.start) begin
-      act_seen <= 1'b0;
-      act_done <= 1'b0;
-    end else begin
-      if (act_take) begin
-        act_seen <= 1'b1;
-        if (act_seen && word_mon.meta.tag[7:TAG_SUPER_LSB] != open_act.id) act_done <= 1'b1;
-      end
-      if (estimate_start) act_done <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || ctl.start) begin
-      wgt_seen <= 1'b0;
-      wgt_done <= 1'b0;
-    end else begin
-      if (wgt_take) begin
-        wgt_seen <= 1'b1;
-        if (wgt_seen && row_mon.meta.tag[7:TAG_SUPER_LSB] != open_wgt.id) wgt_done <= 1'b1;
-      end
-      if (estimate_start) wgt_done <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (act_take) begin
-      if (!act_seen || word_mon.meta.tag[7:TAG_SUPER_LSB] != open_act.id) begin
-        if (act_seen) done_act <= open_act;
-        open_act.id <= word_mon.meta.tag[7:TAG_SUPER_LSB];
-        open_act.words <= COUNT_W'(1);
-        open_act.zeros <= COUNT_W'($countones(word_mon.word.zero_map));
-      end else begin
-        open_act.words <= open_act.words + 1'b1;
-        open_act.zeros <= open_act.zeros + COUNT_W'($countones(word_mon.word.zero_map));
-      end
-    end
-    if (wgt_take) begin
-      if (!wgt_seen || row_mon.meta.tag[7:TAG_SUPER_LSB] != open_wgt.id) begin
-        if (wgt_seen) done_wgt <= open_wgt;
-        open_wgt.id <= row_mon.meta.tag[7:TAG_SUPER_LSB];
-        open_wgt.words <= COUNT_W'(1);
-        open_wgt.zeros <= COUNT_W'($countones(row_mon.word.zero_map));
-      end else begin
-        open_wgt.words <= open_wgt.words + 1'b1;
-        open_wgt.zeros <= open_wgt.zeros + COUNT_W'($countones(row_mon.word.zero_map));
-      end
-    end
-  end
+  assign clear = flush || ctl.start;
 
   // LAYER FACTORS
   // Dense cycles of a super-tile are its ring rows times the activation slices per
   // element. A weight word shared by several blocks is counted once per block.
-  logic [2:0] act_log2;
-  logic [2:0] wgt_log2;
-  logic [2:0] split_log2;
-  logic [2:0] act_slices_log2;
+  logic             depthwise;
+  logic [      2:0] act_log2;
+  logic [      2:0] wgt_log2;
+  logic [      2:0] split_log2;
+  logic [      2:0] act_slices_log2;
+  logic [DIM_W-1:0] group;  // output channels of an array tile
 
   always_comb begin
+    depthwise  = ctl.cfg.layer_type == LAYER_DWCONV;
     act_log2   = elems_log2(ctl.cfg.act_prec);
     wgt_log2   = elems_log2(ctl.cfg.wgt_prec);
     split_log2 = wgt_log2 > act_log2 ? wgt_log2 - act_log2 : '0;
-    if (ctl.cfg.layer_type == LAYER_DWCONV) begin
+    if (depthwise) begin
       act_log2   = act_log2 < wgt_log2 ? act_log2 : wgt_log2;
       split_log2 = '0;
     end
     act_slices_log2 = 3'd5 - act_log2;
   end
+
+  always_ff @(posedge clk) begin
+    group <= DIM_W'(1) << (depthwise ? act_log2 : wgt_log2);
+  end
+
+  // COUNTS PER SUPER-TILE
+  tally_t act_head;
+  tally_t wgt_head;
+  logic   act_head_valid;
+  logic   wgt_head_valid;
+  logic   act_pop;
+  logic   wgt_pop;
+
+  jnp_monitor_tally u_act_tally (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .take      (word_mon.valid && word_mon.ready),
+      .zero_map  (word_mon.word.zero_map),
+      .tile_end  (word_mon.meta.last && word_mon.meta.tag[TAG_TILE_END]),
+      .group     (group),
+      .channels  (ctl.cfg.out_c),
+      .head_valid(act_head_valid),
+      .head_pop  (act_pop),
+      .head      (act_head)
+  );
+
+  jnp_monitor_tally u_wgt_tally (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .take      (row_mon.valid && row_mon.ready),
+      .zero_map  (row_mon.word.zero_map),
+      .tile_end  (row_mon.meta.last && row_mon.meta.tag[TAG_TILE_END]),
+      .group     (group),
+      .channels  (ctl.cfg.out_c),
+      .head_valid(wgt_head_valid),
+      .head_pop  (wgt_pop),
+      .head      (wgt_head)
+  );
 
   // ESTIMATES
   // Each mode's estimate is the dense cycle count scaled by the nonzero fraction of the
@@ -135,16 +107,23 @@ module jnp_monitor
   logic       [      FRACTION_W:0] density;
   logic       [               3:0] step;
   logic       [           EST_W:0] product;
-  // verilator lint_off UNUSEDSIGNAL
-  // The estimates wait for the mode choice, which this release holds to mode A.
   logic       [         EST_W-1:0] estimate_act;  // mode A, merged order
   logic       [         EST_W-1:0] estimate_wgt;  // mode W, merged order
-  // verilator lint_on UNUSEDSIGNAL
+  logic                            estimate_start;
+  logic                            estimate_end;
 
-  assign estimate_start = state == EST_IDLE && act_done && wgt_done && done_act.id == done_wgt.id;
+  // Both streams finish super-tiles in issue order, so their queue heads belong together.
+  // They stay queued until both estimates are stored.
+  logic pair_waiting;
+
+  assign pair_waiting = act_head_valid && wgt_head_valid;
+  assign estimate_start = state == EST_IDLE && pair_waiting;
+  assign estimate_end = state == EST_STORE && second;
+  assign act_pop = estimate_end;
+  assign wgt_pop = estimate_end;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || clear) begin
       state  <= EST_IDLE;
       second <= 1'b0;
     end else begin
@@ -166,12 +145,12 @@ module jnp_monitor
   always_ff @(posedge clk) begin
     case (state)
       EST_IDLE: begin
-        dense <= (done_wgt.words >> split_log2) << act_slices_log2;
+        dense <= (wgt_head.words >> split_log2) << act_slices_log2;
       end
       EST_LOAD: begin
-        denominator <= (COUNT_W + 6)'(second ? done_wgt.words : done_act.words) << 5;
-        numerator <= ((COUNT_W + 6)'(second ? done_wgt.words : done_act.words) << 5)
-            - (COUNT_W + 6)'(second ? done_wgt.zeros : done_act.zeros);
+        denominator <= (COUNT_W + 6)'(second ? wgt_head.words : act_head.words) << 5;
+        numerator <= ((COUNT_W + 6)'(second ? wgt_head.words : act_head.words) << 5)
+            - (COUNT_W + 6)'(second ? wgt_head.zeros : act_head.zeros);
       end
       EST_NORMALIZE: begin
         if (denominator >= (COUNT_W + 6)'(1 << DEN_W)) begin
@@ -210,6 +189,38 @@ module jnp_monitor
     endcase
   end
 
+  // REPORT
+  logic               report;
+  logic [INDEX_W-1:0] report_index;
+  logic [INDEX_W-1:0] next_index;  // super-tiles of the layer reported so far
+  logic [COUNT_W-1:0] report_zeros_act;
+  logic [COUNT_W-1:0] report_zeros_wgt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) report <= 1'b0;
+    else report <= estimate_end;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) next_index <= '0;
+    else if (estimate_end) next_index <= next_index + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (estimate_end) begin
+      report_index <= next_index;
+      report_zeros_act <= act_head.zeros;
+      report_zeros_wgt <= wgt_head.zeros;
+    end
+  end
+
+  assign stats.monitor_report = report;
+  assign stats.monitor_super_tile = report_index;
+  assign stats.monitor_zeros_act = report_zeros_act;
+  assign stats.monitor_zeros_wgt = report_zeros_wgt;
+  assign stats.monitor_estimate_a = estimate_act;
+  assign stats.monitor_estimate_w = estimate_wgt;
+
   // CHOICE
   // One choice is offered per super-tile, again after the sequencer ends the previous one.
   // Only mode A in merged order is built, so every super-tile, the first one of a layer
@@ -225,7 +236,7 @@ module jnp_monitor
 
   always_ff @(posedge clk) begin
     if (!rst_n) ctl.monitor_idle <= 1'b1;
-    else ctl.monitor_idle <= state == EST_IDLE && !ctl.start;
+    else ctl.monitor_idle <= state == EST_IDLE && !pair_waiting && !ctl.start;
   end
 
 endmodule

@@ -1,1 +1,3 @@
+rtl/monitor/jnp_monitor_pkg.sv
+rtl/monitor/jnp_monitor_tally.sv
 rtl/monitor/jnp_monitor.sv

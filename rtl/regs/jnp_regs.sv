@@ -77,6 +77,11 @@ module jnp_regs
   localparam reg_index_t REG_SCRUB_INTERVAL = 10'h02A;
   localparam reg_index_t REG_MONITOR_MARGIN = 10'h02C;
   localparam reg_index_t REG_MONITOR_THRESHOLD = 10'h02D;
+  localparam reg_index_t REG_MONITOR_ZEROS_ACT = 10'h030;
+  localparam reg_index_t REG_MONITOR_ZEROS_WGT = 10'h031;
+  localparam reg_index_t REG_MONITOR_ESTIMATE_A = 10'h032;
+  localparam reg_index_t REG_MONITOR_ESTIMATE_W = 10'h033;
+  localparam reg_index_t REG_MONITOR_SUPER_TILE = 10'h034;
 
   // IRQ_STATUS bits
   localparam int IRQ_DONE = 0;
@@ -98,7 +103,9 @@ module jnp_regs
       REG_JOB_CYCLES_LO, REG_JOB_CYCLES_HI, REG_SKIP_ACT_LO, REG_SKIP_ACT_HI, REG_SKIP_WGT_LO,
       REG_SKIP_WGT_HI, REG_TILES_MODE_A, REG_TILES_MODE_W, REG_TILES_MERGED,
       REG_TILES_HIGH_FIRST, REG_GROUPS_DROPPED, REG_WATCHDOG, REG_SCRUB_CONTROL,
-      REG_SCRUB_INTERVAL, REG_MONITOR_MARGIN, REG_MONITOR_THRESHOLD:
+      REG_SCRUB_INTERVAL, REG_MONITOR_MARGIN, REG_MONITOR_THRESHOLD, REG_MONITOR_ZEROS_ACT,
+      REG_MONITOR_ZEROS_WGT, REG_MONITOR_ESTIMATE_A, REG_MONITOR_ESTIMATE_W,
+      REG_MONITOR_SUPER_TILE:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
@@ -474,6 +481,32 @@ module jnp_regs
     end
   end
 
+  // LAST SUPER-TILE OF THE MONITOR
+  logic        monitor_valid_q;
+  logic [15:0] monitor_super_tile_q;
+  logic [31:0] monitor_zeros_act_q;
+  logic [31:0] monitor_zeros_wgt_q;
+  logic [31:0] monitor_estimate_a_q;
+  logic [31:0] monitor_estimate_w_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      monitor_valid_q <= 1'b0;
+      monitor_super_tile_q <= '0;
+      monitor_zeros_act_q <= '0;
+      monitor_zeros_wgt_q <= '0;
+      monitor_estimate_a_q <= '0;
+      monitor_estimate_w_q <= '0;
+    end else if (stats.monitor_report) begin
+      monitor_valid_q <= 1'b1;
+      monitor_super_tile_q <= stats.monitor_super_tile;
+      monitor_zeros_act_q <= stats.monitor_zeros_act;
+      monitor_zeros_wgt_q <= stats.monitor_zeros_wgt;
+      monitor_estimate_a_q <= stats.monitor_estimate_a;
+      monitor_estimate_w_q <= stats.monitor_estimate_w;
+    end
+  end
+
   // READ CHANNELS
   reg_index_t ar_index;
   logic read_fire;
@@ -526,6 +559,11 @@ module jnp_regs
       REG_SCRUB_INTERVAL: read_data = {16'h0, scrub_interval_q};
       REG_MONITOR_MARGIN: read_data = {24'h0, monitor_margin_q};
       REG_MONITOR_THRESHOLD: read_data = {16'h0, monitor_threshold_q};
+      REG_MONITOR_ZEROS_ACT: read_data = monitor_zeros_act_q;
+      REG_MONITOR_ZEROS_WGT: read_data = monitor_zeros_wgt_q;
+      REG_MONITOR_ESTIMATE_A: read_data = monitor_estimate_a_q;
+      REG_MONITOR_ESTIMATE_W: read_data = monitor_estimate_w_q;
+      REG_MONITOR_SUPER_TILE: read_data = {15'h0, monitor_valid_q, monitor_super_tile_q};
       default: read_data = '0;
     endcase
   end

@@ -242,7 +242,8 @@ module jnp_top
       .csr     (csr_if.monitor),
       .row_mon (row_slice_if.mon),
       .word_mon(stream_slice_if.mon),
-      .choice  (choice_if.monitor)
+      .choice  (choice_if.monitor),
+      .stats   (stats_if.monitor)
   );
 
   // DISTRIBUTION NETWORK

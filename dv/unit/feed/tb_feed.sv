@@ -71,7 +71,8 @@ module tb_feed;
       .csr     (csr_if.monitor),
       .row_mon (row_slice_if.mon),
       .word_mon(stream_slice_if.mon),
-      .choice  (choice_if.monitor)
+      .choice  (choice_if.monitor),
+      .stats   (stats_if.monitor)
   );
 
   jnp_dist u_dist (
@@ -150,6 +151,7 @@ module tb_feed;
   int     wgt       [];  // W[o][ky][kx][c], or W[ky][kx][c] for depthwise
   int     act_words;
   int     wgt_words;
+  bit     weights_dense = 0;  // weights without a zero digit
 
   function automatic int bits_of(input prec_e prec);
     return prec == PREC_INT4 ? 4 : prec == PREC_INT8 ? 8 : 16;
@@ -244,7 +246,9 @@ module tb_feed;
     end
     for (int w = 0; w < outputs * kernel_taps * wgt_words; w++) spad_mem[wgt_base+w] = '0;
     foreach (act[i]) act[i] = random_value(cfg.act_prec, zero_percent, dense);
-    foreach (wgt[i]) wgt[i] = random_value(cfg.wgt_prec, zero_percent / 2, 1'b0);
+    foreach (wgt[i]) begin
+      wgt[i] = random_value(cfg.wgt_prec, weights_dense ? 0 : zero_percent / 2, weights_dense);
+    end
     for (int y = 0; y < int'(cfg.in_h); y++) begin
       for (int x = 0; x < int'(cfg.in_w); x++) begin
         for (int c = 0; c < int'(cfg.in_c); c++) begin
@@ -495,12 +499,21 @@ module tb_feed;
   end
 
   // TILE DESCRIPTORS AND SIDE OUTPUTS
-  tile_t  tiles         [$];
-  int     mag_index     [$];
-  int     mag_value     [$];
-  bit     mag_last      [$];
-  longint skip_total;
-  int     tiles_counted;
+  typedef struct {
+    int     index;
+    longint zeros_act;
+    longint zeros_wgt;
+    longint estimate_a;
+    longint estimate_w;
+  } report_t;
+
+  tile_t   tiles        [$];
+  int      mag_index    [$];
+  int      mag_value    [$];
+  bit      mag_last     [$];
+  longint  skip_total;
+  int      tiles_counted;
+  report_t reports      [$];  // one per super-tile the monitor finished
 
   always @(posedge clk) begin
     tile_if.ready <= $urandom_range(0, 3) != 0;
@@ -509,6 +522,15 @@ module tb_feed;
       mag_index.push_back(int'(mag_if.index));
       mag_value.push_back(int'(mag_if.mag));
       mag_last.push_back(mag_if.last);
+    end
+    if (rst_n && stats_if.monitor_report) begin
+      reports.push_back('{
+          index: int'(stats_if.monitor_super_tile),
+          zeros_act: longint'(stats_if.monitor_zeros_act),
+          zeros_wgt: longint'(stats_if.monitor_zeros_wgt),
+          estimate_a: longint'(stats_if.monitor_estimate_a),
+          estimate_w: longint'(stats_if.monitor_estimate_w)
+      });
     end
     if (rst_n) begin
       skip_total += longint'(stats_if.skip_act);
@@ -523,6 +545,188 @@ module tb_feed;
       end
     end
   end
+
+  // MONITOR MODEL
+  // Words an array tile streams past the monitor, from the tile walk of the compute
+  // protocol. Every block sends the whole input patch, with zero words at padded positions,
+  // and for every tap the weight words of each output channel of the tile.
+  typedef struct {
+    longint act_words;
+    longint act_zeros;
+    longint wgt_words;
+    longint wgt_zeros;
+    longint dense;
+  } super_tile_t;
+
+  function automatic prec_e wider_prec();
+    return bits_of(cfg.act_prec) > bits_of(cfg.wgt_prec) ? cfg.act_prec : cfg.wgt_prec;
+  endfunction
+
+  // Depthwise tiles pair channel c of both operands, so they read E channels of a word, the
+  // narrower operand sign-extended to the wider precision.
+  function automatic int depthwise_elems();
+    return elems_of(wider_prec());
+  endfunction
+
+  function automatic int stored_zeros(input int word, input int first, input int count,
+                                      input prec_e stored, input prec_e recoded);
+    int zeros;
+    zeros = 0;
+    for (int e = first; e < first + count; e++) begin
+      zeros += zero_digits(stored_element(word, e, stored), recoded);
+    end
+    return zeros;
+  endfunction
+
+  function automatic int act_word_zeros(input int iy, input int ix, input int block);
+    int ea;
+    int word;
+    if (iy < 0 || iy >= int'(cfg.in_h) || ix < 0 || ix >= int'(cfg.in_w)) return 32;
+    ea = elems_of(cfg.act_prec);
+    if (cfg.layer_type != LAYER_DWCONV) begin
+      word = (iy * int'(cfg.in_w) + ix) * act_words + block;
+      return stored_zeros(word, 0, ea, cfg.act_prec, cfg.act_prec);
+    end
+    begin
+      int e;
+      int parts;
+      e = depthwise_elems();
+      parts = ea / e;
+      word = (iy * int'(cfg.in_w) + ix) * act_words + block / parts;
+      return stored_zeros(word, (block % parts) * e, e, cfg.act_prec, wider_prec());
+    end
+  endfunction
+
+  function automatic int wgt_word_zeros(input int channel, input int tap, input int block);
+    int ew;
+    int base;
+    int taps;
+    ew = elems_of(cfg.wgt_prec);
+    base = int'(cfg.wgt_base) / 16;
+    taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
+    if (cfg.layer_type != LAYER_DWCONV) begin
+      if (channel >= int'(cfg.out_c) || block >= wgt_words) return 32;
+      return stored_zeros(base + (channel * taps + tap) * wgt_words + block, 0, ew, cfg.wgt_prec,
+                          cfg.wgt_prec);
+    end
+    begin
+      int e;
+      int parts;
+      e = depthwise_elems();
+      parts = ew / e;
+      return stored_zeros(base + tap * wgt_words + block / parts, (block % parts) * e, e,
+                          cfg.wgt_prec, wider_prec());
+    end
+  endfunction
+
+  function automatic void add_tile(input tile_t tile, inout super_tile_t total);
+    int stride;
+    int taps;
+    int tile_w;
+    int tile_h;
+    int rows;
+    int cols;
+    int top;
+    int left;
+    int blocks;
+    int ea;
+    int ew;
+    stride = int'(cfg.stride);
+    taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
+    tile_w = 1 << int'(tile.width_log2);
+    tile_h = NUM_PE / tile_w;
+    rows = (tile_h - 1) * stride + int'(cfg.kernel_h);
+    cols = (tile_w - 1) * stride + int'(cfg.kernel_w);
+    top = int'(tile.y0) * stride - int'(cfg.pad_top);
+    left = int'(tile.x0) * stride - int'(cfg.pad_left);
+    ea = elems_of(cfg.act_prec);
+    ew = elems_of(cfg.wgt_prec);
+
+    if (cfg.layer_type == LAYER_DWCONV) begin
+      int e;
+      int block;
+      e = depthwise_elems();
+      block = int'(tile.c0) / e;
+      for (int r = 0; r < rows; r++) begin
+        for (int c = 0; c < cols; c++) total.act_zeros += act_word_zeros(top + r, left + c, block);
+      end
+      total.act_words += rows * cols;
+      for (int t = 0; t < taps; t++) total.wgt_zeros += wgt_word_zeros(int'(tile.c0), t, block);
+      total.wgt_words += taps;
+      total.dense += taps * (32 / e);
+      return;
+    end
+
+    // A weight word wider than an activation block serves several blocks, and a narrower
+    // one leaves the block to several subgroups of words.
+    blocks = act_words;
+    for (int b = 0; b < blocks; b++) begin
+      for (int r = 0; r < rows; r++) begin
+        for (int c = 0; c < cols; c++) total.act_zeros += act_word_zeros(top + r, left + c, b);
+      end
+      for (int t = 0; t < taps; t++) begin
+        for (int s = 0; s < (ea > ew ? ea / ew : 1); s++) begin
+          int stored;
+          stored = ew > ea ? b / (ew / ea) : b * (ea > ew ? ea / ew : 1) + s;
+          for (int lane = 0; lane < ew; lane++) begin
+            total.wgt_zeros += wgt_word_zeros(int'(tile.c0) + lane, t, stored);
+            total.wgt_words++;
+          end
+        end
+      end
+    end
+    total.act_words += blocks * rows * cols;
+    total.dense += blocks * taps * ea * k_of(cfg.act_prec);
+  endfunction
+
+  // Nonzero fraction in 1/256 after both counts are cut to 16 bits, and the dense count
+  // scaled by it with the last bit dropped.
+  function automatic longint monitor_estimate(input longint dense, input longint words,
+                                              input longint zeros);
+    longint slices;
+    longint fraction;
+    int shift;
+    slices = 32 * words;
+    shift = 0;
+    while ((slices >> shift) >= 65536) shift++;
+    fraction = (256 * ((slices - zeros) >> shift)) / (slices >> shift);
+    return (2 * ((dense * fraction) / 512)) & 64'hFFFF_FFFF;
+  endfunction
+
+  // Every super-tile is reported once, in issue order.
+  task automatic check_monitor(input string name);
+    super_tile_t supers[$];
+    for (int t = 0; t < tiles.size(); t++) begin
+      if (tiles[t].c0 % 64 == 0 || supers.size() == 0) supers.push_back('{default: 0});
+      add_tile(tiles[t], supers[supers.size()-1]);
+    end
+    if (reports.size() != supers.size()) begin
+      errors++;
+      $error("%s: monitor reported %0d of %0d super-tiles", name, reports.size(), supers.size());
+    end
+    foreach (reports[r]) begin
+      super_tile_t want;
+      longint estimate_a;
+      longint estimate_w;
+      if (reports[r].index != r || r >= supers.size()) begin
+        errors++;
+        $error("%s: report %0d names super-tile %0d", name, r, reports[r].index);
+        continue;
+      end
+      want = supers[r];
+      estimate_a = monitor_estimate(want.dense, want.act_words, want.act_zeros);
+      estimate_w = monitor_estimate(want.dense, want.wgt_words, want.wgt_zeros);
+      if (reports[r].zeros_act != want.act_zeros || reports[r].zeros_wgt != want.wgt_zeros
+          || reports[r].estimate_a != estimate_a || reports[r].estimate_w != estimate_w) begin
+        errors++;
+        $error("%s: super-tile %0d zeros %0d %0d estimates %0d %0d, expected %0d %0d %0d %0d", name,
+               r, reports[r].zeros_act, reports[r].zeros_wgt, reports[r].estimate_a,
+               reports[r].estimate_w, want.act_zeros, want.wgt_zeros, estimate_a, estimate_w);
+        $display("%s: super-tile %0d has %0d and %0d words and %0d dense cycles", name, r,
+                 want.act_words, want.wgt_words, want.dense);
+      end
+    end
+  endtask
 
   // LAYER CHECKS
   function automatic int tile_count();
@@ -697,6 +901,7 @@ module tb_feed;
                tiles.size());
       end
     end
+    check_monitor(name);
     if (skip_total != skip_expected) begin
       errors++;
       $error("%s: %0d skipped slices counted, expected %0d", name, skip_total, skip_expected);
@@ -721,6 +926,7 @@ module tb_feed;
     mag_index.delete();
     mag_value.delete();
     mag_last.delete();
+    reports.delete();
     skip_total = 0;
     tiles_counted = 0;
     clear_array();
@@ -737,6 +943,11 @@ module tb_feed;
     end while (!(ctl_if.seq_idle && ctl_if.dist_idle && array_empty() && cycles > 20 &&
                  !ring_if.q_valid && !ring_if.row_valid));
     repeat (8) @(posedge clk);
+    while (!ctl_if.monitor_idle) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > LAYER_WATCHDOG) $fatal(1, "%s: monitor still busy after %0d cycles", name, cycles);
+    end
     check_layer(name);
   endtask
 
@@ -844,6 +1055,12 @@ module tb_feed;
     cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 20, 3, 1, 1, 1, 1, 1);
     run_layer("conv 3x3 s1 INT8 x INT8", 20, 1'b0, cycles);
 
+    // Weights without a zero digit give a nonzero fraction of exactly one.
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 32, 32, 3, 1, 1, 1, 1, 1);
+    weights_dense = 1;
+    run_layer("conv 3x3 s1 INT8 x INT8, weights without zero digits", 20, 1'b0, cycles);
+    weights_dense = 0;
+
     cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT8, 11, 13, 12, 40, 5, 2, 2, 1, 1, 2);
     run_layer("conv 5x5 s2 INT4 x INT8", 30, 1'b0, cycles);
 
@@ -882,6 +1099,10 @@ module tb_feed;
 
     cfg = make_layer(LAYER_DWCONV, PREC_INT4, PREC_INT4, 5, 5, 100, 100, 3, 1, 1, 1, 1, 1);
     run_layer("depthwise 3x3 two super-tiles INT4 x INT4", 30, 1'b0, cycles);
+
+    // one weight word and one ring row a tile, so weight super-tiles end in quick succession
+    cfg = make_layer(LAYER_DWCONV, PREC_INT16, PREC_INT16, 40, 48, 8, 8, 1, 1, 0, 0, 0, 0);
+    run_layer("depthwise 1x1 one tile a super-tile INT16 x INT16", 20, 1'b0, cycles);
 
     cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 1, 130, 20, 17, 1, 2, 0, 0, 0, 0);
     run_layer("conv 1x1 s2 one row INT8 x INT8", 20, 1'b0, cycles);

@@ -39,6 +39,11 @@ module tb_jnp_regs;
   localparam logic [11:0] SCRUB_INTERVAL = 12'h0A8;
   localparam logic [11:0] MONITOR_MARGIN = 12'h0B0;
   localparam logic [11:0] MONITOR_THRESHOLD = 12'h0B4;
+  localparam logic [11:0] MONITOR_ZEROS_ACT = 12'h0C0;
+  localparam logic [11:0] MONITOR_ZEROS_WGT = 12'h0C4;
+  localparam logic [11:0] MONITOR_ESTIMATE_A = 12'h0C8;
+  localparam logic [11:0] MONITOR_ESTIMATE_W = 12'h0CC;
+  localparam logic [11:0] MONITOR_SUPER_TILE = 12'h0D0;
 
   typedef enum {
     KIND_RO,
@@ -101,6 +106,11 @@ module tb_jnp_regs;
     add_reg(SCRUB_INTERVAL, KIND_RW, 32'd256, 32'h0000_FFFF);
     add_reg(MONITOR_MARGIN, KIND_RW, 32'd8, 32'h0000_00FF);
     add_reg(MONITOR_THRESHOLD, KIND_RW, 32'd64, 32'h0000_FFFF);
+    add_reg(MONITOR_ZEROS_ACT, KIND_RO, 32'h0, 32'hFFFF_FFFF);
+    add_reg(MONITOR_ZEROS_WGT, KIND_RO, 32'h0, 32'hFFFF_FFFF);
+    add_reg(MONITOR_ESTIMATE_A, KIND_RO, 32'h0, 32'hFFFF_FFFF);
+    add_reg(MONITOR_ESTIMATE_W, KIND_RO, 32'h0, 32'hFFFF_FFFF);
+    add_reg(MONITOR_SUPER_TILE, KIND_RO, 32'h0, 32'h0001_FFFF);
   end
 
   // CLOCK AND RESET
@@ -198,6 +208,12 @@ module tb_jnp_regs;
     stats.tile_merged = 1'b0;
     stats.tile_high_first = 1'b0;
     stats.groups_dropped = '0;
+    stats.monitor_report = 1'b0;
+    stats.monitor_super_tile = '0;
+    stats.monitor_zeros_act = '0;
+    stats.monitor_zeros_wgt = '0;
+    stats.monitor_estimate_a = '0;
+    stats.monitor_estimate_w = '0;
     err_dma.valid = 1'b0;
     err_dma.code = ERR_NONE;
     err_dma.addr = '0;
@@ -1036,6 +1052,101 @@ module tb_jnp_regs;
     clear_irq();
   endtask
 
+  // MONITOR REPORTS
+  typedef struct {
+    logic [15:0] index;
+    logic [31:0] zeros_act;
+    logic [31:0] zeros_wgt;
+    logic [31:0] estimate_a;
+    logic [31:0] estimate_w;
+  } report_t;
+
+  function automatic report_t random_report();
+    report_t report;
+    report.index = 16'($urandom());
+    report.zeros_act = $urandom();
+    report.zeros_wgt = $urandom();
+    report.estimate_a = $urandom();
+    report.estimate_w = $urandom();
+    return report;
+  endfunction
+
+  // Sets the fields for the next cycle and pulses the report when asked to.
+  task automatic send_report(input report_t report, input bit pulse);
+    stats.monitor_report <= pulse;
+    stats.monitor_super_tile <= report.index;
+    stats.monitor_zeros_act <= report.zeros_act;
+    stats.monitor_zeros_wgt <= report.zeros_wgt;
+    stats.monitor_estimate_a <= report.estimate_a;
+    stats.monitor_estimate_w <= report.estimate_w;
+    @(posedge clk);
+    stats.monitor_report <= 1'b0;
+  endtask
+
+  task automatic expect_report(input bit valid, input report_t report, input string what);
+    expect_read(MONITOR_ZEROS_ACT, report.zeros_act, {"MONITOR_ZEROS_ACT ", what});
+    expect_read(MONITOR_ZEROS_WGT, report.zeros_wgt, {"MONITOR_ZEROS_WGT ", what});
+    expect_read(MONITOR_ESTIMATE_A, report.estimate_a, {"MONITOR_ESTIMATE_A ", what});
+    expect_read(MONITOR_ESTIMATE_W, report.estimate_w, {"MONITOR_ESTIMATE_W ", what});
+    expect_read(MONITOR_SUPER_TILE, {15'h0, valid, report.index}, {"MONITOR_SUPER_TILE ", what});
+  endtask
+
+  task automatic test_monitor();
+    report_t none;
+    report_t first;
+    report_t second;
+    logic [31:0] head;
+    int prior;
+    none = '{default: '0};
+    clear_irq();
+    start_next_job();
+    expect_report(0, none, "at the start of a job");
+
+    // fields without the pulse are ignored
+    first = random_report();
+    send_report(random_report(), 0);
+    send_report(first, 1);
+    send_report(random_report(), 0);
+    idle(2);
+    expect_report(1, first, "after a report");
+
+    // writes are ignored
+    foreach (regs[i]) begin
+      if (regs[i].offset >= MONITOR_ZEROS_ACT && regs[i].offset <= MONITOR_SUPER_TILE) begin
+        write(regs[i].offset, $urandom());
+      end
+    end
+    expect_report(1, first, "after writes");
+
+    second = random_report();
+    send_report(second, 1);
+    idle(2);
+    expect_report(1, second, "after a second report");
+    end_job(1'b0, start_tail);
+    idle(4);
+    expect_report(1, second, "after the job ends");
+    clear_irq();
+
+    // the next doorbell clears them, also when a report arrives in its cycle
+    prior = starts;
+    read(RING_HEAD, head);
+    write_now(RING_TAIL, (head + 1) % 64);
+    send_report(random_report(), 1);
+    finish_write_now();
+    idle(2);
+    expect_equal(starts, prior + 1, "job started with a report in its cycle");
+    expect_report(0, none, "cleared by a doorbell that meets a report");
+    send_report(first, 1);
+    idle(2);
+    expect_report(1, first, "after a report in the new job");
+    end_job(1'b0, start_tail);
+    clear_irq();
+
+    // reset clears them
+    apply_reset(2);
+    expect_report(0, none, "after reset");
+  endtask
+
   // reset with a write half accepted and a response waiting
   task automatic test_reset_in_traffic();
     logic [31:0] data;
@@ -1089,6 +1200,7 @@ module tb_jnp_regs;
     test_ce_counts();
     stall_percent = 60;
     test_counters();
+    test_monitor();
     test_reset_in_traffic();
     idle(5);
     $display("%0d checks", checks);
