@@ -140,9 +140,10 @@ conditions the stored top-pass partial produces the same output bits as the full
 of the group is exact.
 
 The sparsity monitor counts zero slices of both operands per super-tile (64 pixels by 64 channels) and
-estimates the cycles of each mode and order for the next one. The estimates and the high-first passes are
-not built in this release. The monitor always chooses mode A in merged order, and the descriptor's forcing
-fields run as that choice.
+estimates the merged-order cycles of mode A and mode W from them. The counts and estimates of the last
+super-tile are readable in the MONITOR registers. High-first passes and mode W are not built in this
+release, so the monitor always chooses mode A in merged order, and the descriptor's forcing fields run as
+that choice.
 
 Residue check
 ~~~~~~~~~~~~~
