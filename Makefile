@@ -23,7 +23,7 @@ ALL_TESTS    := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(TESTS_LIST
 T            ?=
 SELECTED     := $(if $(T),$(T),$(ALL_TESTS))
 
-.PHONY: all lint lint-verilator lint-slang lint-tables test test-run elab tools clean FORCE
+.PHONY: all lint lint-verilator lint-slang lint-tables test test-run model-check elab tools clean FORCE
 
 all: lint test elab
 
@@ -56,7 +56,7 @@ elab: tools
 	$(ELAB) $(ELAB_OPTS) --top $(ELAB_TOP) $(addprefix -f ,$(ELAB_FILES)) 2>&1 | tee build/elab/elab.log
 
 # SIMULATION TESTS
-test: tools
+test: tools $(if $(T),,model-check)
 	@for name in $(SELECTED); do \
 	  grep -q "^[[:space:]]*$$name[[:space:]]" $(TESTS_LIST) || { echo "error: no test $$name in $(TESTS_LIST)"; exit 1; }; \
 	done
@@ -66,6 +66,12 @@ test: tools
 	$(MAKE) --no-print-directory -j$(NPROC) test-run; \
 	python3 tools/test_summary.py --tests $(TESTS_LIST) --xfail $(XFAIL_LIST) --dir $(TEST_DIR) \
 	  --start-ns $$start $(SELECTED)
+
+# The reference model against NumPy and onnxruntime, run with the whole suite.
+model-check:
+	@mkdir -p build
+	python3 dv/python/check_model.py > build/model_check.log 2>&1 || { tail -20 build/model_check.log; exit 1; }
+	@tail -2 build/model_check.log
 
 test-run: $(foreach name,$(SELECTED),$(TEST_DIR)/$(name).log)
 
