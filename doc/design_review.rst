@@ -2,8 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through
-it. Each row is a fault they could show, the fix now in the plan, and the test or run that covers it. A
-covering test named "not yet written" does not exist in the repository yet.
+it. Each row is a fault they could show, the fix now in the plan, and the tests that cover it. Every test
+named here passes in ``make test``, and a row says plainly what is not covered yet.
 
 .. list-table::
    :header-rows: 1
@@ -18,56 +18,63 @@ covering test named "not yet written" does not exist in the repository yet.
        RESIDUE.
      - high
      - In diagonal lane mode the lane adds, per lane, the slice residue times that lane's element residue.
-     - not yet written (top-level depthwise layers with the residue check on, and a planted array fault)
+     - ``pe_depthwise`` and ``pe_fault`` (unit); ``top_layer_depthwise`` (stride 1 and 2, odd padding, INT8,
+       with the residue check on). Other precision pairings of depthwise at the top level are not yet run
    * - Matmul with K = 16, N = 64 at INT8: one of the two skip modes had to read 16 words per word without
        a weight transposer.
      - high
      - One layout per tensor; the broadcast operand always passes the transposer and the streamed operand
        goes to the queues as read.
-     - not yet written (conv and matmul with the mode forced to A, to W and auto)
+     - not yet covered: mode W is not built, so forcing it runs mode A
    * - INT4 x INT4 with 50% zero activation slices ran at the dense cycle count because rings took one row a
        cycle; INT16 activations in high-first order needed 8 queue words a cycle.
      - medium
      - Rings take two rows a cycle in even and odd banks, queue fill of 8 words a cycle, high-first words
        repacked by slice position, and a monitor that compares estimated cycles.
-     - not yet written (INT4 x INT4 sparse and INT16 x INT8 high-first cycle checks)
+     - ``pe_rate`` (two rows a cycle into the rings); the INT4 x INT4 sparse and INT16 x INT8 high-first cycle
+       checks are not yet written, and high-first order is not built
    * - 1x1 conv with K = 64 at INT8 and depthwise 3x3 sent every output through the single-port
        accumulator SRAM, capping them at 50% and 7% of the MAC rate.
      - high
      - Merged-order tiles bypass the SRAM when no tile waits; the budgets state the MACs per output needed for
        full rate.
-     - not yet written (cycle counts of a 1x1 K = 64 layer and depthwise 3x3; VPU stalled to force the SRAM
-       path)
+     - ``acc_bypass`` and ``acc_backpressure`` (bypass and SRAM path with the post-processor stalled); the
+       cycle counts of a 1x1 K = 64 layer and of depthwise 3x3 are not yet measured
    * - ReLU speculation with P = -4000, R = 3000 and bias +2000: the group was dropped although the full sum
        gives a positive output, because the accumulator unit had no bias.
      - medium
      - The post-processor forwards each channel's bias and multiplier sign before the top pass ends.
-     - not yet written (speculation is not built)
+     - not yet covered: speculation is not built
    * - A double-bit error in a word no job uses made every job longer than one scrub sweep fail.
      - high
      - The scrubber reports such a word once and writes it back poisoned; poisoned words are not reported
        again, a client read still fails, a full-word write clears the poison.
-     - not yet written (backdoor flip in an unused word, then jobs longer than a sweep)
+     - ``spad_scrub`` (unit); ``top_err_scrub_ded`` (double-bit word while idle reported once and not again,
+       and during a job) and ``top_err_poison`` (client read of a poisoned word, full-word write clears it)
    * - Reset with reads outstanding and a write burst half sent: old beats aliased onto reused IDs after
        reset.
      - high
      - ``rst_n`` is the reset of both AXI interfaces and is asserted with the interconnect ports.
-     - not yet written (reset in mid-traffic, then a clean job)
+     - ``top_reset_mid_traffic`` (memory model port reset with the instance, then a clean job),
+       ``top_regs_first_cycle``, ``spad_reset``
    * - Watchdog expiry followed one cycle later by an accumulator double-bit error: ``fault`` followed only
        the first reported code and stayed low.
      - medium
      - Every double-bit or residue detection sets its fault flag at any time.
-     - not yet written (watchdog then accumulator double-bit error; scrubber error while idle)
+     - ``regs`` (fault flags from every error port at any time, whatever the job state), ``top_err_scrub_ded``
+       (scrubber error while idle). The watchdog-then-accumulator case at the top level is not written, and
+       ``top_err_acc_ded`` is a known failure
    * - DMA load of 40-byte rows at a 40-byte pitch: the second partial write to a word read it before the
        first had been written back.
      - medium
      - Each bank compares new accesses with its read-modify-writes in flight and forwards or stalls.
-     - not yet written (scratchpad unit test of back-to-back partial writes)
+     - ``spad_traffic`` (one and two clients, 40-byte rows at a 40-byte pitch), ``dma_pitch40``
    * - 10 GB/s with 24 reorder slots needs bursts of at least 10.1 beats; 256-byte strided rows give 8.0
        GB/s.
      - medium-low
      - The budget states the condition, and the target is measured on a contiguous transfer.
-     - not yet written (bandwidth measurement with the 300-cycle memory)
+     - ``dma_bandwidth`` and ``top_perf_dma_read`` (contiguous load with the 300-cycle memory; 256-byte rows
+       reported)
 
 Second review of the plan
 -------------------------
@@ -86,21 +93,22 @@ Second review of the plan
      - high
      - After reset the scratchpad writes a zero codeword into every word (2,048 cycles, banks in parallel)
        and holds the scrubber and the first descriptor fetch until STATUS.INIT_DONE.
-     - not yet written (scratchpad started from random contents)
+     - ``spad_init`` (random RAM contents before reset, then partial writes)
    * - Speculation's no-wrap condition ignored the bias: with bias -2,147,483,600 the full sum plus bias
        wraps to a large positive value while the dropped partial gives 0.
      - high
      - The worst-case accumulator magnitude plus ``|bias|`` must be below 2^31 before any drop.
-     - not yet written (speculation is not built; the rule is in the architecture)
+     - not yet covered: speculation is not built, and the rule is in the architecture
    * - The residue lane used the same popped slice as the multipliers, so a corrupted queue slice or zero
        map bit changed both sides and passed the check.
      - medium
      - The recoder computes every slice's residue apart from the slice and carries it beside it; a skipped
        slice with a nonzero residue is a fault.
-     - not yet written (queue-word corruption injected in a PE test)
+     - ``pe_fault`` (zero-marked slice with a nonzero residue), ``acc_residue`` (lane mismatch)
    * - The ring head after a failed or aborted job was undefined, so the next doorbell could run the rest of
        the failed job.
      - medium
      - Any failure or abort sets RING_HEAD to the job's tail before FAILED is reported; RING_HEAD is
        readable.
-     - not yet written (failed job, then a new job placed after the old tail)
+     - ``cmd`` (head after success and failure), and the top-level error tests, which check RING_HEAD after
+       every failure and run a clean job after it
