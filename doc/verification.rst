@@ -1,6 +1,98 @@
 Jujube-NPU verification
 =======================
 
+The design is checked by unit testbenches for the hardest units, by one top-level testbench that runs two
+instances on one memory model, by a reference model, and by mutants planted in copies of the RTL. Every test
+is a line of ``dv/tests.list`` and passes only when the simulator exits with 0 and its log ends with
+``TEST PASSED <name>``. Expected values come from the reference model or from models written in the
+testbenches from the specification, never from the design.
+
+Top-level testbench
+-------------------
+
+``tb_top`` (``dv/tb``) places two ``jnp_top`` instances (INSTANCE_ID 1 and 2). Each has an AXI4-Lite host
+with random backpressure and random AW and W order, and an AXI4 port model. The two port models share one
+sparse byte memory. A port model applies random latency (or a fixed 300 cycles), reorders responses across
+IDs and interleaves read data, backpressures every channel, and answers SLVERR or DECERR on chosen windows.
+It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID range and reuse, W only after
+AW, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
+arrives after the instance's job was reported failed. A cycle watchdog ends every test.
+
+The reference model (``dv/model``, C99 through DPI-C) keeps its own memory and scratchpad images and
+computes each job from its descriptors: validation, transfers, the four layer types, every precision
+pairing and every post-processing step. ``dv/python/check_model.py`` compares its int32 accumulators with
+NumPy, and with onnxruntime's ConvInteger and MatMulInteger where the operands fit 8 bits. It runs first in
+``make test``.
+
+Tests and results
+-----------------
+
+``make test`` on 8 cores took about 320 s of wall time, most of it in the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Tests
+     - What they check
+   * - common library
+     - ``common_*``
+     - SECDED codes (every single-bit error, many double-bit errors, poison), FIFOs, RAM wrappers
+   * - registers, command processor
+     - ``regs``, ``cmd``
+     - every register, races, doorbell and abort rules, phases and fences, every validation sub-code,
+       watchdog, head after success and failure
+   * - DMA
+     - ``dma_*``
+     - random unaligned 4-D loads and stores with stalls, 40-byte rows, flush with reads and writes in
+       flight, error responses, bandwidth
+   * - scratchpad
+     - ``spad_*``
+     - initialization from random contents, arbitration and fairness, read-modify-write hazards, SECDED,
+       scrubber and poison, reset in mid-traffic
+   * - feed
+     - ``recoder``, ``feed``, ``feed_perf``, ``feed_sparse``
+     - recoding of every INT4 and INT8 value, sequencer and distribution network against direct
+       convolution, monitor counts and estimates
+   * - PE array, accumulators, post-processor
+     - ``pe_*``, ``acc_*``, ``vpu``
+     - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
+       residue and ECC errors, requantization corners, elementwise add
+   * - top level
+     - ``top_*``
+     - registers after reset and in the first cycle after it, jobs and rings, two instances at once, reset
+       in mid-traffic, every layer type and precision pairing, post-processing, transfer patterns, every
+       error code with its drain, head and recovery, the performance targets
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target (specification)
+     - Measured
+     - Test
+   * - MAC utilization of the dense INT8 3x3 conv 56x56x64 to 64, at least 85%
+     - 99.9% (226,073 cycles)
+     - ``make test T=top_perf_conv``
+   * - same layer with half the activation slices zero, at most 65% of the dense cycles
+     - 53.7%
+     - ``make test T=top_perf_conv``
+   * - DMA read from a 300-cycle memory, at least 10 GB/s
+     - 12.5 GB/s (top level), 12.3 GB/s (unit)
+     - ``make test T=top_perf_dma_read``, ``make test T=dma_bandwidth``
+   * - detection of an error to STATE FAILED, at most 2,000 cycles
+     - 459 cycles at most (abort with reads outstanding)
+     - ``make test T=top_err_abort`` and the other ``top_err_*`` tests
+
+What is not checked yet:
+
+- SKIP_ACT is modelled for convolution and matrix multiply only, and SKIP_WGT, ERR_CODE.LATER and the
+  MONITOR registers are not checked at the top level.
+- RESIDUE cannot be injected at the top level. It is checked in the accumulator and PE unit tests only.
+- After a failed job the testbench checks only that nothing was written after the failure.
+- The backdoor tasks do not work in Verilator builds, so the testbench compiles there but the error tests
+  that flip RAM bits cannot run. Line and branch coverage, formal proofs, synthesis and layout have not been
+  run.
+
 Mutants
 -------
 
@@ -149,3 +241,11 @@ CONTROL_COUNT     15                           control rows added by a draw
 DATA_COUNT        15                           data rows added by a draw
 TEST_TIMEOUT      900                          wall-clock limit of a test, in seconds
 ================= ============================ ==========================================
+
+Results
+~~~~~~~
+
+The 30 rows drawn on the current RTL gave 28 killed and 2 waived. The waived rows (m21 and m24) change the
+sign of a term of the sequencer's tile address. They are equivalent by reasoning, because the term's only
+use is the 15-bit word address and the change adds a multiple of 2^16 words, but no equivalence proof was
+run.

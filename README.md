@@ -57,13 +57,39 @@ multiply driven nets. `make mutants` runs the mutant table. The tools and their 
 
 ## Measured results
 
+Each figure is printed by the test named beside it. The targets are the specification's.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| DMA read bandwidth, contiguous load, 300-cycle memory | at least 10 GB/s | 12.32 GB/s (0.963 beats a cycle), unit testbench | `make test T=dma_bandwidth` |
+| MAC utilization, dense INT8 3x3 conv 56x56x64 to 64, stride 1, padding 1, data in the scratchpad | at least 85% of 512 a cycle | 99.9% (226,073 cycles) | `make test T=top_perf_conv` |
+| Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 53.7% | `make test T=top_perf_conv` |
+| DMA read, contiguous, 300-cycle memory | at least 10 GB/s | 12.5 GB/s | `make test T=top_perf_dma_read` |
 | DMA read, 256-byte rows at a 1 KiB pitch | reported only | 7.56 GB/s | `make test T=dma_bandwidth` |
+| Error detection to ready | at most 2,000 cycles | 459 cycles at most | `make test T=top_err_abort` |
+| Mutants (deliberate test bugs in copies of the RTL) | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
+
+`make test` ran 65 simulation tests and the model cross-check (284 cases) in about 5 minutes on 8 cores.
+Line and branch coverage, formal proofs, synthesis and place and route have not been run.
 
 ## Known issues
 
+- Pooling is not built. A descriptor with POOL_MODE other than 0 fails validation with sub-code POOL.
 - Mode W (weights skipped), high-first slice order and speculation are not built. The sparsity monitor
-  always selects mode A in merged order, and TILES_MODE_W, TILES_HIGH_FIRST and GROUPS_DROPPED stay 0.
+  computes its estimates (MONITOR registers) but always selects mode A in merged order, and TILES_MODE_W,
+  TILES_HIGH_FIRST and GROUPS_DROPPED stay 0.
+- 1x1 convolution and matrix multiply at INT8 reach only about 50% of the MAC rate, because the
+  activation patch is fetched again for every channel group. Depthwise layers are bounded by queue fill.
+- The post-processor writes INT16 outputs at half rate and runs elementwise add at half a beat a cycle,
+  because it has one write and one read port. DMA stores run at 0.5 beats a cycle for the same reason.
+- Errors found while a job drains are not counted in ERR_CODE.LATER by the DMA, and when several
+  scratchpad or accumulator banks find an uncorrectable word in one cycle only the lowest bank's address
+  is reported (the fault flag is set either way).
+- The command processor fetches the next descriptor only once the prefetched one has entered its load
+  phase, so layers shorter than a fetch and validation (about 30 cycles plus the memory latency) leave gaps.
+- The scrubber has no aging and can wait indefinitely on a bank that clients never leave idle.
+- The RAM backdoor tasks stop the run under Verilator, so the error tests that flip RAM bits run only in
+  the simulator.
+- The feed tests did not catch a fault planted in the block-count rounding of `jnp_seq_plan` (found by a
+  trial mutant draw, not in the committed table).
+- Two mutants (m21, m24) are waived as equivalent by reasoning, without an equivalence proof.
 - `make coverage`, `make formal`, `make synth` and `make pnr` do not exist yet.
