@@ -188,7 +188,7 @@ in parallel up to the number of cores:
 
 - the tracked and untracked files of the tree (not the ignored ones) are copied to
   ``build/mutants/<id>/``,
-- the old text is looked up at its line, or else as the only line of the file that holds it,
+- the old text is looked up at its line, or else as the line holding it that is nearest to the recorded one,
 - the new text replaces it in the copy,
 - the tests of the row run there one after the other through ``make test``, until one kills
   the mutant.

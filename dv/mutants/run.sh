@@ -115,12 +115,19 @@ run_row() {
   copy=$work/$id
   copy_tree "$copy"
 
-  # The old text is sought at its own line first, then as the one such line of the file.
+  # The old text is sought at its own line first, then at the nearest line that holds it, because
+  # edits above a row move it and may add a twin further down.
   text=$(sed -n "${line}p" "$copy/$file" 2>/dev/null)
   if [ "$(trim "$text")" != "$old" ]; then
-    found=$(OLD="$old" awk '{ gsub(/^[[:space:]]+|[[:space:]]+$/, "") } $0 == ENVIRON["OLD"] { print FNR }' \
-      "$copy/$file" 2>/dev/null)
-    if [ -z "$found" ] || [ "$(wc -l <<<"$found")" -ne 1 ]; then
+    found=$(OLD="$old" LINE="$line" awk '
+      { gsub(/^[[:space:]]+|[[:space:]]+$/, "") }
+      $0 == ENVIRON["OLD"] {
+        distance = FNR - ENVIRON["LINE"]
+        if (distance < 0) distance = -distance
+        if (best == "" || distance < best) { best = distance; nearest = FNR }
+      }
+      END { if (nearest != "") print nearest }' "$copy/$file" 2>/dev/null)
+    if [ -z "$found" ]; then
       printf '%s\tline gone\t\t%s:%s\n' "$id" "$file" "$line" >"$copy/verdict"
       return
     fi
