@@ -60,10 +60,13 @@ else about an instance can be configured.
 Reset
 -----
 
-``rst_n`` is sampled on the rising edge of ``clk``. While it is low:
+``rst_n`` is sampled on the rising edge of ``clk`` and must stay low for at least two cycles. From the first
+rising edge at which it is low until it is high again:
 
 * every READY and VALID output of both AXI ports is low, so no transfer is accepted or issued;
-* all control state returns to the reset values given below, and ``irq`` and ``fault`` are low.
+* all control state holds the reset values given below, and ``irq`` and ``fault`` are low.
+
+Before that first edge the outputs are undefined, as for any synchronous reset.
 
 ``rst_n`` is also the reset of both AXI interfaces. It must be asserted together with the reset of the
 interconnect ports that face the block. A transaction left open by a reset is abandoned on both sides, and

@@ -108,8 +108,12 @@ module jnp_dma_sva
   end
 
   // RESET
+  // Outputs come from flops with a synchronous reset, so they are quiet from the first edge in reset on.
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   quiet_in_reset_a :
-  assert property (disable iff (1'b0) $past(
+  assert property (disable iff (1'b0) clocked && $past(
       !rst_n
   ) |-> !awvalid && !wvalid && !arvalid && !bready && !rready && !xfer_ready && !desc_ready &&
       spad_valid == '0)
