@@ -1,6 +1,8 @@
 # SIMULATION
 SIM        := poppy
 SIM_OPTS   :=
+# A test line with +random_init starts every instance of jnp_top from random two-state flop and memory values.
+SIM_RANDOM_INIT := --two-state=random:7 --two-state-module jnp_top
 # The simulator compiles C sources named in a file list with these flags.
 SIM_ENV    := CFLAGS=-O2 CXXFLAGS=-O2 LDFLAGS=
 
