@@ -81,7 +81,8 @@ $(TEST_DIR)/%.log: FORCE
 	list=$$2; top=$$3; shift 3; \
 	echo "run $*"; \
 	start=$$(date +%s%N); \
-	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_OPTS) -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
+	extra=; case " $$* " in *" +random_init "*) extra="$(SIM_RANDOM_INIT)";; esac; \
+	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
 	  > $@ 2>&1; \
 	echo $$? > $(TEST_DIR)/$*.rc; \
 	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms

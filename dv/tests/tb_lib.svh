@@ -27,6 +27,7 @@
       total += st.protocol_errors;
     end
     total += g_inst[0].u_host.protocol_errors + g_inst[1].u_host.protocol_errors;
+    total += jnp_sva_pkg::failures;
     return total;
   endfunction
 
@@ -556,6 +557,7 @@
       "top_dual_instance": test_dual_instance();
       "top_reset_mid_traffic": test_reset_mid_traffic();
       "top_layer_depthwise": test_layer_depthwise();
+      "top_random_init": test_conv_int8();
       "top_layer_matmul": test_layer_matmul();
       "top_layer_add": test_layer_add();
       "top_layer_precision": test_layer_precision();
