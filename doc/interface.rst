@@ -631,8 +631,11 @@ For each output with channel ``o`` and the entry (bias ``b``, multiplier ``m``, 
 Skip mode, slice order and speculation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-SKIP_MODE, SLICE_ORDER and SPEC_EN change only the cycle count and the counters, never an output bit. In
-this release the sparsity monitor selects mode A (activations skipped) and merged order for every tile, and
+SKIP_MODE, SLICE_ORDER and SPEC_EN change only the cycle count and the counters, never an output bit.
+Speculation may drop the low-slice work of an output only when ReLU or max pooling provably makes it
+irrelevant, the channel's multiplier is positive, and the worst-case accumulator magnitude plus the
+magnitude of the channel's bias is below 2^31, so that neither the accumulation nor the bias add can wrap.
+In this release the sparsity monitor selects mode A (activations skipped) and merged order for every tile, and
 the forced values 2 of SKIP_MODE and SLICE_ORDER run as mode A and merged order. TILES_MODE_W,
 TILES_HIGH_FIRST and GROUPS_DROPPED therefore stay 0.
 

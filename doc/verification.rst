@@ -93,6 +93,27 @@ What is not checked yet:
   that flip RAM bits cannot run. Line and branch coverage, formal proofs, synthesis and layout have not been
   run.
 
+Test plan for parts not built
+-----------------------------
+
+These cases wait for the features they test. Each becomes a top-level test, checked bit for bit against the
+reference model, when its feature lands.
+
+- Speculation with ReLU where a positive bias flips the decision: top-pass partial -4000, remaining bound
+  3000, bias +2000. The group must not be dropped.
+- Speculation whose bias wraps: INT8 1x1 layer, one input channel, activation 5, weight -20, multiplier 1,
+  shift 0, bias -2,147,483,600, ReLU. The full sum plus bias wraps to a large positive value, so the low
+  slice must not be dropped and the output is 127.
+- Max pooling where the speculation bound of two outputs of one window ties.
+- The same conv and matmul layers with SKIP_MODE forced to A, forced to W and auto, all bit-exact, and a
+  weight-sparse layer whose forced mode W runs below the dense cycle count.
+- INT4 x INT4 with half the activation slices zero below the dense cycle count, and INT16 x INT8 in
+  high-first order within a stated margin of merged order.
+- Cycle counts of a 1x1 conv with K = 64 at INT8 and of depthwise 3x3 against the budgets.
+- A watchdog expiry followed by an accumulator double-bit error, setting FAULT_STATUS.ACC_DED.
+- A residue mismatch injected at the top level (a forced PE fault), ending the job with RESIDUE.
+- Pooling layers (max and average, 2x2 and 3x3, stride 1 and 2) once the pooling stage exists.
+
 Mutants
 -------
 
