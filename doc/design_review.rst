@@ -44,7 +44,7 @@ named here passes in ``make test``, and a row says plainly what is not covered y
        gives a positive output, because the accumulator unit had no bias.
      - medium
      - The post-processor forwards each channel's bias and multiplier sign before the top pass ends.
-     - not yet covered: speculation is not built
+     - not yet covered: speculation is not built; the case is in the test plan of the verification notes
    * - A double-bit error in a word no job uses made every job longer than one scrub sweep fail.
      - high
      - The scrubber reports such a word once and writes it back poisoned; poisoned words are not reported
@@ -98,7 +98,8 @@ Second review of the plan
        wraps to a large positive value while the dropped partial gives 0.
      - high
      - The worst-case accumulator magnitude plus ``|bias|`` must be below 2^31 before any drop.
-     - not yet covered: speculation is not built, and the rule is in the architecture
+     - not yet covered: speculation is not built; the rule is in the specification and the case in the test
+       plan of the verification notes
    * - The residue lane used the same popped slice as the multipliers, so a corrupted queue slice or zero
        map bit changed both sides and passed the check.
      - medium
