@@ -109,7 +109,7 @@ module jnp_dma_sva
 
   // RESET
   // Outputs come from flops with a synchronous reset, so they are quiet from the first edge in reset on.
-  bit clocked = 1'b0;
+  bit clocked;  // 2-state, so it starts at 0
   always @(posedge clk) clocked <= 1'b1;
 
   quiet_in_reset_a :
