@@ -27,7 +27,8 @@ NumPy, and with onnxruntime's ConvInteger and MatMulInteger where the operands f
 Tests and results
 -----------------
 
-``make test`` on 8 cores took about 320 s of wall time, most of it in the top-level tests.
+``make test`` on 8 cores took about 290 s of wall time for 67 simulation tests, most of it in the top-level
+tests.
 
 .. list-table::
    :header-rows: 1

@@ -68,7 +68,7 @@ Each figure is printed by the test named beside it. The targets are the specific
 | Error detection to ready | at most 2,000 cycles | 459 cycles at most | `make test T=top_err_abort` |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
 
-`make test` ran 65 simulation tests and the model cross-check (284 cases) in about 5 minutes on 8 cores.
+`make test` ran 67 simulation tests and the model cross-check (284 cases) in about 5 minutes on 8 cores.
 Line and branch coverage, formal proofs, synthesis and place and route have not been run.
 
 ## Known issues
