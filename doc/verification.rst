@@ -61,9 +61,10 @@ tests.
        residue and ECC errors, requantization corners, elementwise add
    * - top level
      - ``top_*``
-     - registers after reset and in the first cycle after it, jobs and rings, two instances at once, reset
-       in mid-traffic, every layer type and precision pairing, post-processing, transfer patterns, every
-       error code with its drain, head and recovery, the performance targets
+     - registers after reset and in the first cycle after it, a run from a random initial state, jobs and
+       rings, two instances at once, reset in mid-traffic, every layer type and precision pairing,
+       post-processing, transfer patterns, every error code with its drain, head and recovery, the
+       performance targets
 
 .. list-table::
    :header-rows: 1

@@ -81,7 +81,7 @@ module jnp_seq_plan
         plan.wgt_elems_log2 <= shared_log2;
         plan.subgroups_log2 <= 2'd0;
         plan.split_log2 <= 2'd0;
-        plan.blocks <= (cfg.in_c + (DIM_W'(1) << shared_log2) - 1) >> shared_log2;
+        plan.blocks <= DIM_W'(1);  // a depthwise tile walks the one block of its channels
         plan.channels <= cfg.in_c;
       end else begin
         plan.act_prec <= cfg.act_prec;

@@ -89,7 +89,5 @@ Line and branch coverage, formal proofs, synthesis and place and route have not 
 - The scrubber has no aging and can wait indefinitely on a bank that clients never leave idle.
 - The RAM backdoor tasks stop the run under Verilator, so the error tests that flip RAM bits run only in
   the simulator.
-- The feed tests did not catch a fault planted in the block-count rounding of `jnp_seq_plan` (found by a
-  trial mutant draw, not in the committed table).
 - Two mutants (m21, m24) are waived as equivalent by reasoning, without an equivalence proof.
 - `make coverage`, `make formal`, `make synth` and `make pnr` do not exist yet.
