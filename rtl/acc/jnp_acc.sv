@@ -483,6 +483,8 @@ module jnp_acc
   );
 
   // ERROR REPORT
+  assign err.extra = '0;
+
   // A double-bit error wins a cycle shared with a residue failure, which follows one cycle later.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -187,10 +187,13 @@ module jnp_cmd
   logic [15:0] err_later_q;
   logic [16:0] later_sum;
   logic [2:0] later_new;
+  logic [5:0] extra_sum;
 
   assign stop = recorded || error_now;
   assign later_new = (recorded || !(|source_valid)) ? source_count : source_count - 3'd1;
-  assign later_sum = (job.start ? 17'd0 : {1'b0, err_later_q}) + 17'(later_new);
+  assign extra_sum = (source_valid[0] ? 6'(err_dma.extra) : 6'd0) + (source_valid[1] ? 6'(err_spad.extra) : 6'd0) +
+                     (source_valid[2] ? 6'(err_acc.extra) : 6'd0);
+  assign later_sum = (job.start ? 17'd0 : {1'b0, err_later_q}) + 17'(later_new) + 17'(extra_sum);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -5,7 +5,8 @@ interface jnp_err_if;
   logic                       valid;    // one cycle a detection
   err_code_e                  code;
   logic [AXI_ADDR_W-1:0]      addr;
+  logic [3:0]                 extra;    // further detections in the same cycle, counted only
 
-  modport src(output valid, code, addr);
-  modport dst(input valid, code, addr);
+  modport src(output valid, code, addr, extra);
+  modport dst(input valid, code, addr, extra);
 endinterface

@@ -99,6 +99,8 @@ module jnp_dma
   // ERROR REPORT
   // Only the first error of a drain is reported. Its address is read one cycle after detection.
   logic report;
+
+  assign err.extra = '0;
   logic report_read;
 
   always_ff @(posedge clk) begin

@@ -351,6 +351,7 @@ module jnp_spad
   assign err.valid = err_valid_q;
   assign err.code  = ERR_SPAD_DED;
   assign err.addr  = AXI_ADDR_W'({err_waddr_q, 4'b0000});
+  assign err.extra = '0;
 
   // CORRECTION COUNT
   always_comb begin
