@@ -7,14 +7,37 @@ SIM_RANDOM_INIT := --two-state=random:7 --two-state-module jnp_top
 SIM_ENV    := CFLAGS=-O2 CXXFLAGS=-O2 LDFLAGS=
 
 # LINT
+# Verilator looks for an include only in the folders it is given, unlike the other tools.
+VERILATOR_INCLUDES := -Irtl/common
 LINT       := verilator
-LINT_OPTS  := --lint-only -Wall --quiet-stats
+LINT_OPTS  := --lint-only -Wall --quiet-stats $(VERILATOR_INCLUDES)
 SLANG      := slang
 SLANG_OPTS := -q -Werror
 
 # SYNTHESIS ELABORATION
 ELAB       := gatesyn
 ELAB_OPTS  := lint --rules chip --no-latches --ours tools/macro_stubs.sv --empty-blackboxes
+
+# SYNTHESIS
+SYNTH      := gatesyn
+include tools/synth.mk
+
+# VERILATOR SIMULATION
+# make test SIM=verilator builds one binary per test top and runs the tests on it. A +random_init
+# line adds VERILATOR_RANDOM_INIT at run time, which randomizes every variable without an
+# initializer, the testbench included.
+VERILATOR          := verilator
+VERILATOR_OPTS     := --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
+                      -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_INCLUDES)
+VERILATOR_JOBS     := 2
+VERILATOR_CFLAGS   := -O1
+VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
+VERILATOR_COVERAGE_OPTS := --coverage-line --coverage-user
+VERILATOR_COVERAGE := verilator_coverage
+
+# EQUIVALENCE
+# The mutant flow runs eqy only for the rows of dv/mutants/proofs.tsv, and checks for it then.
+EQY        := eqy
 
 # Every tool the flow calls, checked before a run
 TOOLS      := $(SIM) $(LINT) $(SLANG) $(ELAB) python3 timeout nproc awk

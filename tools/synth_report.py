@@ -1,0 +1,216 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import re
+import sys
+
+SECTIONS = ("RESULTS", "MACROS", "WORST", "VIOLATIONS")
+RESULT_KEYS = {
+    "cells": "cells",
+    "registers": "registers",
+    "area": "area",
+    "worst slack": "wns",
+    "total negative slack": "tns",
+    "cpu": "cpu",
+    "peak memory": "memory",
+}
+# Lines of report_results that carry no figure.
+RESULT_NOTES = ("slacks are by ideal clocks",)
+ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
+MACRO = re.compile(r"^macro (\S+) ([0-9]+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_sections(log_path):
+    sections = {"ESTIMATE": []}
+    current = None
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        for number, line in enumerate(log, 1):
+            line = line.rstrip("\n")
+            if line.startswith("Note: [FLOW-040]"):
+                sections["ESTIMATE"].append((number, line))
+            begin = re.match(r"^=== BEGIN (\w+)$", line)
+            end = re.match(r"^=== END (\w+)$", line)
+            if begin:
+                if current:
+                    raise ReportError(f"line {number}: section {begin.group(1)} starts inside {current}")
+                current = begin.group(1)
+                sections[current] = []
+            elif end:
+                if end.group(1) != current:
+                    raise ReportError(f"line {number}: end of {end.group(1)} outside it")
+                current = None
+            elif current:
+                sections[current].append((number, line))
+    if current:
+        raise ReportError(f"section {current} is not closed, so the run stopped inside it")
+    for name in SECTIONS:
+        if name not in sections:
+            raise ReportError(f"section {name} is missing")
+    return sections
+
+
+def parse_results(lines):
+    results = {}
+    for number, line in lines:
+        if not line.strip() or line.startswith(RESULT_NOTES):
+            continue
+        for key, name in RESULT_KEYS.items():
+            match = re.match(rf"^{key} (-?[0-9.]+|none)( s| MB)?$", line)
+            if match:
+                results[name] = match.group(1)
+                break
+        else:
+            raise ReportError(f"line {number}: cannot read the result line '{line}'")
+    for name in ("cells", "area", "wns"):
+        if name not in results:
+            raise ReportError(f"results lack {name}")
+    if results["wns"] == "none":
+        raise ReportError("no path is timed, so the clock does not reach the registers")
+    return results
+
+
+def parse_macros(lines):
+    macros = {}
+    total = None
+    for number, line in lines:
+        match = MACRO.match(line)
+        if match:
+            macros[match.group(1)] = int(match.group(2))
+        elif re.match(r"^macros [0-9]+$", line):
+            total = int(line.split()[1])
+        elif line.strip():
+            raise ReportError(f"line {number}: cannot read the macro line '{line}'")
+    if total is None or total != len(macros):
+        raise ReportError("the macro list is incomplete")
+    return macros
+
+
+def parse_endpoints(lines, name):
+    paths = []
+    for number, line in lines:
+        if not line.strip():
+            continue
+        match = ENDPOINT.match(line)
+        if not match:
+            raise ReportError(f"line {number}: cannot read the {name} path '{line}'")
+        paths.append((match.group(3), match.group(1), float(match.group(2))))
+    return paths
+
+
+# The summary note of the run, which times the netlist with estimated wires, clock tree and port buffers.
+def parse_estimate(lines):
+    if len(lines) != 1:
+        raise ReportError(f"the log holds {len(lines)} summary notes (FLOW-040) instead of one")
+    number, line = lines[0]
+    missed = re.search(r"the clock of [0-9]+ ps is missed by ([0-9.]+) ps", line)
+    met = re.search(r"the clock of [0-9]+ ps is met with ([0-9.]+) ps", line)
+    if missed:
+        return -float(missed.group(1))
+    if met:
+        return float(met.group(1))
+    raise ReportError(f"line {number}: cannot read the slack of '{line}'")
+
+
+def config_macros(config_path):
+    with open(config_path, encoding="utf-8") as config:
+        text = config.read().replace("\\\n", " ")
+    listed = {}
+    for variable in ("ADDITIONAL_LIBS", "ADDITIONAL_LEFS"):
+        match = re.search(rf"^export {variable}\s*=(.*)$", text, re.MULTILINE)
+        if not match:
+            raise ReportError(f"{config_path} sets no {variable}")
+        listed[variable] = set(re.findall(r"/(fake\w+)\.l(?:ib|ef)\b", match.group(1)))
+    return listed
+
+
+def clock_period(sdc_path):
+    with open(sdc_path, encoding="utf-8") as sdc:
+        match = re.search(r"^set clock_period ([0-9.]+)$", sdc.read(), re.MULTILINE)
+    if not match:
+        raise ReportError(f"{sdc_path} sets no clock_period")
+    return float(match.group(1))
+
+
+def unit_of(pin):
+    return pin.split(".")[0] if "." in pin else "(top)"
+
+
+def summarize(args):
+    sections = read_sections(args.log)
+    results = parse_results(sections["RESULTS"])
+    macros = parse_macros(sections["MACROS"])
+    worst = parse_endpoints(sections["WORST"], "worst")
+    violations = parse_endpoints(sections["VIOLATIONS"], "violating")
+    listed = config_macros(args.config)
+    period = clock_period(args.period_sdc)
+    wns = float(results["wns"])
+    estimate = parse_estimate(sections["ESTIMATE"])
+    if not worst:
+        raise ReportError("the worst path list is empty")
+
+    out = []
+    width = 34
+    out.append(f"{'Cells':<{width}}{int(results['cells']):,}")
+    out.append(f"{'Registers':<{width}}{int(results['registers']):,}")
+    out.append(f"{'Area (um2)':<{width}}{float(results['area']):,.0f}")
+    for name, count in sorted(macros.items()):
+        out.append(f"{'Macro ' + name:<{width}}{count}")
+    out.append(f"{'Clock period (ps)':<{width}}{period:.0f}")
+    out.append(f"{'Worst setup slack (ps)':<{width}}{wns:.1f}")
+    out.append(f"{'Total negative slack (ps)':<{width}}{float(results.get('tns', 0)):.1f}")
+    out.append(f"{'Violating endpoints':<{width}}{len(violations)}")
+    out.append(f"{'Slack with layout estimate (ps)':<{width}}{estimate:.1f}")
+    out.append("")
+    out.append("Worst paths")
+    for start, end, slack in worst:
+        out.append(f"  {slack:8.1f}  {start}  ->  {end}")
+    if violations:
+        out.append("")
+        out.append("Violating endpoints by unit")
+        units = collections.Counter(unit_of(end) for _, end, _ in violations)
+        worst_by_unit = {}
+        for _, end, slack in violations:
+            unit = unit_of(end)
+            worst_by_unit[unit] = min(slack, worst_by_unit.get(unit, slack))
+        for unit, count in units.most_common():
+            out.append(f"  {unit:<16}{count:8d}  worst {worst_by_unit[unit]:.1f}")
+
+    errors = []
+    for name in sorted(macros):
+        for variable, names in listed.items():
+            if name not in names:
+                errors.append(f"macro {name} is used but missing from {variable} in {args.config}")
+    if wns < 0 or estimate < 0:
+        errors.append(f"setup slack is negative ({wns:.1f} ps, {estimate:.1f} ps with the layout "
+                      f"estimate, at a period of {period:.0f} ps)")
+
+    text = "\n".join(out) + "\n"
+    sys.stdout.write(text)
+    if args.summary:
+        with open(args.summary, "w", encoding="utf-8") as summary:
+            summary.write(text)
+    for error in errors:
+        print(f"error: {error}")
+    return 1 if errors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Summarize the synthesis log.")
+    parser.add_argument("--log", required=True)
+    parser.add_argument("--config", required=True)
+    parser.add_argument("--period-sdc", required=True)
+    parser.add_argument("--summary")
+    args = parser.parse_args()
+    try:
+        return summarize(args)
+    except (ReportError, OSError, ValueError) as error:
+        print(f"error: {error}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
