@@ -38,6 +38,8 @@ module jnp_cmd
   logic [AXI_ADDR_W-1:0] entry_addr;
   logic [AXI_ADDR_W-1:0] head_addr;
   logic [15:0] next_index;
+  logic fetch_error;
+  logic fetch_quiet;
   layer_t desc_layer;
   xfer_t [XFER_SLOTS-1:0] desc_xfer;
   logic [XFER_SLOTS-1:0] desc_xfer_en;
@@ -68,7 +70,9 @@ module jnp_cmd
       .take       (desc_take),
       .entry_addr (entry_addr),
       .head_addr  (head_addr),
-      .next_index (next_index)
+      .next_index (next_index),
+      .fetch_error(fetch_error),
+      .quiet      (fetch_quiet)
   );
 
   // VALIDATION
@@ -136,7 +140,7 @@ module jnp_cmd
   end
 
   // ERROR SOURCES
-  localparam int SOURCES = 5;
+  localparam int SOURCES = 6;
 
   logic [SOURCES-1:0] source_valid;
   err_code_e [SOURCES-1:0] source_code;
@@ -147,6 +151,8 @@ module jnp_cmd
   logic error_now;
   logic recorded;
   logic [2:0] source_count;
+  logic finish_wait_q;
+  logic succeed;
 
   // The stages still hold the previous job in the cycle a new one starts.
   assign unfinished_addr = job.start ? head_addr : oldest_valid ? oldest_addr : entry_addr;
@@ -168,11 +174,15 @@ module jnp_cmd
   assign source_valid[4] = active && watchdog_hit_q;
   assign source_code[4] = ERR_WATCHDOG;
   assign source_addr[4] = unfinished_addr;
+  assign source_valid[5] = active && fetch_error;
+  assign source_code[5] = ERR_AXI_READ;
+  assign source_addr[5] = entry_addr;
 
   // An abort in the cycle the job succeeds is dropped, and it never counts as a later error.
   // The record of the previous job is ignored in the cycle a new one starts.
   assign recorded = err_valid_q && !job.start;
-  assign abort_now = active && job.abort && !job_finished;
+  assign succeed = (job_finished || finish_wait_q) && fetch_quiet;
+  assign abort_now = active && job.abort && !succeed;
   assign error_now = |source_valid || abort_now;
 
   always_comb begin
@@ -222,6 +232,9 @@ module jnp_cmd
         end else if (source_valid[2]) begin
           err_code_q <= source_code[2];
           err_addr_q <= source_addr[2];
+        end else if (source_valid[5]) begin
+          err_code_q <= source_code[5];
+          err_addr_q <= source_addr[5];
         end else if (source_valid[3]) begin
           err_code_q <= source_code[3];
           err_sub_q  <= check_sub;
@@ -261,6 +274,7 @@ module jnp_cmd
       failed_q <= 1'b0;
       new_head_q <= '0;
       tail_q <= '0;
+      finish_wait_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
       case (state_q)
@@ -277,15 +291,21 @@ module jnp_cmd
           end
         end
 
+        // Fetches past the LAST entry may still be in flight when its layer finishes, and their
+        // beats must land before the next job can fetch.
         JOB_STEP_RUN: begin
           if (error_now) begin
             state_q <= JOB_STEP_DRAIN;
             flush_q <= 1'b1;
             flush_count_q <= '0;
-          end else if (job_finished) begin
+            finish_wait_q <= 1'b0;
+          end else if (succeed) begin
             state_q <= JOB_STEP_END;
             done_q <= 1'b1;
             new_head_q <= next_index;
+            finish_wait_q <= 1'b0;
+          end else if (job_finished) begin
+            finish_wait_q <= 1'b1;
           end
         end
 

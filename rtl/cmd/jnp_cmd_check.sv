@@ -18,7 +18,7 @@ module jnp_cmd_check
 );
 
   localparam int DIMS = 3;  // strided dimensions of a transfer
-  // The post-processor has no pooling stage yet, so a pooled layer is refused rather than run wrong.
+  // Pooled layers are refused until the post-processor pooling stage passes its tests.
   localparam bit POOLING_BUILT = 1'b0;
   localparam int PRODUCT_W = 20;  // saturated product, past every scratchpad bound
   localparam int SUM_W = PRODUCT_W + 1;
@@ -123,9 +123,14 @@ module jnp_cmd_check
   end
 
   // STEP COUNTER
-  // Step 0 registers the simple rules and the operands, steps 1 to 18 issue one product each
-  // into a three-stage multiply, step 21 compares and step 22 picks the first failing rule.
-  localparam int PRODUCTS = 6 + XFER_SLOTS * DIMS;
+  // Step 0 registers the simple rules and the operands. Steps 0 to 17 each issue one product
+  // into a four-stage multiply, step 21 compares and step 22 picks the first failing rule.
+  // The region products that later ones depend on go first, and the transfers fill the wait.
+  localparam int STEP_XFER = 3;
+  localparam int STEP_ACT = STEP_XFER + XFER_SLOTS * DIMS;
+  localparam int STEP_WGT = STEP_ACT + 1;
+  localparam int STEP_OUT = STEP_ACT + 2;
+  localparam int PRODUCTS = STEP_OUT + 1;
   localparam int STEP_COMPARE = PRODUCTS + 3;
   localparam int STEP_PICK = STEP_COMPARE + 1;
 
@@ -311,6 +316,32 @@ module jnp_cmd_check
     end
   end
 
+  // POOLING BUFFER
+  // The partial windows of a pooled layer, slots(size, stride) * pooled OUT_W * ceil(OUT_C/16),
+  // must fit the post-processor buffer of 640 entries.
+  localparam logic [17:0] POOL_BUFFER_ENTRIES = 18'd640;
+
+  logic [17:0] pool_area_q;
+  logic        pool_area_big_q;
+  logic        bad_pool_buffer_q;
+
+  always_ff @(posedge clk) begin
+    if (active_q && step_q == 5'd1) begin
+      pool_area_q <= 18'(pooled_w_q[8:0]) * 18'(9'((layer.out_c + 16'd15) >> 4));
+      pool_area_big_q <= |pooled_w_q[15:9] || |layer.out_c[15:12];
+    end
+    if (active_q && step_q == 5'd2) begin
+      case ({layer.pool_stride == 2'd2, layer.pool_size == 2'd3})
+        2'b00: bad_pool_buffer_q <= (pool_area_q << 3) + pool_area_q > POOL_BUFFER_ENTRIES;
+        2'b01: bad_pool_buffer_q <= (pool_area_q << 3) + (pool_area_q << 1) > POOL_BUFFER_ENTRIES;
+        2'b10: bad_pool_buffer_q <= pool_area_q << 2 > POOL_BUFFER_ENTRIES;
+        default: bad_pool_buffer_q <= (pool_area_q << 2) + pool_area_q > POOL_BUFFER_ENTRIES;
+      endcase
+      if (pool_area_big_q) bad_pool_buffer_q <= 1'b1;
+      if (layer.pool_mode == POOL_NONE) bad_pool_buffer_q <= 1'b0;
+    end
+  end
+
   // REGION AND TRANSFER PRODUCTS
   function automatic logic [15:0] clip16(input logic [PRODUCT_W-1:0] value);
     return |value[PRODUCT_W-1:16] ? 16'hFFFF : value[15:0];
@@ -324,10 +355,17 @@ module jnp_cmd_check
   localparam logic [3:0] TAG_OUT = 4'd5;
   localparam logic [3:0] TAG_XFER = 4'd8;  // plus the slot
 
+  localparam int HALF_W = 8;  // bits of mul_a in each partial product
+  localparam int PART_W = HALF_W + SPAD_ADDR_W;
+
   logic [15:0] mul_a_q;
   logic [SPAD_ADDR_W-1:0] mul_b_q;
   logic mul_valid_q;
   logic [3:0] mul_tag_q;
+  logic [PART_W-1:0] part_low_q;
+  logic [PART_W-1:0] part_high_q;
+  logic part_valid_q;
+  logic [3:0] part_tag_q;
   logic [15+SPAD_ADDR_W:0] product_q;
   logic product_valid_q;
   logic [3:0] product_tag_q;
@@ -378,13 +416,15 @@ module jnp_cmd_check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mul_valid_q <= 1'b0;
+      part_valid_q <= 1'b0;
       product_valid_q <= 1'b0;
       issue_slot_q <= '0;
       issue_dim_q <= '0;
     end else begin
-      mul_valid_q <= active_q && step_q >= 5'd1 && step_q <= 5'(PRODUCTS);
-      product_valid_q <= mul_valid_q;
-      if (!active_q || step_q <= 5'd6) begin
+      mul_valid_q <= active_q && step_q < 5'(PRODUCTS);
+      part_valid_q <= mul_valid_q;
+      product_valid_q <= part_valid_q;
+      if (!active_q || step_q < 5'(STEP_XFER)) begin
         issue_slot_q <= '0;
         issue_dim_q  <= '0;
       end else if (issue_dim_q == 2'(DIMS - 1)) begin
@@ -398,32 +438,32 @@ module jnp_cmd_check
 
   always_ff @(posedge clk) begin
     case (step_q)
-      5'd1: begin
+      5'd0: begin
         mul_a_q   <= layer.in_h;
         mul_b_q   <= SPAD_ADDR_W'(layer.in_w);
         mul_tag_q <= TAG_PIXELS;
       end
-      5'd2: begin
+      5'd1: begin
         mul_a_q   <= layer.out_c;
         mul_b_q   <= SPAD_ADDR_W'(kernel_area_q);
         mul_tag_q <= TAG_FILTER;
       end
-      5'd3: begin
+      5'd2: begin
         mul_a_q   <= pooled_h_q;
         mul_b_q   <= SPAD_ADDR_W'(pooled_w_q);
         mul_tag_q <= TAG_OUT_PIXELS;
       end
-      5'd4: begin
+      5'(STEP_ACT): begin
         mul_a_q   <= clip16(pixels_q);
         mul_b_q   <= SPAD_ADDR_W'(act_groups_q);
         mul_tag_q <= TAG_ACT;
       end
-      5'd5: begin
+      5'(STEP_WGT): begin
         mul_a_q   <= wgt_factor;
         mul_b_q   <= SPAD_ADDR_W'(wgt_groups_q);
         mul_tag_q <= TAG_WGT;
       end
-      5'd6: begin
+      5'(STEP_OUT): begin
         mul_a_q   <= clip16(out_pixels_q);
         mul_b_q   <= SPAD_ADDR_W'(out_groups_q);
         mul_tag_q <= TAG_OUT;
@@ -434,8 +474,13 @@ module jnp_cmd_check
         mul_tag_q <= TAG_XFER | 4'(issue_slot_q);
       end
     endcase
-    product_q <= mul_a_q * mul_b_q;
-    product_tag_q <= mul_tag_q;
+
+    part_low_q <= mul_a_q[HALF_W-1:0] * mul_b_q;
+    part_high_q <= mul_a_q[15:HALF_W] * mul_b_q;
+    part_tag_q <= mul_tag_q;
+
+    product_q <= {part_high_q, HALF_W'(0)} + (16 + SPAD_ADDR_W)'(part_low_q);
+    product_tag_q <= part_tag_q;
   end
 
   // writeback
@@ -500,7 +545,7 @@ module jnp_cmd_check
         else if (bad_kernel_q) sub_q <= SUB_KERNEL;
         else if (bad_out_shape_q) sub_q <= SUB_OUT_SHAPE;
         else if (bad_type_rule_q) sub_q <= SUB_TYPE_RULE;
-        else if (bad_pool_q) sub_q <= SUB_POOL;
+        else if (bad_pool_q || bad_pool_buffer_q) sub_q <= SUB_POOL;
         else if (bad_option_q) sub_q <= SUB_OPTION;
         else if (bad_align_q) sub_q <= SUB_ALIGN;
         else if (bad_spad_bounds_q) sub_q <= SUB_SPAD_BOUNDS;

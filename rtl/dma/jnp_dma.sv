@@ -47,6 +47,7 @@ module jnp_dma
            jnp_spad_if.client                  spad_wr0,
            jnp_spad_if.client                  spad_wr1,
            jnp_spad_if.client                  spad_rd,
+           jnp_spad_if.client                  spad_rd1,
            jnp_err_if.src                      err
 );
 
@@ -97,24 +98,30 @@ module jnp_dma
   end
 
   // ERROR REPORT
-  // Only the first error of a drain is reported. Its address is read one cycle after detection.
+  // Every error is reported, also while draining, so that the command processor counts the
+  // later ones. Its address is read one cycle after detection, and a read wins over a write
+  // found in the same cycle, which is counted in extra.
   logic report;
-
-  assign err.extra = '0;
   logic report_read;
+  logic report_both;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       report <= 1'b0;
       err.valid <= 1'b0;
+      err.extra <= '0;
     end else begin
-      report <= !drain && (rd_err_detect || wr_err_detect);
+      report <= rd_err_detect || wr_err_detect;
       err.valid <= report;
+      err.extra <= {3'b000, report && report_both};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_err_detect || wr_err_detect) report_read <= rd_err_detect;
+    if (rd_err_detect || wr_err_detect) begin
+      report_read <= rd_err_detect;
+      report_both <= rd_err_detect && wr_err_detect;
+    end
     if (report) begin
       err.code <= report_read ? ERR_AXI_READ : ERR_AXI_WRITE;
       err.addr <= report_read ? rd_err_addr : wr_err_addr;
@@ -373,7 +380,8 @@ module jnp_dma
       .plan_valid (st_plan_valid && !rd_plan_taken),
       .plan_ready (rd_plan_ready),
       .plan       (st_plan),
-      .spad_rd    (spad_rd),
+      .spad_rd0   (spad_rd),
+      .spad_rd1   (spad_rd1),
       .wbeat_valid(wbeat_valid),
       .wbeat_ready(wbeat_ready),
       .wbeat_data (wbeat_data),

@@ -144,6 +144,27 @@ module jnp_dma_rd
       .count    ()
   );
 
+  // SLOT KINDS
+  // The kind is looked up by RID as the beat lands, so that err_detect, which stops AR issue,
+  // comes straight from flops.
+  logic [DMA_RD_BURSTS-1:0] slot_desc;
+  logic                     rid_desc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_desc <= '0;
+    end else if (issue) begin
+      slot_desc[alloc_slot] <= pick_desc;
+    end
+  end
+
+  always_comb begin
+    rid_desc = 1'b0;
+    for (int slot = 0; slot < DMA_RD_BURSTS; slot++) begin
+      if (RD_SLOT_W'(m_axi_rid) == RD_SLOT_W'(slot)) rid_desc = slot_desc[slot];
+    end
+  end
+
   // R LANDING
   logic                  r_valid_q;
   logic [ RD_SLOT_W-1:0] r_slot_q;
@@ -152,6 +173,7 @@ module jnp_dma_rd
   logic [           4:0] landed      [DMA_RD_BURSTS];
   logic [           3:0] r_landed;
   logic [           4:0] head_landed;
+  logic                  r_desc_q;
 
   assign m_axi_rready = live;
 
@@ -168,6 +190,7 @@ module jnp_dma_rd
       r_slot_q  <= RD_SLOT_W'(m_axi_rid);
       r_data_q  <= m_axi_rdata;
       r_error_q <= m_axi_rresp[1];
+      r_desc_q  <= rid_desc;
     end
   end
 
@@ -208,7 +231,9 @@ module jnp_dma_rd
       .rdata(slot_addr)
   );
 
-  assign err_detect = r_valid_q && r_error_q;
+  // A descriptor beat with an error goes to the command processor with the beat, which reports
+  // it only for an entry the job reaches.
+  assign err_detect = r_valid_q && r_error_q && !r_desc_q;
   assign err_addr   = {slot_addr, 5'd0};
 
   // REORDER BUFFER

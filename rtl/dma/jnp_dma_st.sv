@@ -1,9 +1,9 @@
-// Store reader: reads rows from the scratchpad ahead and realigns them into W beats.
+// Store reader: reads rows from the scratchpad ahead, a chunk a cycle, and realigns them into W beats.
 module jnp_dma_st
   import jnp_pkg::*;
   import jnp_dma_pkg::*;
 #(
-    parameter int CREDITS = 8
+    parameter int CREDITS = 10  // words in flight on each read port
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -14,7 +14,8 @@ module jnp_dma_st
     // The memory side of the row goes to the burst splitter.
     input  row_plan_t                          plan,
     // verilator lint_on UNUSEDSIGNAL
-           jnp_spad_if.client                  spad_rd,
+           jnp_spad_if.client                  spad_rd0,
+           jnp_spad_if.client                  spad_rd1,
     output logic                               wbeat_valid,
     input  logic                               wbeat_ready,
     output logic              [AXI_DATA_W-1:0] wbeat_data,
@@ -23,36 +24,75 @@ module jnp_dma_st
 );
 
   localparam int CREDIT_W = $clog2(CREDITS + 1);
+  localparam int REQ_DEPTH = 2;
+  localparam int SIDE_DEPTH = 2 * CREDITS;
+  localparam int EVEN = 0;
+  localparam int ODD = 1;
 
+  // A chunk is the even and odd word of one 32-byte unit, or the one of them that the row covers.
   typedef struct packed {
-    logic   odd;
+    logic   has_even;
+    logic   has_odd;
     logic   row_first;
     logic   row_last;
     align_t align;
   } side_t;
 
-  // ROW IN PROGRESS
-  logic                      active;
-  logic   [SPAD_WADDR_W-1:0] word_addr;
-  logic   [ ROW_WORDS_W-1:0] left_m1;
-  logic                      first;
-  align_t                    align;
-  logic   [    CREDIT_W-1:0] outstanding;
-  logic                      request;
-  logic                      land_pop;
-  logic                      land_valid;
-  side_t                     side_in;
+  typedef struct packed {
+    logic [SPAD_WORD_W-1:0] word;
+    logic                   error;
+  } landed_t;
 
-  assign request = active && !drain && (!spad_rd.req_valid || spad_rd.req_ready) &&
-      outstanding < CREDIT_W'(CREDITS);
-  assign plan_ready = !drain && (!active || (request && left_m1 == '0));
+  // ROW IN PROGRESS
+  logic                       active;
+  logic    [SPAD_WADDR_W-1:0] word_addr;
+  logic    [ ROW_WORDS_W-1:0] left_m1;
+  logic                       first;
+  align_t                     align;
+  logic                       take_even;
+  logic                       take_odd;
+  logic                       chunk_last;
+  logic                       issue;
+  side_t                      side_in;
+
+  // READ PORTS
+  logic    [             1:0] port_room;
+  logic    [             1:0] req_in_ready;
+  logic    [             1:0] port_push;
+  logic    [             1:0] port_pop;
+  logic    [             1:0] req_valid;
+  logic    [             1:0] req_ready;
+  logic    [SPAD_WADDR_W-1:0] req_addr      [2];
+  logic    [SPAD_WADDR_W-1:0] push_addr     [2];
+  logic    [    CREDIT_W-1:0] outstanding   [2];
+  logic    [             1:0] rsp_valid;
+  landed_t                    rsp_in        [2];
+  logic    [             1:0] land_valid;
+  landed_t                    landed        [2];
+  logic                       side_in_ready;
+
+  // The row covers the odd word of this chunk when it starts on it, and the even word unless
+  // it starts on the odd one. The chunk is the last of the row when no word is left after it.
+  assign take_even  = !word_addr[0];
+  assign take_odd   = word_addr[0] || left_m1 != '0;
+  assign chunk_last = word_addr[0] ? left_m1 == '0 : left_m1 <= ROW_WORDS_W'(1);
+
+  // ISSUE
+  for (genvar p = 0; p < 2; p++) begin : g_room
+    assign port_room[p] = req_in_ready[p] && outstanding[p] < CREDIT_W'(CREDITS);
+  end
+
+  assign issue = active && !drain && side_in_ready && (!take_even || port_room[EVEN]) &&
+      (!take_odd || port_room[ODD]);
+  assign port_push = {issue && take_odd, issue && take_even};
+  assign plan_ready = !drain && (!active || (issue && chunk_last));
 
   always_ff @(posedge clk) begin
     if (!rst_n || drain) begin
       active <= 1'b0;
     end else if (plan_valid && plan_ready) begin
       active <= 1'b1;
-    end else if (request && left_m1 == '0) begin
+    end else if (issue && chunk_last) begin
       active <= 1'b0;
     end
   end
@@ -63,131 +103,136 @@ module jnp_dma_st
       left_m1 <= plan.words_m1;
       first <= 1'b1;
       align <= plan.align;
-    end else if (request) begin
-      word_addr <= word_addr + 1'b1;
-      left_m1 <= left_m1 - 1'b1;
+    end else if (issue) begin
+      word_addr <= {word_addr[SPAD_WADDR_W-1:1] + 1'b1, 1'b0};
+      left_m1 <= left_m1 - (take_even && take_odd ? ROW_WORDS_W'(2) : ROW_WORDS_W'(1));
       first <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-    end else begin
-      outstanding <= outstanding + CREDIT_W'(request) - CREDIT_W'(land_valid && land_pop);
-    end
-  end
-
-  // SCRATCHPAD READS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spad_rd.req_valid <= 1'b0;
-    end else if (request) begin
-      spad_rd.req_valid <= 1'b1;
-    end else if (spad_rd.req_ready) begin
-      spad_rd.req_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request) spad_rd.req_addr <= word_addr;
-  end
-
-  assign spad_rd.req_write = 1'b0;
-  assign spad_rd.req_wdata = '0;
-  assign spad_rd.req_wmask = '0;
-
   always_comb begin
-    side_in.odd = word_addr[0];
+    side_in.has_even = take_even;
+    side_in.has_odd = take_odd;
     side_in.row_first = first;
-    side_in.row_last = left_m1 == '0;
+    side_in.row_last = chunk_last;
     side_in.align = align;
   end
 
-  // RESPONSES
-  // Words come back in order after a fixed latency with no backpressure, and the credits
-  // guarantee room for every one of them.
-  side_t                   side;
-  logic                    side_valid;
-  logic  [SPAD_WORD_W-1:0] land_word;
-  logic                    land_error;
-  side_t                   land_side;
+  assign push_addr[EVEN] = {word_addr[SPAD_WADDR_W-1:1], 1'b0};
+  assign push_addr[ODD]  = {word_addr[SPAD_WADDR_W-1:1], 1'b1};
+
+  // REQUEST QUEUES
+  // The queues are never flushed, because a request on offer must stay until it is taken.
+  // Credits bound the words in flight of each port, so the landing queues never overflow.
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    jnp_fifo #(
+        .WIDTH(SPAD_WADDR_W),
+        .DEPTH(REQ_DEPTH)
+    ) u_req (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (port_push[p]),
+        .in_ready (req_in_ready[p]),
+        .in_data  (push_addr[p]),
+        .out_valid(req_valid[p]),
+        .out_ready(req_ready[p]),
+        .out_data (req_addr[p]),
+        .count    ()
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        outstanding[p] <= '0;
+      end else begin
+        outstanding[p] <= outstanding[p] + CREDIT_W'(port_push[p]) -
+            CREDIT_W'(land_valid[p] && port_pop[p]);
+      end
+    end
+
+    jnp_fifo #(
+        .WIDTH($bits(landed_t)),
+        .DEPTH(CREDITS)
+    ) u_land (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (rsp_valid[p]),
+        .in_ready (),
+        .in_data  (rsp_in[p]),
+        .out_valid(land_valid[p]),
+        .out_ready(port_pop[p]),
+        .out_data (landed[p]),
+        .count    ()
+    );
+  end
+
+  // SCRATCHPAD PORTS
+  assign spad_rd0.req_valid = req_valid[EVEN];
+  assign spad_rd0.req_write = 1'b0;
+  assign spad_rd0.req_addr = req_addr[EVEN];
+  assign spad_rd0.req_wdata = '0;
+  assign spad_rd0.req_wmask = '0;
+  assign req_ready[EVEN] = spad_rd0.req_ready;
+  assign rsp_valid[EVEN] = spad_rd0.rsp_valid;
+  assign rsp_in[EVEN] = '{word: spad_rd0.rsp_rdata, error: spad_rd0.rsp_error};
+
+  assign spad_rd1.req_valid = req_valid[ODD];
+  assign spad_rd1.req_write = 1'b0;
+  assign spad_rd1.req_addr = req_addr[ODD];
+  assign spad_rd1.req_wdata = '0;
+  assign spad_rd1.req_wmask = '0;
+  assign req_ready[ODD] = spad_rd1.req_ready;
+  assign rsp_valid[ODD] = spad_rd1.rsp_valid;
+  assign rsp_in[ODD] = '{word: spad_rd1.rsp_rdata, error: spad_rd1.rsp_error};
+
+  // CHUNK ORDER
+  side_t side;
+  logic  side_valid;
+  logic  chunk_ready;
+  logic  chunk_valid;
+  logic  align_ready;
+  logic  align_busy;
 
   jnp_fifo #(
       .WIDTH($bits(side_t)),
-      .DEPTH(CREDITS)
+      .DEPTH(SIDE_DEPTH)
   ) u_side (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (request),
-      .in_ready (),
+      .in_valid (issue),
+      .in_ready (side_in_ready),
       .in_data  (side_in),
       .out_valid(side_valid),
-      .out_ready(spad_rd.rsp_valid),
+      .out_ready(chunk_valid && chunk_ready),
       .out_data (side),
       .count    ()
   );
 
-  jnp_fifo #(
-      .WIDTH(SPAD_WORD_W + 1 + $bits(side_t)),
-      .DEPTH(CREDITS)
-  ) u_land (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (spad_rd.rsp_valid),
-      .in_ready (),
-      .in_data  ({spad_rd.rsp_rdata, spad_rd.rsp_error, side}),
-      .out_valid(land_valid),
-      .out_ready(land_pop),
-      .out_data ({land_word, land_error, land_side}),
-      .count    ()
-  );
-
   // CHUNK ASSEMBLY
-  // An even word waits for its odd neighbour unless it ends the row.
-  logic                   low_valid;
-  logic [SPAD_WORD_W-1:0] low_word;
-  logic                   low_ok;
-  logic                   low_first;
-  logic                   complete;
-  logic                   align_ready;
-  logic                   align_busy;
-
-  assign complete = land_side.odd || land_side.row_last;
-  assign land_pop = drain || !complete || align_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || drain) begin
-      low_valid <= 1'b0;
-    end else if (land_valid && land_pop) begin
-      low_valid <= !complete;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (land_valid && !complete) begin
-      low_word <= land_word;
-      low_ok <= !land_error;
-      low_first <= land_side.row_first;
-    end
-  end
+  // While draining, chunks are taken as their words land and dropped.
+  assign chunk_valid = side_valid && (!side.has_even || land_valid[EVEN]) &&
+      (!side.has_odd || land_valid[ODD]);
+  assign chunk_ready = drain || align_ready;
+  assign port_pop = {
+    chunk_valid && chunk_ready && side.has_odd, chunk_valid && chunk_ready && side.has_even
+  };
 
   // REALIGN
   logic [AXI_DATA_W-1:0] chunk_data;
   logic [AXI_STRB_W-1:0] chunk_ok;
-  logic                  chunk_first;
 
   always_comb begin
-    if (land_side.odd) begin
-      chunk_data = {land_word, low_word};
-      chunk_ok = {{SPAD_WORD_BYTES{!land_error}}, {SPAD_WORD_BYTES{low_ok}}};
-      chunk_first = land_side.row_first || (low_valid && low_first);
+    if (side.has_even && side.has_odd) begin
+      chunk_data = {landed[ODD].word, landed[EVEN].word};
+      chunk_ok   = {{SPAD_WORD_BYTES{!landed[ODD].error}}, {SPAD_WORD_BYTES{!landed[EVEN].error}}};
+    end else if (side.has_odd) begin
+      chunk_data = {landed[ODD].word, landed[ODD].word};
+      chunk_ok   = {{SPAD_WORD_BYTES{!landed[ODD].error}}, {SPAD_WORD_BYTES{1'b1}}};
     end else begin
-      chunk_data = {land_word, land_word};
-      chunk_ok = {{SPAD_WORD_BYTES{1'b1}}, {SPAD_WORD_BYTES{!land_error}}};
-      chunk_first = land_side.row_first;
+      chunk_data = {landed[EVEN].word, landed[EVEN].word};
+      chunk_ok   = {{SPAD_WORD_BYTES{1'b1}}, {SPAD_WORD_BYTES{!landed[EVEN].error}}};
     end
   end
 
@@ -198,13 +243,13 @@ module jnp_dma_st
       .clk         (clk),
       .rst_n       (rst_n),
       .purge       (drain),
-      .in_valid    (land_valid && complete),
+      .in_valid    (chunk_valid && !drain),
       .in_ready    (align_ready),
       .in_data     (chunk_data),
       .in_ok       (chunk_ok),
-      .in_row_first(chunk_first),
-      .in_row_last (land_side.row_last),
-      .in_align    (land_side.align),
+      .in_row_first(side.row_first),
+      .in_row_last (side.row_last),
+      .in_align    (side.align),
       .in_base     (1'b0),
       .in_user     (1'b0),
       .out_valid   (wbeat_valid),
@@ -217,7 +262,6 @@ module jnp_dma_st
       .busy        (align_busy)
   );
 
-  assign idle = !active && !spad_rd.req_valid && !side_valid && !land_valid && !low_valid &&
-      !align_busy;
+  assign idle = !active && req_valid == '0 && !side_valid && land_valid == '0 && !align_busy;
 
 endmodule

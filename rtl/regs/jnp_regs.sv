@@ -423,18 +423,18 @@ module jnp_regs
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
-  // The high word takes the carry through a mux to keep one 32-bit add per stage.
-  function automatic logic [63:0] add_wide(input logic [63:0] count, input logic [15:0] increment);
-    logic [32:0] low;
-    low = {1'b0, count[31:0]} + {17'h0, increment};
-    return {low[32] ? count[63:32] + 32'd1 : count[63:32], low[31:0]};
-  endfunction
-
   logic [31:0] spad_ce_count_q;
   logic [31:0] acc_ce_count_q;
   logic [63:0] job_cycles_q;
-  logic [63:0] skip_act_q;
-  logic [63:0] skip_wgt_q;
+  logic        job_cycles_low_full_q;  // low word all ones
+  logic [31:0] skip_act_low_q;
+  logic [31:0] skip_act_high_q;
+  logic        skip_act_carry_q;
+  logic [31:0] skip_act_high;
+  logic [31:0] skip_wgt_low_q;
+  logic [31:0] skip_wgt_high_q;
+  logic        skip_wgt_carry_q;
+  logic [31:0] skip_wgt_high;
   logic [31:0] tiles_mode_a_q;
   logic [31:0] tiles_mode_w_q;
   logic [31:0] tiles_merged_q;
@@ -459,20 +459,38 @@ module jnp_regs
     end
   end
 
+  // The skip counters keep the carry out of the low word in a register and add it to the high
+  // word a cycle later, so the count is {high + carry, low}. A low-word read captures that sum.
+  assign skip_act_high = skip_act_high_q + 32'(skip_act_carry_q);
+  assign skip_wgt_high = skip_wgt_high_q + 32'(skip_wgt_carry_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
       job_cycles_q <= '0;
-      skip_act_q <= '0;
-      skip_wgt_q <= '0;
+      job_cycles_low_full_q <= 1'b0;
+      skip_act_low_q <= '0;
+      skip_act_high_q <= '0;
+      skip_act_carry_q <= 1'b0;
+      skip_wgt_low_q <= '0;
+      skip_wgt_high_q <= '0;
+      skip_wgt_carry_q <= 1'b0;
       tiles_mode_a_q <= '0;
       tiles_mode_w_q <= '0;
       tiles_merged_q <= '0;
       tiles_high_first_q <= '0;
       groups_dropped_q <= '0;
     end else begin
-      job_cycles_q <= add_wide(job_cycles_q, {15'h0, busy});
-      skip_act_q <= add_wide(skip_act_q, skip_act_in_q);
-      skip_wgt_q <= add_wide(skip_wgt_q, skip_wgt_in_q);
+      // The carry into the high word comes from a flag registered one count ahead, because
+      // synthesis turns an increment by busy into a 64-bit ripple chain.
+      if (busy) begin
+        job_cycles_q[31:0] <= job_cycles_q[31:0] + 32'd1;
+        job_cycles_low_full_q <= job_cycles_q[31:0] == 32'hFFFF_FFFE;
+        if (job_cycles_low_full_q) job_cycles_q[63:32] <= job_cycles_q[63:32] + 32'd1;
+      end
+      {skip_act_carry_q, skip_act_low_q} <= {1'b0, skip_act_low_q} + {17'h0, skip_act_in_q};
+      skip_act_high_q <= skip_act_high;
+      {skip_wgt_carry_q, skip_wgt_low_q} <= {1'b0, skip_wgt_low_q} + {17'h0, skip_wgt_in_q};
+      skip_wgt_high_q <= skip_wgt_high;
       tiles_mode_a_q <= tiles_mode_a_q + {31'h0, tile_mode_a_in_q};
       tiles_mode_w_q <= tiles_mode_w_q + {31'h0, tile_mode_w_in_q};
       tiles_merged_q <= tiles_merged_q + {31'h0, tile_merged_in_q};
@@ -545,9 +563,9 @@ module jnp_regs
       REG_ACC_CE_COUNT: read_data = acc_ce_count_q;
       REG_JOB_CYCLES_LO: read_data = job_cycles_q[31:0];
       REG_JOB_CYCLES_HI: read_data = job_cycles_hi_cap_q;
-      REG_SKIP_ACT_LO: read_data = skip_act_q[31:0];
+      REG_SKIP_ACT_LO: read_data = skip_act_low_q;
       REG_SKIP_ACT_HI: read_data = skip_act_hi_cap_q;
-      REG_SKIP_WGT_LO: read_data = skip_wgt_q[31:0];
+      REG_SKIP_WGT_LO: read_data = skip_wgt_low_q;
       REG_SKIP_WGT_HI: read_data = skip_wgt_hi_cap_q;
       REG_TILES_MODE_A: read_data = tiles_mode_a_q;
       REG_TILES_MODE_W: read_data = tiles_mode_w_q;
@@ -583,8 +601,8 @@ module jnp_regs
         r_resp_q  <= mapped(ar_index) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
         case (ar_index)
           REG_JOB_CYCLES_LO: job_cycles_hi_cap_q <= job_cycles_q[63:32];
-          REG_SKIP_ACT_LO: skip_act_hi_cap_q <= skip_act_q[63:32];
-          REG_SKIP_WGT_LO: skip_wgt_hi_cap_q <= skip_wgt_q[63:32];
+          REG_SKIP_ACT_LO: skip_act_hi_cap_q <= skip_act_high;
+          REG_SKIP_WGT_LO: skip_wgt_hi_cap_q <= skip_wgt_high;
           default: ;
         endcase
       end else if (s_axil_rready) begin

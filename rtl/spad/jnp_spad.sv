@@ -1,4 +1,4 @@
-// Scratchpad of sixteen SECDED-protected banks shared by seven client ports and the scrubber.
+// Scratchpad of sixteen SECDED-protected banks shared by ten client ports and the scrubber.
 module jnp_spad
   import jnp_pkg::*;
 (
@@ -10,10 +10,13 @@ module jnp_spad
           jnp_spad_if.spad  dma_wr0,
           jnp_spad_if.spad  dma_wr1,
           jnp_spad_if.spad  dma_rd,
+          jnp_spad_if.spad  dma_rd1,
           jnp_spad_if.spad  fetch_row,
           jnp_spad_if.spad  fetch_word,
           jnp_spad_if.spad  vpu_rd,
-          jnp_spad_if.spad  vpu_wr
+          jnp_spad_if.spad  vpu_rd1,
+          jnp_spad_if.spad  vpu_wr,
+          jnp_spad_if.spad  vpu_wr1
 );
 
   // Port numbers. The fetch ports come first because they have fixed priority.
@@ -22,9 +25,12 @@ module jnp_spad
   localparam int DMA_WR0 = 2;
   localparam int DMA_WR1 = 3;
   localparam int DMA_RD = 4;
-  localparam int VPU_RD = 5;
-  localparam int VPU_WR = 6;
-  localparam int NUM_PORTS = 7;
+  localparam int DMA_RD1 = 5;
+  localparam int VPU_RD = 6;
+  localparam int VPU_RD1 = 7;
+  localparam int VPU_WR = 8;
+  localparam int VPU_WR1 = 9;
+  localparam int NUM_PORTS = 10;
   localparam int NUM_FIXED = 2;
   localparam int SCRUB = NUM_PORTS;  // requester number of the scrubber
   localparam int NUM_REQ = NUM_PORTS + 1;
@@ -32,6 +38,7 @@ module jnp_spad
 
   localparam int AGE_W = 4;
   localparam logic [AGE_W-1:0] AGE_LIMIT = '1;  // waiting cycles before a request is urgent
+  localparam int EXTRA_W = 4;
 
   // CLIENT PORTS
   logic [   NUM_PORTS-1:0]                      port_valid;
@@ -39,6 +46,7 @@ module jnp_spad
   logic [   NUM_PORTS-1:0][   SPAD_WADDR_W-1:0] port_addr;
   logic [   NUM_PORTS-1:0][    SPAD_WORD_W-1:0] port_wdata;
   logic [   NUM_PORTS-1:0][SPAD_WORD_BYTES-1:0] port_wmask;
+  logic [   NUM_PORTS-1:0]                      port_grant;
   logic [   NUM_PORTS-1:0]                      port_ready;
   logic [   NUM_PORTS-1:0]                      rsp_valid_q;
   logic [   NUM_PORTS-1:0][    SPAD_WORD_W-1:0] rsp_rdata_q;
@@ -60,6 +68,9 @@ module jnp_spad
   logic [            15:0]                      scrub_wait;
   logic [            15:0]                      scrub_reload;
   logic                                         scrub_grant;
+  logic                                         scrub_request;
+  logic [       AGE_W-1:0]                      scrub_age;
+  logic                                         scrub_urgent;
 
   // REQUESTS
   logic [     NUM_REQ-1:0]                      req_valid;
@@ -84,6 +95,8 @@ module jnp_spad
 
   // ERRORS AND COUNTS
   logic [SPAD_WADDR_W-1:0]                      ded_waddr;
+  logic [             4:0]                      ded_count;
+  logic [     EXTRA_W-1:0]                      err_extra_q;
   logic [             4:0]                      ce_count;
   logic                                         err_valid_q;
   logic [SPAD_WADDR_W-1:0]                      err_waddr_q;
@@ -140,6 +153,16 @@ module jnp_spad
   assign dma_rd.rsp_rdata = rsp_rdata_q[DMA_RD];
   assign dma_rd.rsp_error = rsp_error_q[DMA_RD];
 
+  assign port_valid[DMA_RD1] = dma_rd1.req_valid;
+  assign port_write[DMA_RD1] = dma_rd1.req_write;
+  assign port_addr[DMA_RD1] = dma_rd1.req_addr;
+  assign port_wdata[DMA_RD1] = dma_rd1.req_wdata;
+  assign port_wmask[DMA_RD1] = dma_rd1.req_wmask;
+  assign dma_rd1.req_ready = port_ready[DMA_RD1];
+  assign dma_rd1.rsp_valid = rsp_valid_q[DMA_RD1];
+  assign dma_rd1.rsp_rdata = rsp_rdata_q[DMA_RD1];
+  assign dma_rd1.rsp_error = rsp_error_q[DMA_RD1];
+
   assign port_valid[VPU_RD] = vpu_rd.req_valid;
   assign port_write[VPU_RD] = vpu_rd.req_write;
   assign port_addr[VPU_RD] = vpu_rd.req_addr;
@@ -150,6 +173,16 @@ module jnp_spad
   assign vpu_rd.rsp_rdata = rsp_rdata_q[VPU_RD];
   assign vpu_rd.rsp_error = rsp_error_q[VPU_RD];
 
+  assign port_valid[VPU_RD1] = vpu_rd1.req_valid;
+  assign port_write[VPU_RD1] = vpu_rd1.req_write;
+  assign port_addr[VPU_RD1] = vpu_rd1.req_addr;
+  assign port_wdata[VPU_RD1] = vpu_rd1.req_wdata;
+  assign port_wmask[VPU_RD1] = vpu_rd1.req_wmask;
+  assign vpu_rd1.req_ready = port_ready[VPU_RD1];
+  assign vpu_rd1.rsp_valid = rsp_valid_q[VPU_RD1];
+  assign vpu_rd1.rsp_rdata = rsp_rdata_q[VPU_RD1];
+  assign vpu_rd1.rsp_error = rsp_error_q[VPU_RD1];
+
   assign port_valid[VPU_WR] = vpu_wr.req_valid;
   assign port_write[VPU_WR] = vpu_wr.req_write;
   assign port_addr[VPU_WR] = vpu_wr.req_addr;
@@ -159,6 +192,16 @@ module jnp_spad
   assign vpu_wr.rsp_valid = rsp_valid_q[VPU_WR];
   assign vpu_wr.rsp_rdata = rsp_rdata_q[VPU_WR];
   assign vpu_wr.rsp_error = rsp_error_q[VPU_WR];
+
+  assign port_valid[VPU_WR1] = vpu_wr1.req_valid;
+  assign port_write[VPU_WR1] = vpu_wr1.req_write;
+  assign port_addr[VPU_WR1] = vpu_wr1.req_addr;
+  assign port_wdata[VPU_WR1] = vpu_wr1.req_wdata;
+  assign port_wmask[VPU_WR1] = vpu_wr1.req_wmask;
+  assign vpu_wr1.req_ready = port_ready[VPU_WR1];
+  assign vpu_wr1.rsp_valid = rsp_valid_q[VPU_WR1];
+  assign vpu_wr1.rsp_rdata = rsp_rdata_q[VPU_WR1];
+  assign vpu_wr1.rsp_error = rsp_error_q[VPU_WR1];
 
   // INITIALIZATION
   // Row 0 is also written while reset is held, which is harmless because it is written again.
@@ -174,8 +217,11 @@ module jnp_spad
 
   assign csr.spad_init_done = !init_busy;
 
-  // Reset gates the ready outputs directly so that no transfer is accepted in a reset cycle.
-  assign accept_en = rst_n && !init_busy;
+  // The arbiters see init_busy alone, which is set from the first reset edge on, and rst_n only
+  // masks the readies on their way out, to keep the late reset input out of the bank arbiters.
+  // A bank may still grant in the first reset cycle, which is harmless because its valids are
+  // reset at that edge.
+  assign accept_en = !init_busy;
 
   // AGING
   always_ff @(posedge clk) begin
@@ -183,7 +229,7 @@ module jnp_spad
       age <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!port_valid[p] || port_ready[p] || init_busy) begin
+        if (!port_valid[p] || port_grant[p] || init_busy) begin
           age[p] <= '0;
         end else if (age[p] != AGE_LIMIT) begin
           age[p] <= age[p] + 1'b1;
@@ -221,14 +267,29 @@ module jnp_spad
     end
   end
 
+  // SCRUB AGING
+  assign scrub_request = accept_en && scrub_pending && scrub_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_age <= '0;
+    end else if (!scrub_request || scrub_grant) begin
+      scrub_age <= '0;
+    end else if (!scrub_urgent) begin
+      scrub_age <= scrub_age + 1'b1;
+    end
+  end
+
+  assign scrub_urgent = scrub_age == AGE_LIMIT;
+
   // REQUESTS
   always_comb begin
     req_valid = '0;
-    if (accept_en) req_valid = {scrub_pending && scrub_run, port_valid};
+    if (accept_en) req_valid = {scrub_request, port_valid};
   end
 
   assign req_write = {1'b0, port_write};
-  assign req_urgent = {1'b0, urgent};
+  assign req_urgent = {scrub_urgent, urgent};
   assign req_addr[SCRUB] = scrub_addr;
   assign req_addr[NUM_PORTS-1:0] = port_addr;
   assign req_wdata[SCRUB] = '0;
@@ -245,13 +306,15 @@ module jnp_spad
   end
 
   always_comb begin
-    port_ready  = '0;
+    port_grant  = '0;
     scrub_grant = 1'b0;
     for (int b = 0; b < SPAD_BANKS; b++) begin
-      port_ready |= bank_grant[b][NUM_PORTS-1:0];
+      port_grant |= bank_grant[b][NUM_PORTS-1:0];
       scrub_grant |= bank_grant[b][SCRUB];
     end
   end
+
+  assign port_ready = rst_n ? port_grant : '0;
 
   // BANKS
   for (genvar b = 0; b < SPAD_BANKS; b++) begin : g_bank
@@ -327,20 +390,24 @@ module jnp_spad
   end
 
   // ERROR REPORT
-  // Only the lowest bank is reported when several find an uncorrectable word in one cycle.
-  // The command processor keeps only the first error, and the fault flag is set all the same.
+  // The lowest bank is reported when several find an uncorrectable word in one cycle, and the
+  // others are counted in extra. Sixteen banks leave at most fifteen, so extra never saturates.
   always_comb begin
     ded_waddr = '0;
+    ded_count = '0;
     for (int b = SPAD_BANKS - 1; b >= 0; b--) begin
       if (bank_ded[b]) ded_waddr = bank_ded_waddr[b];
+      ded_count += 5'(bank_ded[b]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
+      err_extra_q <= '0;
     end else begin
       err_valid_q <= |bank_ded;
+      err_extra_q <= |bank_ded ? EXTRA_W'(ded_count - 1'b1) : '0;
     end
   end
 
@@ -351,7 +418,7 @@ module jnp_spad
   assign err.valid = err_valid_q;
   assign err.code  = ERR_SPAD_DED;
   assign err.addr  = AXI_ADDR_W'({err_waddr_q, 4'b0000});
-  assign err.extra = '0;
+  assign err.extra = err_extra_q;
 
   // CORRECTION COUNT
   always_comb begin

@@ -13,10 +13,11 @@ module jnp_spad_arb #(
 );
 
   // Requesters below NUM_FIXED have fixed priority, the last one is served only when the
-  // bank is otherwise idle, and the ones between rotate.
+  // bank is otherwise idle or when it is urgent, and the ones between rotate.
   localparam int NUM_ROT = NUM_REQ - NUM_FIXED - 1;
   localparam int LAST = NUM_REQ - 1;
 
+  logic                 last_first;
   logic [  NUM_REQ-1:0] eligible;
   logic [  NUM_REQ-1:0] pool;
   logic [NUM_FIXED-1:0] fixed;
@@ -29,8 +30,21 @@ module jnp_spad_arb #(
   // ELIGIBILITY
   // While any waiting request is urgent, only urgent requests compete. Otherwise a stream of
   // writes would keep reserving the write-back slot and lock out a read for good.
-  assign eligible = req & ~(needs_read &{NUM_REQ{slot_busy}});
-  assign pool = |(req & urgent) ? eligible & urgent : eligible;
+  // An urgent last requester goes ahead of every other one, even while it waits for the
+  // write-back slot, because clients that keep the bank busy would otherwise hold it off.
+  assign last_first = req[LAST] && urgent[LAST];
+  assign eligible   = req & ~(needs_read &{NUM_REQ{slot_busy}});
+
+  always_comb begin
+    if (last_first) begin
+      pool = '0;
+      pool[LAST] = eligible[LAST];
+    end else if (|(req & urgent)) begin
+      pool = eligible & urgent;
+    end else begin
+      pool = eligible;
+    end
+  end
 
   // FIXED PRIORITY
   assign fixed = pool[NUM_FIXED-1:0];

@@ -1,28 +1,32 @@
 // Assertions on the command processor.
 module jnp_cmd_sva
   import jnp_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    job_start,
-    input logic                    job_busy,
-    input logic                    job_done,
-    input logic                    job_failed,
-    input logic                    desc_valid,
-    input logic                    desc_ready,
-    input logic   [AXI_ADDR_W-1:0] desc_addr,
-    input logic                    desc_beat_valid,
-    input logic                    desc_beat_last,
-    input logic                    xfer_valid,
-    input logic                    xfer_ready,
-    input xfer_t                   xfer,
-    input logic   [           3:0] xfer_tag,
-    input logic                    dma_flush,
-    input logic                    ctl_start,
-    input layer_t                  ctl_cfg,
-    input logic                    ctl_done,
-    input logic                    ctl_flush,
-    input logic                    all_idle
+#(
+    parameter int FETCH_SLOTS = 4
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         job_start,
+    input logic                         job_busy,
+    input logic                         job_done,
+    input logic                         job_failed,
+    input logic                         desc_valid,
+    input logic                         desc_ready,
+    input logic        [AXI_ADDR_W-1:0] desc_addr,
+    input logic                         desc_beat_valid,
+    input logic                         desc_beat_last,
+    input logic                         xfer_valid,
+    input logic                         xfer_ready,
+    input xfer_t                        xfer,
+    input logic        [           3:0] xfer_tag,
+    input logic                         dma_flush,
+    input logic                         ctl_start,
+    input layer_t                       ctl_cfg,
+    input logic                         ctl_done,
+    input logic                         ctl_flush,
+    input logic                         all_idle,
+    input logic                         fetch_quiet,
+    input int unsigned                  fetch_slots
 );
 
   default clocking cb @(posedge clk);
@@ -185,6 +189,20 @@ module jnp_cmd_sva
     $error("request, compute start or flush while idle");
   end
 
+  // FETCH AHEAD
+  a_fetch_slots :
+  assert property (fetch_slots <= FETCH_SLOTS)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("more descriptors fetched ahead than the buffer holds");
+  end
+  a_success_quiet :
+  assert property (job_done && !job_failed |-> fetch_quiet)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("job succeeded with a descriptor fetch in flight");
+  end
+
   c_flush :
   cover property ($fell(dma_flush));
   c_success :
@@ -213,5 +231,7 @@ bind jnp_cmd jnp_cmd_sva u_cmd_sva (
     .ctl_cfg        (ctl.cfg),
     .ctl_done       (ctl.done),
     .ctl_flush      (ctl.flush),
-    .all_idle       (all_idle)
+    .all_idle       (all_idle),
+    .fetch_quiet    (fetch_quiet),
+    .fetch_slots    (int'(u_fetch.slots_used_q))
 );

@@ -1,52 +1,54 @@
 // Checker of the DMA engine's AXI manager port, drain rules and scratchpad requests.
 module jnp_dma_sva
   import jnp_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic [         AXI_ID_W-1:0] awid,
-    input logic [       AXI_ADDR_W-1:0] awaddr,
-    input logic [                  7:0] awlen,
-    input logic [                  2:0] awsize,
-    input logic [                  1:0] awburst,
-    input logic [                  3:0] awcache,
-    input logic [                  2:0] awprot,
-    input logic                         awvalid,
-    input logic                         awready,
-    input logic [       AXI_DATA_W-1:0] wdata,
-    input logic [       AXI_STRB_W-1:0] wstrb,
-    input logic                         wlast,
-    input logic                         wvalid,
-    input logic                         wready,
-    input logic [         AXI_ID_W-1:0] bid,
-    input logic [                  1:0] bresp,
-    input logic                         bvalid,
-    input logic                         bready,
-    input logic [         AXI_ID_W-1:0] arid,
-    input logic [       AXI_ADDR_W-1:0] araddr,
-    input logic [                  7:0] arlen,
-    input logic [                  2:0] arsize,
-    input logic [                  1:0] arburst,
-    input logic [                  3:0] arcache,
-    input logic [                  2:0] arprot,
-    input logic                         arvalid,
-    input logic                         arready,
-    input logic [         AXI_ID_W-1:0] rid,
-    input logic [       AXI_DATA_W-1:0] rdata,
-    input logic [                  1:0] rresp,
-    input logic                         rlast,
-    input logic                         rvalid,
-    input logic                         rready,
-    input logic                         flush,
-    input logic                         err_valid,
-    input logic                         xfer_ready,
-    input logic                         desc_ready,
-    input logic [                  2:0] spad_valid,  // wr0, wr1, rd
-    input logic [                  2:0] spad_ready,
-    input logic [                  2:0] spad_write,
-    input logic [   3*SPAD_WADDR_W-1:0] spad_addr,
-    input logic [    3*SPAD_WORD_W-1:0] spad_wdata,
-    input logic [3*SPAD_WORD_BYTES-1:0] spad_wmask
+#(
+    parameter int NUM_SPAD = 4
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [                AXI_ID_W-1:0] awid,
+    input logic [              AXI_ADDR_W-1:0] awaddr,
+    input logic [                         7:0] awlen,
+    input logic [                         2:0] awsize,
+    input logic [                         1:0] awburst,
+    input logic [                         3:0] awcache,
+    input logic [                         2:0] awprot,
+    input logic                                awvalid,
+    input logic                                awready,
+    input logic [              AXI_DATA_W-1:0] wdata,
+    input logic [              AXI_STRB_W-1:0] wstrb,
+    input logic                                wlast,
+    input logic                                wvalid,
+    input logic                                wready,
+    input logic [                AXI_ID_W-1:0] bid,
+    input logic [                         1:0] bresp,
+    input logic                                bvalid,
+    input logic                                bready,
+    input logic [                AXI_ID_W-1:0] arid,
+    input logic [              AXI_ADDR_W-1:0] araddr,
+    input logic [                         7:0] arlen,
+    input logic [                         2:0] arsize,
+    input logic [                         1:0] arburst,
+    input logic [                         3:0] arcache,
+    input logic [                         2:0] arprot,
+    input logic                                arvalid,
+    input logic                                arready,
+    input logic [                AXI_ID_W-1:0] rid,
+    input logic [              AXI_DATA_W-1:0] rdata,
+    input logic [                         1:0] rresp,
+    input logic                                rlast,
+    input logic                                rvalid,
+    input logic                                rready,
+    input logic                                flush,
+    input logic                                err_valid,
+    input logic                                xfer_ready,
+    input logic                                desc_ready,
+    input logic [                NUM_SPAD-1:0] spad_valid,  // wr0, wr1, rd, rd1
+    input logic [                NUM_SPAD-1:0] spad_ready,
+    input logic [                NUM_SPAD-1:0] spad_write,
+    input logic [   NUM_SPAD*SPAD_WADDR_W-1:0] spad_addr,
+    input logic [    NUM_SPAD*SPAD_WORD_W-1:0] spad_wdata,
+    input logic [NUM_SPAD*SPAD_WORD_BYTES-1:0] spad_wmask
 );
 
   default clocking cb @(posedge clk);
@@ -94,7 +96,7 @@ module jnp_dma_sva
     $error("B changed before its handshake");
   end
 
-  for (genvar p = 0; p < 3; p++) begin : g_spad
+  for (genvar p = 0; p < NUM_SPAD; p++) begin : g_spad
     spad_stable_a :
     assert property (spad_valid[p] && !spad_ready[p] |=> spad_valid[p] && $stable(
         {spad_write[p], spad_addr[p*SPAD_WADDR_W+:SPAD_WADDR_W],
@@ -346,10 +348,10 @@ bind jnp_dma jnp_dma_sva u_jnp_dma_sva (
     .err_valid (err.valid),
     .xfer_ready(dma.xfer_ready),
     .desc_ready(dma.desc_ready),
-    .spad_valid({spad_rd.req_valid, spad_wr1.req_valid, spad_wr0.req_valid}),
-    .spad_ready({spad_rd.req_ready, spad_wr1.req_ready, spad_wr0.req_ready}),
-    .spad_write({spad_rd.req_write, spad_wr1.req_write, spad_wr0.req_write}),
-    .spad_addr ({spad_rd.req_addr, spad_wr1.req_addr, spad_wr0.req_addr}),
-    .spad_wdata({spad_rd.req_wdata, spad_wr1.req_wdata, spad_wr0.req_wdata}),
-    .spad_wmask({spad_rd.req_wmask, spad_wr1.req_wmask, spad_wr0.req_wmask})
+    .spad_valid({spad_rd1.req_valid, spad_rd.req_valid, spad_wr1.req_valid, spad_wr0.req_valid}),
+    .spad_ready({spad_rd1.req_ready, spad_rd.req_ready, spad_wr1.req_ready, spad_wr0.req_ready}),
+    .spad_write({spad_rd1.req_write, spad_rd.req_write, spad_wr1.req_write, spad_wr0.req_write}),
+    .spad_addr ({spad_rd1.req_addr, spad_rd.req_addr, spad_wr1.req_addr, spad_wr0.req_addr}),
+    .spad_wdata({spad_rd1.req_wdata, spad_rd.req_wdata, spad_wr1.req_wdata, spad_wr0.req_wdata}),
+    .spad_wmask({spad_rd1.req_wmask, spad_rd.req_wmask, spad_wr1.req_wmask, spad_wr0.req_wmask})
 );

@@ -24,7 +24,9 @@ module jnp_regs_sva
     input logic                         job_start,
     input logic                         job_abort,
     input logic                         job_done,
-    input logic                         job_busy
+    input logic                         job_busy,
+    input logic       [           31:0] job_cycles_low,
+    input logic                         job_cycles_low_full
 );
 
   default clocking cb @(posedge clk);
@@ -145,6 +147,14 @@ module jnp_regs_sva
     $error("command processor busy disagrees with STATE");
   end
 
+  // JOB CYCLE CARRY
+  a_cycles_carry_flag :
+  assert property (job_cycles_low_full == (job_cycles_low == '1))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("JOB_CYCLES carry flag disagrees with the low word");
+  end
+
   c_doorbell :
   cover property (job_start);
   c_abort :
@@ -153,27 +163,29 @@ module jnp_regs_sva
 endmodule
 
 bind jnp_regs jnp_regs_sva u_regs_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .irq           (irq),
-    .fault         (fault),
-    .irq_status_q  (irq_status_q),
-    .irq_enable_q  (irq_enable_q),
-    .fault_status_q(fault_status_q),
-    .state_q       (state_q),
-    .aborting_q    (aborting_q),
-    .job_start     (job.start),
-    .job_abort     (job.abort),
-    .job_done      (job.done),
-    .job_busy      (job.busy)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axil_awready     (s_axil_awready),
+    .s_axil_wready      (s_axil_wready),
+    .s_axil_bvalid      (s_axil_bvalid),
+    .s_axil_bready      (s_axil_bready),
+    .s_axil_bresp       (s_axil_bresp),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_rvalid      (s_axil_rvalid),
+    .s_axil_rready      (s_axil_rready),
+    .s_axil_rdata       (s_axil_rdata),
+    .s_axil_rresp       (s_axil_rresp),
+    .irq                (irq),
+    .fault              (fault),
+    .irq_status_q       (irq_status_q),
+    .irq_enable_q       (irq_enable_q),
+    .fault_status_q     (fault_status_q),
+    .state_q            (state_q),
+    .aborting_q         (aborting_q),
+    .job_start          (job.start),
+    .job_abort          (job.abort),
+    .job_done           (job.done),
+    .job_busy           (job.busy),
+    .job_cycles_low     (job_cycles_q[31:0]),
+    .job_cycles_low_full(job_cycles_low_full_q)
 );

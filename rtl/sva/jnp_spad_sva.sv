@@ -3,8 +3,9 @@ module jnp_spad_sva
   import jnp_pkg::*;
 #(
     parameter int NUM_PORTS = 7,
-    parameter int NUM_REQ   = 8,
-    parameter int MAX_WAIT  = 32  // cycles a held request may wait after initialization
+    parameter int NUM_REQ = 8,
+    parameter int MAX_WAIT = 32,  // cycles a held request may wait after initialization
+    parameter int SCRUB_WAIT = 18  // cycles a scrub read may wait for its bank
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -22,9 +23,11 @@ module jnp_spad_sva
     input logic      [SPAD_BANKS-1:0][        NUM_REQ-1:0] bank_grant,
     input logic      [SPAD_BANKS-1:0]                      ram_read,
     input logic      [SPAD_BANKS-1:0]                      ram_write,
+    input logic                                            scrub_request,
     input logic                                            scrub_grant,
     input logic                                            err_valid,
     input err_code_e                                       err_code,
+    input logic      [           3:0]                      err_extra,
     input logic      [           4:0]                      spad_ce
 );
 
@@ -123,6 +126,16 @@ module jnp_spad_sva
     else fail("port granted by two banks");
   end
 
+  // SCRUB BOUND
+  a_scrub_bound :
+  assert property (rst_n && scrub_request && !scrub_grant |->
+      ##[1:SCRUB_WAIT] scrub_grant || !scrub_request || !rst_n)
+  else fail("scrub read waited longer than SCRUB_WAIT");
+
+  a_scrub_grant_needs_request :
+  assert property (scrub_grant |-> scrub_request)
+  else fail("scrub grant without a request");
+
   a_scrub_one_bank :
   assert property ($onehot0(grant_of[NUM_REQ-1]))
   else fail("scrubber granted by two banks");
@@ -154,8 +167,12 @@ module jnp_spad_sva
   else fail("report code is not SPAD_DED");
 
   a_err_known :
-  assert property (!$isunknown(err_valid))
+  assert property (!$isunknown({err_valid, err_extra}))
   else fail("unknown report");
+
+  a_extra_with_report :
+  assert property (!err_valid |-> err_extra == '0)
+  else fail("extra count without a report");
 
   a_ce_known :
   assert property (!$isunknown(spad_ce))
@@ -171,24 +188,26 @@ bind jnp_spad jnp_spad_sva #(
     .NUM_PORTS(NUM_PORTS),
     .NUM_REQ  (NUM_REQ)
 ) u_spad_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .init_busy  (init_busy),
-    .init_done  (csr.spad_init_done),
-    .port_valid (port_valid),
-    .port_ready (port_ready),
-    .port_write (port_write),
-    .port_addr  (port_addr),
-    .port_wdata (port_wdata),
-    .port_wmask (port_wmask),
-    .rsp_valid  (rsp_valid_q),
-    .rsp_error  (rsp_error_q),
-    .bank_req   (bank_req),
-    .bank_grant (bank_grant),
-    .ram_read   (ram_read),
-    .ram_write  (ram_write),
-    .scrub_grant(scrub_grant),
-    .err_valid  (err.valid),
-    .err_code   (err.code),
-    .spad_ce    (stats.spad_ce)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_busy    (init_busy),
+    .init_done    (csr.spad_init_done),
+    .port_valid   (port_valid),
+    .port_ready   (port_ready),
+    .port_write   (port_write),
+    .port_addr    (port_addr),
+    .port_wdata   (port_wdata),
+    .port_wmask   (port_wmask),
+    .rsp_valid    (rsp_valid_q),
+    .rsp_error    (rsp_error_q),
+    .bank_req     (bank_req),
+    .bank_grant   (bank_grant),
+    .ram_read     (ram_read),
+    .ram_write    (ram_write),
+    .scrub_request(scrub_request),
+    .scrub_grant  (scrub_grant),
+    .err_valid    (err.valid),
+    .err_code     (err.code),
+    .err_extra    (err.extra),
+    .spad_ce      (stats.spad_ce)
 );

@@ -1,4 +1,5 @@
 -f rtl/common/common.f
+-f rtl/common/macros_sim.f
 -f rtl/cmd/cmd.f
 rtl/sva/jnp_common_sva.sv
 rtl/sva/jnp_cmd_sva.sv

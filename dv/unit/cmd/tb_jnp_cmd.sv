@@ -6,6 +6,7 @@ module tb_jnp_cmd;
   localparam int MAX_LAYERS = 32;
   localparam int SPAD_END = 524_288;
   localparam bit POOLING_BUILT = 1'b0;  // pooled layers fail validation in this release
+  localparam longint POOL_BUFFER_ENTRIES = 640;
 
   typedef logic [DESC_WORDS-1:0][31:0] desc_t;
 
@@ -106,6 +107,14 @@ module tb_jnp_cmd;
     longint elems;
     elems = 128 / (4 << prec);
     return (channels + elems - 1) / elems;
+  endfunction
+
+  // partial-window entries of a pooled layer, from the pooled width
+  function automatic longint pool_entries(input longint pooled_w, input longint out_c,
+                                          input longint size, input longint stride);
+    longint slots;
+    slots = stride == 2 ? (size == 3 ? 5 : 4) : (size == 3 ? 10 : 9);
+    return slots * pooled_w * ((out_c + 15) / 16);
   endfunction
 
   // words of the region whose base is in the given word of the descriptor
@@ -209,6 +218,10 @@ module tb_jnp_cmd;
     if (pool_on && !POOLING_BUILT) return SUB_POOL;
     if (pool_on && ((pool_size != 2 && pool_size != 3) || (pool_stride != 1 && pool_stride != 2) ||
                     out_h < pool_size || out_w < pool_size)) begin
+      return SUB_POOL;
+    end
+    if (pool_on && pool_entries((out_w - pool_size) / pool_stride + 1, out_c, pool_size, pool_stride) >
+        POOL_BUFFER_ENTRIES) begin
       return SUB_POOL;
     end
 
@@ -379,7 +392,11 @@ module tb_jnp_cmd;
     if (typ != 3 && pick(0, 2) == 0) begin
       pool_size   = pick(2, 3);
       pool_stride = pick(1, 2);
-      if (POOLING_BUILT && out_h >= pool_size && out_w >= pool_size) pool_mode = pick(1, 2);
+      if (POOLING_BUILT && out_h >= pool_size && out_w >= pool_size &&
+          pool_entries((out_w - pool_size) / pool_stride + 1, out_c, pool_size, pool_stride) <=
+          POOL_BUFFER_ENTRIES) begin
+        pool_mode = pick(1, 2);
+      end
     end
     oh = pool_mode != 0 ? (out_h - pool_size) / pool_stride + 1 : out_h;
     ow = pool_mode != 0 ? (out_w - pool_size) / pool_stride + 1 : out_w;
@@ -578,9 +595,19 @@ module tb_jnp_cmd;
       end
       SUB_POOL: begin
         case (pick(
-            0, 3
+            0, 4
         ))
           0: put(d, 1, 8, 2, 3);
+          4: begin
+            // shape allows pooling, but the partial windows overflow the buffer
+            put(d, 0, 0, 4, 0);
+            put(d, 4, 0, 16, 16'h0111);
+            put(d, 4, 16, 12, 0);
+            put(d, 2, 0, 16, 4);
+            put(d, 2, 16, 16, 600);
+            fix_out_shape(d);
+            put(d, 1, 8, 6, {2'd1, 2'd2, 2'd1});
+          end
           1: put(d, 1, 8, 6, {2'(pick(1, 2)), 2'(pick(0, 1)), 2'(pick(1, 2))});
           2: put(d, 1, 8, 6, {2'(pick(0, 1) ? 0 : 3), 2'(pick(2, 3)), 2'(pick(1, 2))});
           default: begin
@@ -658,7 +685,9 @@ module tb_jnp_cmd;
   // JOB RECORD
   logic [39:0] ring_base;
   int ring_size;
-  int walk_length;  // descriptors the job may fetch
+  int walk_length;  // descriptors of the job
+  int walk_room;  // entries from the head to the one before the tail, which may all be fetched
+  int walk_head;
   logic [39:0] walk_addr[MAX_LAYERS];
   desc_t walk_desc[MAX_LAYERS];
   int load_slots[MAX_LAYERS][$];
@@ -701,16 +730,20 @@ module tb_jnp_cmd;
   endfunction
 
   // MONITORS
+  // Entries are fetched in ring order and ahead of the job, up to the one before the tail. Three
+  // layers in their phases, one in validation and four fetched ahead make eight.
+  localparam int FETCH_AHEAD = 8;
+
   function automatic void on_fetch(input logic [39:0] addr);
+    logic [39:0] expected;
+    expected = entry_addr((walk_head + fetched) % ring_size);
     check(job_active, $sformatf("descriptor fetch at 0x%0h outside a job", addr));
-    check(fetched < walk_length, $sformatf("descriptor fetch at 0x%0h past the job", addr));
-    if (fetched < walk_length) begin
-      check(addr == walk_addr[fetched], $sformatf(
-            "fetch %0d at 0x%0h, expected 0x%0h", fetched, addr, walk_addr[fetched]));
-    end
+    check(fetched < walk_room, $sformatf("descriptor fetch at 0x%0h at or past the tail", addr));
+    check(addr == expected, $sformatf("fetch %0d at 0x%0h, expected 0x%0h", fetched, addr, expected
+          ));
     fetched++;
     if (fetched - finished_count() > in_flight_max) in_flight_max = fetched - finished_count();
-    check(fetched - finished_count() <= 4, "more than four descriptors in flight");
+    check(fetched - finished_count() <= FETCH_AHEAD, "more than eight descriptors in flight");
   endfunction
 
   function automatic void on_xfer(input xfer_t x, input logic [3:0] tag, output int layer,
@@ -830,7 +863,6 @@ module tb_jnp_cmd;
   int beat_index = 0;
   longint flush_drop = -1;
   logic [39:0] error_fetch_addr = '1;
-  bit clear_err_dma = 1'b0;
   int error_fetch_beat = 0;
 
   function automatic bit chance(input int percent);
@@ -855,8 +887,6 @@ module tb_jnp_cmd;
       beat_index = 0;
       flush_drop = -1;
     end else begin
-      if (clear_err_dma) err_dma.valid <= 1'b0;
-      clear_err_dma = 1'b0;
 
       // descriptor requests and beats
       if (dma.desc_valid && dma.desc_ready) begin
@@ -879,12 +909,6 @@ module tb_jnp_cmd;
         dma.desc_beat_last <= beat_index == DESC_BEATS - 1;
         if (fetch_queue[0].error_beat >= 0 && beat_index >= fetch_queue[0].error_beat) begin
           dma.desc_beat_error <= 1'b1;
-          if (beat_index == fetch_queue[0].error_beat) begin
-            err_dma.valid <= 1'b1;
-            err_dma.code  <= ERR_AXI_READ;
-            err_dma.addr  <= fetch_queue[0].addr;
-            clear_err_dma = 1'b1;
-          end
         end
         if (beat_index == DESC_BEATS - 1) begin
           beat_index = 0;
@@ -996,6 +1020,7 @@ module tb_jnp_cmd;
     inject_e     source;
     err_code_e   code;
     logic [39:0] addr;
+    int          extra;   // further detections counted with the report
   } inject_t;
 
   typedef logic [39:0] addr_queue_t[$];
@@ -1005,6 +1030,7 @@ module tb_jnp_cmd;
     inject_e     source;
     err_code_e   code;
     logic [39:0] addr;
+    int          extra;
     addr_queue_t oldest;  // acceptable addresses of the oldest unfinished descriptor
   } injected_t;
 
@@ -1030,6 +1056,7 @@ module tb_jnp_cmd;
     record.source = item.source;
     record.code = item.code;
     record.addr = item.addr;
+    record.extra = item.extra;
     record.oldest = oldest_candidates();
     injected.push_back(record);
     last_set_at[item.source] = record.at;
@@ -1038,26 +1065,42 @@ module tb_jnp_cmd;
         err_dma.valid <= 1'b1;
         err_dma.code  <= item.code;
         err_dma.addr  <= item.addr;
+        err_dma.extra <= 4'(item.extra);
       end
       INJECT_SPAD: begin
         err_spad.valid <= 1'b1;
         err_spad.code  <= item.code;
         err_spad.addr  <= item.addr;
+        err_spad.extra <= 4'(item.extra);
       end
       INJECT_ACC: begin
         err_acc.valid <= 1'b1;
         err_acc.code  <= item.code;
         err_acc.addr  <= item.addr;
+        err_acc.extra <= 4'(item.extra);
       end
       default: job.abort <= 1'b1;
     endcase
+    // Clear on the falling edge after the report was taken. A clear on the rising edge raced the
+    // next report's set on the same port, and Verilator let the clear win.
     @(posedge clk);
+    @(negedge clk);
+
     // a report on the same port in the next cycle keeps it asserted
     if (last_set_at[item.source] != record.at) return;
     case (item.source)
-      INJECT_DMA: err_dma.valid <= 1'b0;
-      INJECT_SPAD: err_spad.valid <= 1'b0;
-      INJECT_ACC: err_acc.valid <= 1'b0;
+      INJECT_DMA: begin
+        err_dma.valid <= 1'b0;
+        err_dma.extra <= '0;
+      end
+      INJECT_SPAD: begin
+        err_spad.valid <= 1'b0;
+        err_spad.extra <= '0;
+      end
+      INJECT_ACC: begin
+        err_acc.valid <= 1'b0;
+        err_acc.extra <= '0;
+      end
       INJECT_ABORT: job.abort <= 1'b0;
       default: ;
     endcase
@@ -1095,6 +1138,8 @@ module tb_jnp_cmd;
 
     // expected walk
     walk_length = 0;
+    walk_head = head;
+    walk_room = (tail - head + ring_size) % ring_size;
     entry = head;
     forever begin
       int next;
@@ -1199,6 +1244,7 @@ module tb_jnp_cmd;
     later   = 0;
     foreach (injected[i]) begin
       if (injected[i].at >= got.done_at) continue;
+      if (injected[i].source != INJECT_ABORT) later += injected[i].extra;
       if (first < 0) begin
         first = i;
       end else if (injected[i].source != INJECT_ABORT) begin
@@ -1376,9 +1422,13 @@ module tb_jnp_cmd;
   // pooling with any legal size and stride that the output allows
   function automatic void add_pool(inout desc_t d);
     longint size;
-    size = pick(2, 3);
-    if (field(d, 5, 0, 16) >= size && field(d, 5, 16, 16) >= size) begin
-      put(d, 1, 8, 6, {2'(pick(1, 2)), 2'(size), 2'(pick(1, 2))});
+    longint stride;
+    size   = pick(2, 3);
+    stride = pick(1, 2);
+    if (field(d, 5, 0, 16) >= size && field(d, 5, 16, 16) >= size &&
+        pool_entries((field(d, 5, 16, 16) - size) / stride + 1, field(d, 3, 16, 16), size, stride) <=
+        POOL_BUFFER_ENTRIES) begin
+      put(d, 1, 8, 6, {2'(pick(1, 2)), 2'(size), 2'(stride)});
     end
   endfunction
 
@@ -1509,6 +1559,7 @@ module tb_jnp_cmd;
         item.source = inject_e'(pick(0, 3));
         item.code = err_code_e'(pick(2, 6));
         item.addr = {8'(pick(0, 255)), 32'($urandom())};
+        item.extra = item.source != INJECT_ABORT && pick(0, 3) == 0 ? pick(1, 15) : 0;
         taken = 0;
         foreach (items[i]) taken |= items[i].delay == item.delay && items[i].source == item.source;
         if (!taken) items.push_back(item);
@@ -1649,9 +1700,20 @@ module tb_jnp_cmd;
       run_job(head, (head + 4) % ring_size, none, got);
       check(got.failed && got.code == ERR_AXI_READ && got.addr == error_fetch_addr, $sformatf(
             "descriptor read error: code %0d at 0x%0h", got.code, got.addr));
-      check(fetched == k + 1, $sformatf(
-            "%0d fetches after a read error on fetch %0d", fetched, k + 1));
+      check(fetched >= k + 1, $sformatf("%0d fetches for a read error on fetch %0d", fetched, k + 1
+            ));
       check(got.new_head == (head + 4) % ring_size, "head after a read error");
+      head = got.new_head;
+    end
+
+    // An error on an entry past the LAST one is never reported.
+    for (int k = 0; k < 3; k++) begin
+      place_job(head, 2);
+      error_fetch_addr = entry_addr((head + 2 + k) % ring_size);
+      error_fetch_beat = pick(0, 7);
+      run_job(head, (head + 5) % ring_size, none, got);
+      check_outcome(head, (head + 5) % ring_size, got, "read error past the LAST entry");
+      check(fetched >= 2, "fewer fetches than layers");
       head = got.new_head;
     end
     error_fetch_addr = '1;
@@ -1695,7 +1757,8 @@ module tb_jnp_cmd;
     in_flight_max = 0;
     run_job(head, (head + 14) % ring_size, none, got);
     check_outcome(head, (head + 14) % ring_size, got, "prefetch limit");
-    check(in_flight_max == 4, $sformatf("at most %0d descriptors in flight", in_flight_max));
+    check(in_flight_max == FETCH_AHEAD, $sformatf("at most %0d descriptors in flight", in_flight_max
+          ));
     fence_percent = 25;
     xfer_percent = 50;
     compute_latency_max = 40;
@@ -1720,6 +1783,9 @@ module tb_jnp_cmd;
     err_acc.addr = '0;
     err_dma.code = ERR_NONE;
     err_dma.addr = '0;
+    err_dma.extra = '0;
+    err_spad.extra = '0;
+    err_acc.extra = '0;
     ctl.seq_idle = 1'b1;
     ctl.monitor_idle = 1'b1;
     ctl.dist_idle = 1'b1;

@@ -1,4 +1,4 @@
-// Scratchpad model behind the two DMA write ports and the DMA read port.
+// Scratchpad model behind the two DMA write ports and the two DMA read ports.
 module jnp_dma_spad_model
   import jnp_pkg::*;
 (
@@ -6,7 +6,8 @@ module jnp_dma_spad_model
     input logic            rst_n,
           jnp_spad_if.spad wr0,
           jnp_spad_if.spad wr1,
-          jnp_spad_if.spad rd
+          jnp_spad_if.spad rd,
+          jnp_spad_if.spad rd1
 );
 
   // SETTINGS, written by the testbench
@@ -62,35 +63,60 @@ module jnp_dma_spad_model
     end
   end
 
-  // READ PORT
-  logic                   pipe_valid[SPAD_RD_LATENCY];
-  logic [SPAD_WORD_W-1:0] pipe_data [SPAD_RD_LATENCY];
-  logic                   pipe_error[SPAD_RD_LATENCY];
+  // READ PORTS
+  // Port rd takes the even words of a store and rd1 the odd ones.
+  logic                    pipe_valid[2] [SPAD_RD_LATENCY];
+  logic [ SPAD_WORD_W-1:0] pipe_data [2] [SPAD_RD_LATENCY];
+  logic                    pipe_error[2] [SPAD_RD_LATENCY];
+  logic                    req_valid [2];
+  logic                    req_write [2];
+  logic [SPAD_WADDR_W-1:0] req_addr  [2];
+  logic                    req_ready [2];
 
-  assign rd.rsp_valid = pipe_valid[SPAD_RD_LATENCY-1];
-  assign rd.rsp_rdata = pipe_data[SPAD_RD_LATENCY-1];
-  assign rd.rsp_error = pipe_error[SPAD_RD_LATENCY-1];
+  assign req_valid[0]  = rd.req_valid;
+  assign req_write[0]  = rd.req_write;
+  assign req_addr[0]   = rd.req_addr;
+  assign rd.req_ready  = req_ready[0];
+  assign rd.rsp_valid  = pipe_valid[0][SPAD_RD_LATENCY-1];
+  assign rd.rsp_rdata  = pipe_data[0][SPAD_RD_LATENCY-1];
+  assign rd.rsp_error  = pipe_error[0][SPAD_RD_LATENCY-1];
+
+  assign req_valid[1]  = rd1.req_valid;
+  assign req_write[1]  = rd1.req_write;
+  assign req_addr[1]   = rd1.req_addr;
+  assign rd1.req_ready = req_ready[1];
+  assign rd1.rsp_valid = pipe_valid[1][SPAD_RD_LATENCY-1];
+  assign rd1.rsp_rdata = pipe_data[1][SPAD_RD_LATENCY-1];
+  assign rd1.rsp_error = pipe_error[1][SPAD_RD_LATENCY-1];
+
+  int reads[2] = '{0, 0};
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      rd.req_ready <= 1'b0;
-      for (int s = 0; s < SPAD_RD_LATENCY; s++) pipe_valid[s] <= 1'b0;
-    end else begin
-      logic [SPAD_WORD_W-1:0] data;
-      for (int s = SPAD_RD_LATENCY - 1; s > 0; s--) begin
-        pipe_valid[s] <= pipe_valid[s-1];
-        pipe_data[s]  <= pipe_data[s-1];
-        pipe_error[s] <= pipe_error[s-1];
+    for (int p = 0; p < 2; p++) begin
+      if (!rst_n) begin
+        req_ready[p] <= 1'b0;
+        for (int s = 0; s < SPAD_RD_LATENCY; s++) pipe_valid[p][s] <= 1'b0;
+      end else begin
+        logic [SPAD_WORD_W-1:0] data;
+        logic accept;
+        for (int s = SPAD_RD_LATENCY - 1; s > 0; s--) begin
+          pipe_valid[p][s] <= pipe_valid[p][s-1];
+          pipe_data[p][s]  <= pipe_data[p][s-1];
+          pipe_error[p][s] <= pipe_error[p][s-1];
+        end
+        for (int b = 0; b < SPAD_WORD_BYTES; b++) begin
+          data[8*b+:8] = mem[int'(req_addr[p])*SPAD_WORD_BYTES+b];
+        end
+        accept = req_valid[p] && req_ready[p];
+        pipe_valid[p][0] <= accept;
+        pipe_data[p][0]  <= data;
+        pipe_error[p][0] <= poisoned.exists(int'(req_addr[p]));
+        if (accept && req_write[p]) complain("write request on a DMA read port");
+        if (accept && req_addr[p][0] != p[0])
+          complain($sformatf("word %0h on read port %0d", req_addr[p], p));
+        if (accept) reads[p]++;
+        req_ready[p] <= !chance(stall);
       end
-      for (int b = 0; b < SPAD_WORD_BYTES; b++) begin
-        data[8*b+:8] = mem[int'(rd.req_addr)*SPAD_WORD_BYTES+b];
-      end
-      pipe_valid[0] <= rd.req_valid && rd.req_ready;
-      pipe_data[0]  <= data;
-      pipe_error[0] <= poisoned.exists(int'(rd.req_addr));
-      if (rd.req_valid && rd.req_ready && rd.req_write)
-        complain("write request on the DMA read port");
-      rd.req_ready <= !chance(stall);
     end
   end
 

@@ -64,6 +64,7 @@ module jnp_dma_tb;
   jnp_spad_if wr0_if ();
   jnp_spad_if wr1_if ();
   jnp_spad_if rd_if ();
+  jnp_spad_if rd1_if ();
   jnp_err_if err_if ();
 
   jnp_dma u_dut (
@@ -106,6 +107,7 @@ module jnp_dma_tb;
       .spad_wr0     (wr0_if.client),
       .spad_wr1     (wr1_if.client),
       .spad_rd      (rd_if.client),
+      .spad_rd1     (rd1_if.client),
       .err          (err_if.src)
   );
 
@@ -144,7 +146,8 @@ module jnp_dma_tb;
       .rst_n(rst_n),
       .wr0  (wr0_if.spad),
       .wr1  (wr1_if.spad),
-      .rd   (rd_if.spad)
+      .rd   (rd_if.spad),
+      .rd1  (rd1_if.spad)
   );
 
   function automatic void fail(input string message);
@@ -362,8 +365,9 @@ module jnp_dma_tb;
   end
 
   // DESCRIPTOR FETCHES
-  longint desc_send      [$];
-  longint desc_wait      [$];
+  int     desc_errors = 0;
+  longint desc_send       [$];
+  longint desc_wait       [$];
   int     desc_beat = 0;
   int     descs_done = 0;
 
@@ -393,6 +397,7 @@ module jnp_dma_tb;
           for (int b = 0; b < AXI_STRB_W; b++) expected[8*b+:8] = u_mem.peek(a + b);
           error = u_mem.window_resp(u_mem.read_windows, a) != AXI_RESP_OKAY;
           if (dma_if.desc_beat_error != error) fail("descriptor beat error flag wrong");
+          if (error) desc_errors++;
           if (!error && dma_if.desc_beat != expected) begin
             fail($sformatf("descriptor 0x%010x beat %0d data wrong", desc_wait[0], desc_beat));
           end
@@ -412,18 +417,31 @@ module jnp_dma_tb;
   end
 
   // ERROR REPORTS AND FLUSH
+  // Every failing R beat of a load and every failing B response is one error, reported by a
+  // pulse of its own or counted in extra. Descriptor beats carry their error to the fetcher.
   int reports = 0;
+  int bus_errors = 0;
   err_code_e report_code;
   longint report_addr;
   int flush_delay = 5;
+  longint desc_ar_next = -1;
+  bit desc_id[int];
 
   always @(posedge clk) begin
     if (rst_n && err_if.valid) begin
-      reports++;
-      report_code = err_if.code;
-      report_addr = err_if.addr;
-      if (flush_q) fail("error reported during a flush");
+      if (reports == 0) begin
+        report_code = err_if.code;
+        report_addr = err_if.addr;
+      end
+      reports += 1 + int'(err_if.extra);
     end
+    if (rst_n && dma_if.desc_valid && dma_if.desc_ready) desc_ar_next = dma_if.desc_addr;
+    if (rst_n && arvalid && arready) begin
+      desc_id[int'(arid)] = desc_ar_next == longint'(araddr) && arlen == 8'(DESC_BEATS - 1);
+      if (desc_id[int'(arid)]) desc_ar_next = -1;
+    end
+    if (rst_n && rvalid && rready && rresp != AXI_RESP_OKAY && !desc_id[int'(rid)]) bus_errors++;
+    if (rst_n && bvalid && bready && bresp != AXI_RESP_OKAY) bus_errors++;
   end
 
   task automatic flush_until_idle();
@@ -699,10 +717,14 @@ module jnp_dma_tb;
     end
     repeat ($urandom_range(flush_delay)) @(posedge clk);
     flush_until_idle();
-    if (reports != 1) fail($sformatf("%s: %0d reports", what, reports));
+    if (reports != bus_errors) begin
+      fail($sformatf("%s: %0d errors reported, %0d on the bus", what, reports, bus_errors));
+    end
     send_q.delete();
-    $display("%s: reported code %0d at 0x%010x", what, report_code, report_addr);
+    $display("%s: reported code %0d at 0x%010x, %0d errors in all", what, report_code, report_addr,
+             reports);
     reports = 0;
+    bus_errors = 0;
     u_mem.first_read_error = -1;
     u_mem.first_write_error = -1;
   endtask
@@ -747,8 +769,12 @@ module jnp_dma_tb;
                                  AXI_RESP_DECERR});
     desc_send.push_back(LOAD_EXT_BASE + 256);
     desc_send.push_back(LOAD_EXT_BASE + 512);
-    error_episode("descriptor read error", ERR_AXI_READ, 1'b1);
+    wait_quiet();
+    if (reports != 0) fail($sformatf("descriptor read error: %0d reports", reports));
+    if (desc_errors == 0) fail("descriptor read error: no beat carried the error");
+    $display("descriptor read error: %0d beats carried it", desc_errors);
     u_mem.read_windows.delete();
+    u_mem.first_read_error = -1;
 
     // Poisoned scratchpad words are stored with WSTRB zero and the rest lands.
     for (int w = 0; w < 40; w++) begin
@@ -788,6 +814,32 @@ module jnp_dma_tb;
     $display("%s: %0d beats in %0d cycles", what, beats, cycle - start);
   endtask
 
+  // W beats from the first to the last, so the rate is that of the store path alone.
+  longint w_beats = 0;
+  longint w_first = -1;
+  longint w_last = -1;
+
+  always @(posedge clk) begin
+    if (wvalid && wready) begin
+      if (w_first < 0) w_first = cycle;
+      w_last = cycle;
+      w_beats++;
+    end
+  end
+
+  task automatic measure_store(string what, xfer_t x, output real beats_per_cycle);
+    longint start;
+    w_beats = 0;
+    w_first = -1;
+    queue_xfer(x);
+    while (!(dma_if.xfer_valid && dma_if.xfer_ready)) @(posedge clk);
+    start = cycle;
+    wait_quiet();
+    beats_per_cycle = real'(w_beats) / real'(w_last - w_first + 1);
+    $display("%s: %0d W beats in %0d cycles, %0d cycles from the transfer to the last beat", what,
+             w_beats, w_last - w_first + 1, w_last - start);
+  endtask
+
   task automatic test_bandwidth();
     xfer_t x = '0;
     real   rate;
@@ -817,6 +869,21 @@ module jnp_dma_tb;
     $display("DMA read bandwidth, 256-byte rows at a 1 KiB pitch: %0.3f beats/cycle = %0.2f GB/s",
              strided, strided * 32.0 * 0.4);
     wait_quiet();
+    // 128 KiB contiguous store, one W beat a cycle
+    x = '0;
+    x.store = 1'b1;
+    x.size0 = 16'd32768;
+    x.count1 = 4;
+    x.count2 = 1;
+    x.count3 = 1;
+    x.ext_addr = AXI_ADDR_W'(STORE_EXT_BASE);
+    x.ext_stride1 = 32768;
+    x.spad_addr = SPAD_ADDR_W'(STORE_SPAD_BASE);
+    x.spad_stride1 = 32768;
+    measure_store("contiguous store", x, rate);
+    $display("DMA store rate: %0.3f beats/cycle = %0.2f GB/s at 400 MHz (target 1 beat a cycle)",
+             rate, rate * 32.0 * 0.4);
+    if (rate < 1.0) fail("store path below one beat a cycle");
     check_all();
   endtask
 

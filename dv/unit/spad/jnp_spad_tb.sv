@@ -3,17 +3,22 @@ module jnp_spad_tb;
   import jnp_pkg::*;
   import jnp_spad_tb_pkg::*;
 
-  localparam int NUM_PORTS = 7;
+  localparam int NUM_PORTS = 10;
   localparam int FETCH_ROW = 0;
   localparam int FETCH_WORD = 1;
   localparam int DMA_WR0 = 2;
   localparam int DMA_WR1 = 3;
   localparam int DMA_RD = 4;
-  localparam int VPU_RD = 5;
-  localparam int VPU_WR = 6;
+  localparam int DMA_RD1 = 5;
+  localparam int VPU_RD = 6;
+  localparam int VPU_RD1 = 7;
+  localparam int VPU_WR = 8;
+  localparam int VPU_WR1 = 9;
   localparam int WORDS = SPAD_BANKS * SPAD_ROWS;
   localparam int MAX_WAIT = 32;  // cycles a held request may wait, outside reset and init
   localparam int INIT_LIMIT = SPAD_INIT_CYCLES + 16;
+  localparam int SCRUB_GAP = 19;  // cycles between scrub reads when the interval is shorter
+  localparam int SCRUB_WAIT = 18;  // cycles a scrub read may wait for its bank
 
   localparam string PORT_NAME[NUM_PORTS] = '{
       "fetch_row",
@@ -21,8 +26,11 @@ module jnp_spad_tb;
       "dma_wr0",
       "dma_wr1",
       "dma_rd",
+      "dma_rd1",
       "vpu_rd",
-      "vpu_wr"
+      "vpu_rd1",
+      "vpu_wr",
+      "vpu_wr1"
   };
 
   // CLOCK, RESET AND WATCHDOG
@@ -59,10 +67,13 @@ module jnp_spad_tb;
       .dma_wr0   (port_if[DMA_WR0].spad),
       .dma_wr1   (port_if[DMA_WR1].spad),
       .dma_rd    (port_if[DMA_RD].spad),
+      .dma_rd1   (port_if[DMA_RD1].spad),
       .fetch_row (port_if[FETCH_ROW].spad),
       .fetch_word(port_if[FETCH_WORD].spad),
       .vpu_rd    (port_if[VPU_RD].spad),
-      .vpu_wr    (port_if[VPU_WR].spad)
+      .vpu_rd1   (port_if[VPU_RD1].spad),
+      .vpu_wr    (port_if[VPU_WR].spad),
+      .vpu_wr1   (port_if[VPU_WR1].spad)
   );
 
   initial begin
@@ -143,6 +154,13 @@ module jnp_spad_tb;
   longint last_accept[NUM_PORTS];
   longint accepted[NUM_PORTS];
   longint scrub_grants = 0;
+  longint extra_total = 0;
+  longint last_scrub = 0;
+  longint scrub_gap_max = 0;
+  int scrub_waiting = 0;
+  bit scrub_walking = 1'b0;  // a scrub read since the last reset
+  int scrub_wait_max = 0;
+  bit [SPAD_WADDR_W-1:0] last_scrub_addr;
 
   function automatic void model_reset();
     foreach (mem[w]) begin
@@ -205,9 +223,16 @@ module jnp_spad_tb;
       if (err_if.valid && !ded_due.exists(cycle)) begin
         fail($sformatf("unexpected report of word %0h", waddr));
       end else if (err_if.valid) begin
-        bit [SPAD_WADDR_W-1:0] found[$];
-        found = ded_due[cycle].find(x) with (x == waddr);
-        if (found.size() == 0) fail($sformatf("report of word %0h, none was due", waddr));
+        bit [SPAD_WADDR_W-1:0] lowest;
+        lowest = ded_due[cycle][0];
+        foreach (ded_due[cycle][i]) begin
+          if (spad_bank(ded_due[cycle][i]) < spad_bank(lowest)) lowest = ded_due[cycle][i];
+        end
+        if (waddr != lowest) fail($sformatf("report of word %0h, expected %0h", waddr, lowest));
+        if (err_if.extra != 4'(ded_due[cycle].size() - 1)) begin
+          fail($sformatf("extra %0d with %0d reports due", err_if.extra, ded_due[cycle].size()));
+        end
+        extra_total += err_if.extra;
       end else if (ded_due.exists(cycle)) begin
         fail($sformatf("no report for word %0h", ded_due[cycle][0]));
       end
@@ -226,6 +251,7 @@ module jnp_spad_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
+      scrub_walking = 1'b0;
       foreach (waiting[p]) waiting[p] = 0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -252,7 +278,24 @@ module jnp_spad_tb;
 
       check_reports();
 
-      if (u_spad.scrub_grant) scrub_grants++;
+      if (u_spad.scrub_request && !u_spad.scrub_grant) begin
+        scrub_waiting++;
+      end else begin
+        if (scrub_waiting > scrub_wait_max) scrub_wait_max = scrub_waiting;
+        scrub_waiting = 0;
+      end
+      if (u_spad.scrub_grant) begin
+        if (scrub_walking && cycle - last_scrub > scrub_gap_max) begin
+          scrub_gap_max = cycle - last_scrub;
+        end
+        if (scrub_walking && u_spad.scrub_addr != last_scrub_addr + 1'b1) begin
+          fail($sformatf("scrub read of word %0h after %0h", u_spad.scrub_addr, last_scrub_addr));
+        end
+        scrub_walking = 1'b1;
+        last_scrub = cycle;
+        last_scrub_addr = u_spad.scrub_addr;
+        scrub_grants++;
+      end
     end
   end
 
@@ -403,7 +446,7 @@ module jnp_spad_tb;
     foreach (words[i]) push((i + 3) % NUM_PORTS, 1'b0, words[i], '0, '0, 0);
     wait_idle();
 
-    // seven ports on seven banks are all taken every cycle
+    // ten ports on ten banks are all taken every cycle
     $display("throughput on distinct banks");
     clear_wait_stats();
     start = cycle;
@@ -516,7 +559,7 @@ module jnp_spad_tb;
   // Every port hammers one bank with reads and writes.
   task automatic phase_fairness();
     bit [SPAD_WADDR_W-1:0] words[$];
-    $display("seven ports on one bank");
+    $display("ten ports on one bank");
     for (int row = 0; row < 6; row++) words.push_back(bank_word(5, row * 7));
     clear_wait_stats();
     random_traffic('1, 400, words, 50, 20, 0);
@@ -525,13 +568,13 @@ module jnp_spad_tb;
       $display("  %s longest wait %0d cycles", PORT_NAME[p], max_wait[p]);
     end
 
-    // Reads from the five rotating ports alone are served in turn, each within four cycles.
+    // Reads from the eight rotating ports alone are served in turn, each within seven cycles.
     $display("rotating ports on one bank");
     clear_wait_stats();
-    random_traffic(32'h7c, 200, words, 100, 0, 0);
+    random_traffic(32'h3fc, 200, words, 100, 0, 0);
     wait_idle();
-    for (int p = DMA_WR0; p <= VPU_WR; p++) begin
-      if (max_wait[p] > 4)
+    for (int p = DMA_WR0; p <= VPU_WR1; p++) begin
+      if (max_wait[p] > 7)
         fail($sformatf("%s waited %0d cycles in rotation", PORT_NAME[p], max_wait[p]));
     end
 
@@ -540,9 +583,9 @@ module jnp_spad_tb;
     begin
       longint start_count[NUM_PORTS];
       start_count = accepted;
-      random_traffic(32'h7d, 300, words, 100, 0, 0);
+      random_traffic(32'h3fd, 300, words, 100, 0, 0);
       repeat (400) @(posedge clk);
-      for (int p = DMA_WR0; p <= VPU_WR; p++) begin
+      for (int p = DMA_WR0; p <= VPU_WR1; p++) begin
         if (accepted[p] - start_count[p] >= accepted[FETCH_ROW] - start_count[FETCH_ROW]) begin
           fail($sformatf("%s served as often as fetch_row", PORT_NAME[p]));
         end
@@ -592,10 +635,13 @@ module jnp_spad_tb;
       put_word(words[i], random_word());
       flip_bits(words[i], 2);
     end
+    extra_total = 0;
     for (int k = 0; k < 4; k++) begin
       for (int p = 0; p < NUM_PORTS; p++) push(p, 1'b0, words[(p*2+k)%SPAD_BANKS], '0, '0, 0);
     end
     wait_idle();
+    $display("  %0d further detections counted in extra", extra_total);
+    if (extra_total == 0) fail("no cycle with several uncorrectable words");
 
     // a partial write into an uncorrectable word is dropped
     for (int i = 0; i < 4; i++) begin
@@ -775,6 +821,77 @@ module jnp_spad_tb;
     end
   endtask
 
+  // Every port keeps the bank of the next scrub read busy, with reads and full-word writes so
+  // that the bank never has an idle cycle.
+  task automatic chase_scrubber(input int count);
+    for (int i = 0; i < count; i++) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (queue[p].size() < 2) begin
+          bit [SPAD_WADDR_W-1:0] waddr;
+          bit                    write;
+          waddr = bank_word(int'(spad_bank(u_spad.scrub_addr)), $urandom_range(SPAD_ROWS - 1));
+          write = $urandom_range(2) == 0;
+          push(p, write, waddr, random_word(), '1, 0);
+        end
+      end
+    end
+  endtask
+
+  task automatic check_scrub_gap(input bit [15:0] interval, input int cycles);
+    longint grants;
+    longint bound;
+    bound = interval > SCRUB_GAP ? interval : SCRUB_GAP;
+    csr_if.scrub_interval = interval;
+    csr_if.scrub_en = 1'b1;
+    repeat (40) @(posedge clk);
+    scrub_gap_max = 0;
+    scrub_wait_max = 0;
+    grants = scrub_grants;
+    chase_scrubber(cycles);
+    grants = scrub_grants - grants;
+    $display("  interval %0d: %0d scrubs in %0d busy cycles, longest wait %0d, longest gap %0d",
+             interval, grants, cycles, scrub_wait_max, scrub_gap_max);
+    if (scrub_wait_max > SCRUB_WAIT)
+      fail($sformatf("scrub read waited %0d cycles", scrub_wait_max));
+    if (scrub_gap_max > bound + SCRUB_WAIT) fail($sformatf("scrub gap %0d", scrub_gap_max));
+    if (grants < (cycles - SCRUB_WAIT) / bound) fail($sformatf("only %0d scrubs", grants));
+    wait_idle();
+  endtask
+
+  task automatic phase_scrub_busy();
+    longint sweep_start;
+
+    strict = 1'b0;
+    $display("scrubber against clients that keep its bank busy");
+    check_scrub_gap(16'd1, 20_000);
+    check_scrub_gap(16'd5, 10_000);
+    check_scrub_gap(16'd40, 10_000);
+
+    // a whole sweep under the same traffic
+    $display("full sweep against busy clients");
+    watchdog_limit = cycle + longint'(WORDS) * SCRUB_GAP + 10_000;
+    repeat (40) @(posedge clk);
+    csr_if.scrub_interval = 16'd1;
+    scrub_gap_max = 0;
+    sweep_start = cycle;
+    begin
+      longint grants;
+      grants = scrub_grants;
+      while (scrub_grants - grants < WORDS) chase_scrubber(1);
+    end
+    $display("  %0d words in %0d cycles, bound %0d", WORDS, cycle - sweep_start,
+             WORDS * SCRUB_GAP + SCRUB_WAIT);
+    if (cycle - sweep_start > WORDS * SCRUB_GAP + SCRUB_WAIT)
+      fail("sweep took longer than its bound");
+    wait_idle();
+    csr_if.scrub_en = 1'b0;
+    check_all_words(0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      $display("  %s longest wait %0d cycles", PORT_NAME[p], max_wait[p]);
+    end
+  endtask
+
   task automatic phase_reset();
     bit [SPAD_WADDR_W-1:0] words[$];
 
@@ -820,12 +937,13 @@ module jnp_spad_tb;
     reset_dut(1'b1, 4);
 
     case (phase)
-      "init":    phase_init();
-      "traffic": phase_traffic();
-      "ecc":     phase_ecc();
-      "scrub":   phase_scrub();
-      "reset":   phase_reset();
-      default:   fail($sformatf("unknown phase %s", phase));
+      "init":       phase_init();
+      "traffic":    phase_traffic();
+      "ecc":        phase_ecc();
+      "scrub":      phase_scrub();
+      "scrub_busy": phase_scrub_busy();
+      "reset":      phase_reset();
+      default:      fail($sformatf("unknown phase %s", phase));
     endcase
 
     wait_idle();
