@@ -2,7 +2,9 @@
 module jnp_dist
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-(
+#(
+    parameter bit HOLD_PATCH = 1'b0  // must match the sequencer
+) (
     input logic            clk,
     input logic            rst_n,
           jnp_ctl_if.net   ctl,
@@ -25,7 +27,9 @@ module jnp_dist
 
   assign flush = ctl.flush;
 
-  jnp_seq_plan u_plan (
+  jnp_seq_plan #(
+      .HOLD_PATCH(HOLD_PATCH)
+  ) u_plan (
       .clk  (clk),
       .rst_n(rst_n),
       .start(ctl.start),
@@ -55,6 +59,7 @@ module jnp_dist
 
   // QUEUE WORDS
   logic [QUEUE_LANES-1:0] lane_active;
+  logic                   lanes_mode_w;
 
   jnp_dist_patch u_patch (
       .clk       (clk),
@@ -69,16 +74,18 @@ module jnp_dist
       .q_pe      (ring.q_pe),
       .q_word    (ring.q_word),
       .q_active  (lane_active),
+      .q_mode_w  (lanes_mode_w),
       .q_pop     (ring.q_pop),
       .idle      (patch_idle)
   );
 
   // SKIPPED SLICES
   // Widened depthwise activations carry extra high digits that are always zero, and only
-  // the digits of the stored precision are counted.
+  // the digits of the stored precision are counted. Weights are never widened.
   logic [      LANES-1:0]      digit_mask;
   logic [QUEUE_LANES-1:0][5:0] lane_zeros;
   logic [            8:0]      zero_sum;
+  logic                        zeros_mode_w;
 
   always_comb begin
     logic [2:0] stored;
@@ -88,11 +95,24 @@ module jnp_dist
     for (int s = 0; s < LANES; s++) digit_mask[s] = (3'(s) & (recoded - 3'd1)) < stored;
   end
 
+  // A high-first word fills only one slice per element.
+  logic [QUEUE_LANES-1:0][LANES-1:0] counted;
+
+  always_comb begin
+    for (int l = 0; l < QUEUE_LANES; l++) begin
+      counted[l] = lanes_mode_w ? '1 : digit_mask;
+      if (ring.q_word[l].mode.high_first) begin
+        for (int s = 0; s < LANES; s++) counted[l][s] = s < int'(ring.q_word[l].rows);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int l = 0; l < QUEUE_LANES; l++) begin
       lane_zeros[l] <= ring.q_valid[l] && lane_active[l] ?
-          6'($countones(ring.q_word[l].zero_map & digit_mask)) : '0;
+          6'($countones(ring.q_word[l].zero_map & counted[l])) : '0;
     end
+    zeros_mode_w <= lanes_mode_w;
   end
 
   always_comb begin
@@ -101,11 +121,14 @@ module jnp_dist
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) stats.skip_act <= '0;
-    else stats.skip_act <= 16'(zero_sum);
+    if (!rst_n) begin
+      stats.skip_act <= '0;
+      stats.skip_wgt <= '0;
+    end else begin
+      stats.skip_act <= zeros_mode_w ? '0 : 16'(zero_sum);
+      stats.skip_wgt <= zeros_mode_w ? 16'(zero_sum) : '0;
+    end
   end
-
-  assign stats.skip_wgt = '0;
 
   // IDLE
   logic [3:0] quiet;

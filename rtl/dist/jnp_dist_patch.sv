@@ -1,4 +1,4 @@
-// Patch buffer of the streamed operand and queue-word multicast into the PE queues.
+// Patch buffer of the streamed activations, and queue-word delivery of either streamed operand.
 module jnp_dist_patch
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
@@ -20,7 +20,8 @@ module jnp_dist_patch
     output logic [QUEUE_LANES-1:0] q_valid,
     output logic [QUEUE_LANES-1:0][PE_IDX_W-1:0] q_pe,
     output queue_word_t [QUEUE_LANES-1:0] q_word,
-    output logic [QUEUE_LANES-1:0] q_active,  // the lane's pixel is in the tile
+    output logic [QUEUE_LANES-1:0] q_active,  // the lane's pixel or channel is in the layer
+    output logic q_mode_w,  // the lanes of this cycle carry weights
     input logic [NUM_PE-1:0] q_pop,
 
     output logic idle
@@ -38,8 +39,12 @@ module jnp_dist_patch
   } entry_t;
 
   typedef struct packed {
-    logic new_block;
-    logic tile_end;
+    logic       new_block;
+    logic       tile_end;
+    logic       high_first;
+    logic [1:0] position;
+    logic       hold;        // the half holds every block and serves every tile of the super-tile
+    logic       last_chunk;
   } patch_info_t;
 
   localparam int ENTRY_W = $bits(entry_t);
@@ -67,6 +72,27 @@ module jnp_dist_patch
     );
   end
 
+  // HIGH-FIRST REPACKING
+  // A high-first word holds digit p of each element of the streamed word, element i in
+  // slice i, and marks the slices past the last element as zero.
+  function automatic entry_t digits(input entry_t entry, input logic [2:0] elements_log2,
+                                    input logic [1:0] position);
+    entry_t picked;
+    logic [1:0] slices_log2;
+    slices_log2 = 2'(3'd5 - elements_log2);
+    picked = '{slices: '0, zero_map: '1, slice_res: '0};
+    for (int i = 0; i < LANES; i++) begin
+      logic [4:0] source;
+      source = 5'((i << slices_log2) | int'(position));
+      if (i < (1 << elements_log2)) begin
+        picked.slices[i] = entry.slices[source];
+        picked.zero_map[i] = entry.zero_map[source];
+        picked.slice_res[i] = entry.slice_res[source];
+      end
+    end
+    return picked;
+  endfunction
+
   // HALVES
   // The side that fills or empties a half moves to the other half at its last word,
   // and the full flag follows once that word is in or out of the RAM.
@@ -89,7 +115,10 @@ module jnp_dist_patch
   end
 
   // WRITE ADDRESS
-  // Words arrive plane by plane, row by row, and each plane row starts a pitch apart.
+  // Words arrive plane by plane, row by row, and each plane row starts a pitch apart. A held
+  // patch places its blocks one after the other.
+  logic [PATCH_ADDR_W-1:0] fill_base;
+  logic [PATCH_ADDR_W-1:0] next_base;
   logic [             1:0] plane;
   logic [ PATCH_DIM_W-1:0] row;
   logic [ PATCH_DIM_W-1:0] col;
@@ -105,14 +134,25 @@ module jnp_dist_patch
   assign plane_cols = plane[0] ? plan.cols_odd : plan.cols_even;
 
   assign next_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
+  assign next_base  = next_plane == '0 ? fill_base + plan.block_words : fill_base;
 
   always_ff @(posedge clk) begin
     if (!rst_n) live <= 1'b0;
     else live <= 1'b1;
   end
 
-  assign word_in.ready = live && (flush || (plan_ready && !half_full[write_half]));
-  assign take = word_in.valid && word_in.ready && !flush;
+  // Mode W words bypass the patch and go straight to their PE, but only once every word of
+  // the earlier mode A tiles has left, so each queue keeps tile order.
+  logic                word_mode_w;
+  logic                direct_ok;
+  logic                direct_take;
+  logic [PE_IDX_W-1:0] direct_pe;
+
+  assign word_mode_w = word_in.meta.operand;
+  assign word_in.ready = live && (flush || (plan_ready && (word_mode_w ? direct_ok
+      : !half_full[write_half])));
+  assign take = word_in.valid && word_in.ready && !flush && !word_mode_w;
+  assign direct_take = word_in.valid && word_in.ready && !flush && word_mode_w;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) write_half <= 1'b0;
@@ -126,6 +166,7 @@ module jnp_dist_patch
       col <= '0;
       row_start <= '0;
       word_addr <= '0;
+      fill_base <= '0;
     end else if (take) begin
       if (word_in.meta.last) begin
         plane <= '0;
@@ -133,6 +174,7 @@ module jnp_dist_patch
         col <= '0;
         row_start <= '0;
         word_addr <= '0;
+        fill_base <= '0;
       end else if (col != plane_cols - 1'b1) begin
         col <= col + 1'b1;
         word_addr <= word_addr + 1'b1;
@@ -145,8 +187,9 @@ module jnp_dist_patch
         col <= '0;
         row <= '0;
         plane <= next_plane;
-        row_start <= plan.plane_base[next_plane];
-        word_addr <= plan.plane_base[next_plane];
+        fill_base <= next_base;
+        row_start <= next_base + plan.plane_base[next_plane];
+        word_addr <= next_base + plan.plane_base[next_plane];
       end
     end
   end
@@ -155,7 +198,11 @@ module jnp_dist_patch
     if (take && word_in.meta.first) begin
       half_info[write_half] <= '{
           new_block: word_in.meta.tag[TAG_NEW_BLOCK],
-          tile_end: word_in.meta.tag[TAG_TILE_END]
+          tile_end: word_in.meta.tag[TAG_TILE_END],
+          high_first: word_in.meta.high_first,
+          position: word_in.meta.position,
+          hold: word_in.meta.tag[TAG_HOLD],
+          last_chunk: word_in.meta.tag[TAG_LAST_CHUNK]
       };
     end
   end
@@ -224,7 +271,8 @@ module jnp_dist_patch
       block_y <= '0;
       block_x <= '0;
       block_seen <= 1'b0;
-    end else if (state == READ_BLOCK && half_info[read_half].new_block) begin
+    end else if (state == READ_BLOCK && half_info[read_half].new_block
+        || direct_take && word_in.meta.first && word_in.meta.tag[TAG_NEW_BLOCK]) begin
       block_seen <= 1'b1;
       if (block_seen) begin
         if (block_x + (DIM_W'(1) << plan.width_log2) >= cfg.out_w) begin
@@ -251,24 +299,46 @@ module jnp_dist_patch
   logic [             2:0] group;
   logic [PATCH_ADDR_W-1:0] tap_row;  // patch rows of the tap, times the pitch
   logic [PATCH_ADDR_W-1:0] tap_base;
-  logic [    CREDIT_W-1:0] credit                                             [NUM_PE];
+  logic [    CREDIT_W-1:0] credit                                                  [NUM_PE];
   logic [      NUM_PE-1:0] has_credit;
   logic [      NUM_PE-1:0] spend;
   logic                    last_tap;
+  logic [PATCH_ADDR_W-1:0] read_block;  // block of a held half
+  logic [PATCH_ADDR_W-1:0] read_base;
+  logic [             3:0] replay;  // tile of the super-tile served by a held half
+  logic [             3:0] replays;
+  logic                    held;
+  logic                    last_read_block;
+  logic                    last_replay;
 
-  assign last_tap   = tap == plan.taps - 1'b1;
-  assign last_issue = last_tap && group == 3'(GROUPS - 1);
+  assign held = half_info[read_half].hold;
+  assign last_tap = tap == plan.taps - 1'b1;
+  assign last_read_block = !held || read_block == PATCH_ADDR_W'(plan.blocks - 1'b1);
+  assign last_replay = !held || replay == replays;
+  assign last_issue = last_tap && group == 3'(GROUPS - 1) && last_read_block && last_replay;
 
   always_comb begin
     for (int p = 0; p < NUM_PE; p++) has_credit[p] = credit[p] != '0;
   end
 
   assign issue = state == READ_ISSUE && &has_credit[int'(group)*QUEUE_LANES+:QUEUE_LANES];
-  assign spend = issue ? NUM_PE'({QUEUE_LANES{1'b1}}) << (int'(group) * QUEUE_LANES) : '0;
+  assign spend = issue ? NUM_PE'({QUEUE_LANES{1'b1}}) << (int'(group) * QUEUE_LANES)
+      : direct_take ? NUM_PE'(1) << direct_pe : '0;
 
   // the odd rows and columns of a stride-2 patch live in their own planes
-  assign tap_base = plan.plane_base[{kernel_y[0] & plan.stride2, kernel_x[0] & plan.stride2}]
+  assign tap_base = read_base
+      + plan.plane_base[{kernel_y[0] & plan.stride2, kernel_x[0] & plan.stride2}]
       + tap_row + PATCH_ADDR_W'(kernel_x >> plan.stride2);
+
+  // A held half is issued once for every tile of the super-tile, the last channel range
+  // having fewer of them.
+  always_ff @(posedge clk) begin
+    if (state == READ_MASK) begin
+      replays <= half_info[read_half].last_chunk ?
+          4'(((plan.channels - 1'b1) & DIM_W'(NUM_PE - 1)) >> plan.wgt_elems_log2)
+          : 4'((NUM_PE >> plan.wgt_elems_log2) - 1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state == READ_MASK) begin
@@ -277,9 +347,25 @@ module jnp_dist_patch
       tap <= '0;
       group <= '0;
       tap_row <= '0;
+      read_block <= '0;
+      read_base <= '0;
+      replay <= '0;
     end else if (issue) begin
       group <= group + 1'b1;
-      if (group == 3'(GROUPS - 1)) begin
+      if (group == 3'(GROUPS - 1) && last_tap) begin
+        kernel_y <= '0;
+        kernel_x <= '0;
+        tap <= '0;
+        tap_row <= '0;
+        if (!last_read_block) begin
+          read_block <= read_block + 1'b1;
+          read_base  <= read_base + plan.block_words;
+        end else begin
+          read_block <= '0;
+          read_base <= '0;
+          replay <= replay + 1'b1;
+        end
+      end else if (group == 3'(GROUPS - 1)) begin
         tap <= tap + 1'b1;
         if (kernel_x == cfg.kernel_w - 1'b1) begin
           kernel_x <= '0;
@@ -308,11 +394,15 @@ module jnp_dist_patch
   logic   [             2:0] issue_group;
   logic   [PATCH_ADDR_W-1:0] issue_base;
   logic                      issue_last;
+  logic                      issue_high_first;
+  logic   [             1:0] issue_position;
   logic                      read_last;
   logic   [             1:0] pipe_valid;
-  logic   [             2:0] pipe_group  [2];
-  logic   [             2:0] pipe_rotate [2];
-  logic                      pipe_last   [2];
+  logic   [             2:0] pipe_group       [2];
+  logic   [             2:0] pipe_rotate      [2];
+  logic                      pipe_last        [2];
+  logic                      pipe_high_first  [2];
+  logic   [             1:0] pipe_position    [2];
   logic   [PATCH_ADDR_W-1:0] first_word;
   entry_t [ PATCH_BANKS-1:0] read_data;
   logic                      data_valid;
@@ -330,10 +420,12 @@ module jnp_dist_patch
   always_ff @(posedge clk) begin
     if (issue) begin
       issue_group <= group;
-      issue_base  <= tap_base;
-      issue_last  <= half_info[read_half].tile_end && last_tap;
-      issue_half  <= read_half;
-      read_last   <= last_issue;
+      issue_base <= tap_base;
+      issue_last <= half_info[read_half].tile_end && last_tap && last_read_block;
+      issue_high_first <= half_info[read_half].high_first;
+      issue_position <= half_info[read_half].position;
+      issue_half <= read_half;
+      read_last <= last_issue;
     end
   end
 
@@ -355,12 +447,16 @@ module jnp_dist_patch
   assign read_done = pipe_valid[0] && read_last;
 
   always_ff @(posedge clk) begin
-    pipe_group[0]  <= issue_group;
+    pipe_group[0] <= issue_group;
     pipe_rotate[0] <= first_word[PATCH_BANK_W-1:0];
-    pipe_last[0]   <= issue_last;
-    pipe_group[1]  <= pipe_group[0];
+    pipe_last[0] <= issue_last;
+    pipe_high_first[0] <= issue_high_first;
+    pipe_position[0] <= issue_position;
+    pipe_high_first[1] <= pipe_high_first[0];
+    pipe_position[1] <= pipe_position[0];
+    pipe_group[1] <= pipe_group[0];
     pipe_rotate[1] <= pipe_rotate[0];
-    pipe_last[1]   <= pipe_last[0];
+    pipe_last[1] <= pipe_last[0];
     if (pipe_valid[1]) read_data <= bank_rdata;
   end
 
@@ -374,23 +470,68 @@ module jnp_dist_patch
     base_word.mode.row_prec = plan.wgt_prec;
     base_word.mode.queue_prec = plan.act_prec;
     base_word.mode.diagonal = plan.depthwise;
-    base_word.mode.high_first = 1'b0;
+    base_word.mode.high_first = pipe_high_first[1];
+    base_word.position = pipe_position[1];
     base_word.group_last = pipe_last[1];
+  end
+
+  // DIRECT WORDS
+  assign direct_ok = state == READ_IDLE && half_full == '0 && !write_done && pipe_valid == '0
+      && !data_valid && has_credit[direct_pe];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) direct_pe <= '0;
+    else if (direct_take) direct_pe <= word_in.meta.last ? '0 : direct_pe + 1'b1;
+  end
+
+  queue_word_t direct_word;
+
+  always_comb begin
+    entry_t packed_entry;
+    packed_entry = '{
+        slices: word_in.word.slices,
+        zero_map: word_in.word.zero_map,
+        slice_res: word_in.word.slice_res
+    };
+    if (word_in.meta.high_first) begin
+      packed_entry = digits(packed_entry, plan.wgt_elems_log2, word_in.meta.position);
+    end
+    direct_word = '0;
+    direct_word.slices = packed_entry.slices;
+    direct_word.zero_map = packed_entry.zero_map;
+    direct_word.slice_res = packed_entry.slice_res;
+    direct_word.mode.high_first = word_in.meta.high_first;
+    direct_word.position = word_in.meta.position;
+    direct_word.rows = 6'd1 << plan.wgt_elems_log2;
+    direct_word.mode.row_prec = plan.act_prec;
+    direct_word.mode.queue_prec = plan.wgt_prec;
+    direct_word.group_last = word_in.meta.tag[TAG_TILE_END];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) q_valid <= '0;
+    else if (direct_take) q_valid <= QUEUE_LANES'(1) << direct_pe[PATCH_BANK_W-1:0];
     else q_valid <= {QUEUE_LANES{data_valid}};
   end
 
   always_ff @(posedge clk) begin
-    if (data_valid) begin
+    if (direct_take) q_mode_w <= 1'b1;
+    else if (data_valid) q_mode_w <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (direct_take) begin
+      q_pe[direct_pe[PATCH_BANK_W-1:0]] <= direct_pe;
+      q_active[direct_pe[PATCH_BANK_W-1:0]] <= word_in.meta.tag[TAG_CHANNEL];
+      q_word[direct_pe[PATCH_BANK_W-1:0]] <= direct_word;
+    end else if (data_valid) begin
       for (int l = 0; l < QUEUE_LANES; l++) begin
         entry_t      entry;
         queue_word_t word;
         logic        pixel;
         entry = read_data[PATCH_BANK_W'(l)+pipe_rotate[1]];
         pixel = active[int'(pipe_group[1])*QUEUE_LANES+l];
+        if (pipe_high_first[1]) entry = digits(entry, plan.act_elems_log2, pipe_position[1]);
         word = base_word;
         word.slices = pixel ? entry.slices : '0;
         word.zero_map = pixel ? entry.zero_map : '1;

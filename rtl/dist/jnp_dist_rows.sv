@@ -32,29 +32,40 @@ module jnp_dist_rows
   localparam int ROWS_W = 6;
 
   typedef struct packed {
+    logic                  mode_w;
     logic [TAG_PART_W-1:0] part;
+    logic                  pass_end;
     logic                  tile_end;
   } group_info_t;
 
   // TRANSPOSER STORAGE
   // A word is written as one column of every row, so a row is read out whole.
-  slice_t      [LANES-1:0]      store_slices                             [2] [LANES];
-  logic        [LANES-1:0][1:0] store_res                                [2] [LANES];
-  logic        [      1:0]      full;
-  group_info_t                  info                                     [2];
-  logic                         write_buf;
-  logic                         read_buf;
-  logic        [      5:0]      lane;
+  logic        [1:0] full;
+  group_info_t       info                                            [2];
+  logic              write_buf;
+  logic              read_buf;
+  logic        [4:0] read_row;
+  logic        [5:0] lane;
 
-  logic        [      1:0]      slice_log2;  // slices per weight element
-  assign slice_log2 = 2'(3'd5 - plan.wgt_elems_log2);
+  // Mode A broadcasts weights and mode W activations, and the operand bit of a word tells
+  // which one it is.
+  logic              word_mode_w;
+  logic        [2:0] word_elems_log2;  // lanes of the incoming group
+  logic        [1:0] slice_log2;  // slices per broadcast element
+  logic        [5:0] group_size;
+
+  assign word_mode_w = !row_in.meta.operand;
+  assign word_elems_log2 = word_mode_w ? plan.act_elems_log2 : plan.wgt_elems_log2;
+  assign slice_log2 = 2'(3'd5 - word_elems_log2);
+  assign group_size = 6'd1 << word_elems_log2;
 
   // MAGNITUDES
-  logic [31:0] mag_acc       [LANES];
-  logic [31:0] mag_out       [LANES];
+  logic [31:0] mag_acc                       [LANES];
+  logic [31:0] mag_out                       [LANES];
   logic        mag_busy;
   logic [ 5:0] mag_count;
   logic [ 5:0] mag_base;
+  logic [ 5:0] mag_size;  // sums of the tile
   logic [ 5:0] tile_in_super;
   logic [ 3:0] last_super;
 
@@ -75,12 +86,20 @@ module jnp_dist_rows
   assign row_in.ready = live && (flush || room);
   assign take = row_in.valid && row_in.ready && !flush;
 
-  // a weight word shared by several blocks is summed once, on its first block
-  assign count_mag = plan.depthwise || row_in.meta.tag[TAG_PART_W-1:0] == '0;
+  // A word shared by several blocks is summed once, on its first block, and a high-first
+  // tile only on its first pass.
+  logic first_pass;
+
+  assign first_pass = !row_in.meta.high_first || row_in.meta.position == top_position(
+      word_mode_w ? plan.wgt_elems_log2 : plan.act_elems_log2
+  );
+  assign count_mag = first_pass && (plan.depthwise || row_in.meta.tag[TAG_PART_W-1:0] == '0);
 
   // column of every row that the incoming word fills, by slices per weight element
-  slice_t [LANES-1:0] column_slices[LANES];
-  logic   [LANES-1:0] column_enable[LANES];
+  slice_t [LANES-1:0]      column_slices[LANES];
+  logic   [LANES-1:0]      column_enable[LANES];
+  logic   [LANES-1:0][1:0] column_res   [LANES];
+  logic   [LANES-1:0]      res_enable   [LANES];
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
@@ -95,29 +114,58 @@ module jnp_dist_rows
           column_slices[j][s] = row_in.word.slices[(4*j+s%4)%LANES];
           column_enable[j][s] = s / 4 == int'(lane) && j < LANES / 4;
         end
+
+        // The first word of a group clears the residues of the row beyond its own column.
+        column_res[j][s] = s == int'(lane[4:0]) ? row_in.word.elem_res[j] : '0;
+        res_enable[j][s] = lane == '0 || s == int'(lane[4:0]);
+
+        // depthwise word fills row 0 whole
+        if (plan.depthwise) begin
+          column_enable[j][s] = j == 0;
+          res_enable[j][s] = j == 0;
+          if (j == 0) begin
+            column_slices[j][s] = row_in.word.slices[s];
+            column_res[j][s] = row_in.word.elem_res[s];
+          end
+        end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take && plan.depthwise) begin
-      store_slices[write_buf][0] <= row_in.word.slices;
-      store_res[write_buf][0] <= row_in.word.elem_res;
-    end
-    for (int j = 0; j < LANES; j++) begin
-      for (int s = 0; s < LANES; s++) begin
-        if (take && !plan.depthwise && column_enable[j][s]) begin
-          store_slices[write_buf][j][s] <= column_slices[j][s];
+  // Each buffer is plain flops with static indices. Only the write enable depends on write_buf,
+  // because a dynamic buffer index makes synthesis build one memory of both buffers.
+  slice_t [1:0][1:0][LANES-1:0]      buffer_slices;  // rows read_row and read_row + 1
+  logic   [1:0][1:0][LANES-1:0][1:0] buffer_res;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_buffer
+    slice_t [LANES-1:0][LANES-1:0]      store_slices;
+    logic   [LANES-1:0][LANES-1:0][1:0] store_res;
+    logic                               write;
+
+    assign write = take && write_buf == 1'(b);
+
+    always_ff @(posedge clk) begin
+      for (int j = 0; j < LANES; j++) begin
+        for (int s = 0; s < LANES; s++) begin
+          if (write && column_enable[j][s]) store_slices[j][s] <= column_slices[j][s];
+          if (write && res_enable[j][s]) store_res[j][s] <= column_res[j][s];
         end
       end
-      if (take && !plan.depthwise) begin
-        if (lane == '0) store_res[write_buf][j] <= (2 * LANES)'(row_in.word.elem_res[j]);
-        else store_res[write_buf][j][lane[4:0]] <= row_in.word.elem_res[j];
-      end
     end
+
+    // ROW READ
+    for (genvar r = 0; r < 2; r++) begin : gen_read
+      assign buffer_slices[b][r] = store_slices[read_row+5'(r)];
+      assign buffer_res[b][r] = store_res[read_row+5'(r)];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (take && row_in.meta.last) begin
       info[write_buf] <= '{
+          mode_w: word_mode_w,
           part: row_in.meta.tag[TAG_PART_W-1:0],
+          pass_end: row_in.meta.pass_end,
           tile_end: row_in.meta.tag[TAG_TILE_END]
       };
     end
@@ -138,7 +186,6 @@ module jnp_dist_rows
   logic [ROWS_W-1:0] first_row;
   logic [ROWS_W-1:0] row_count;
   logic [ROWS_W-1:0] offset;
-  logic [       4:0] read_row;
   logic              load;
   logic              two;
   logic [ROWS_W-1:0] advance;
@@ -148,7 +195,8 @@ module jnp_dist_rows
   assign common_log2 = plan.act_elems_log2 < plan.wgt_elems_log2 ? plan.act_elems_log2
       : plan.wgt_elems_log2;
   assign row_count = plan.depthwise ? ROWS_W'(1) : ROWS_W'(1) << common_log2;
-  assign first_row = plan.depthwise ? '0 : ROWS_W'(info[read_buf].part) << plan.act_elems_log2;
+  assign first_row = plan.depthwise ? '0 : ROWS_W'(info[read_buf].part)
+      << (info[read_buf].mode_w ? plan.wgt_elems_log2 : plan.act_elems_log2);
   assign read_row = 5'(first_row + offset);
   assign load = held == 2'b00 || ring_ok;
   assign two = row_count - offset >= ROWS_W'(2);
@@ -180,10 +228,10 @@ module jnp_dist_rows
   always_ff @(posedge clk) begin
     if (load && full[read_buf]) begin
       for (int r = 0; r < 2; r++) begin
-        row[r].slices <= store_slices[read_buf][read_row+5'(r)];
-        row[r].elem_res <= store_res[read_buf][read_row+5'(r)];
+        row[r].slices <= read_buf ? buffer_slices[1][r] : buffer_slices[0][r];
+        row[r].elem_res <= read_buf ? buffer_res[1][r] : buffer_res[0][r];
         row[r].group_last <= info[read_buf].tile_end && offset + ROWS_W'(r) + 1'b1 == row_count;
-        row[r].pass_last <= info[read_buf].tile_end && offset + ROWS_W'(r) + 1'b1 == row_count;
+        row[r].pass_last <= info[read_buf].pass_end && offset + ROWS_W'(r) + 1'b1 == row_count;
       end
     end
   end
@@ -227,15 +275,13 @@ module jnp_dist_rows
     if (take && tile_done) begin
       for (int g = 0; g < LANES; g++) mag_out[g] <= plan.depthwise ? mag_final : mag_acc[g];
       mag_out[lane[4:0]] <= mag_final;
-      mag_base <= 6'(tile_in_super << plan.wgt_elems_log2);
+      mag_base <= 6'(tile_in_super << word_elems_log2);
+      mag_size <= group_size;
     end
   end
 
-  // One sum a cycle leaves after the tile's last weight word, and the next tile end
+  // One sum a cycle leaves after the tile's last broadcast word, and the next tile end
   // waits if they have not all left.
-  logic [5:0] group_size;
-  assign group_size = 6'd1 << plan.wgt_elems_log2;
-
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       mag_busy  <= 1'b0;
@@ -245,14 +291,14 @@ module jnp_dist_rows
       mag_count <= '0;
     end else if (mag_busy) begin
       mag_count <= mag_count + 1'b1;
-      if (mag_count == group_size - 1'b1) mag_busy <= 1'b0;
+      if (mag_count == mag_size - 1'b1) mag_busy <= 1'b0;
     end
   end
 
   assign mag_valid = mag_busy;
   assign mag_index = mag_base + mag_count;
   assign mag_value = mag_out[mag_count[4:0]];
-  assign mag_last = mag_busy && mag_count == group_size - 1'b1;
+  assign mag_last = mag_busy && mag_count == mag_size - 1'b1;
 
   assign idle = full == '0 && held == '0 && !mag_busy && lane == '0;
 

@@ -18,42 +18,53 @@ package jnp_feed_pkg;
   localparam int TAG_NEW_BLOCK = 3;  // activation words: the tile starts a new pixel block
   localparam int TAG_FIRST_GROUP = 3;  // weight words: first group of the tile
   localparam int TAG_TILE_END = 2;  // last patch or last group of the tile
-  localparam int TAG_PART_W = 2;  // [1:0] weight words: block within a shared weight word
+  localparam int TAG_PART_W = 2;  // [1:0] broadcast words: block within a shared word
+  localparam int TAG_CHANNEL = 0;  // streamed weight words: the PE holds a channel of the layer
+  localparam int TAG_HOLD = 0;  // activation words: the patch serves every tile of the super-tile
+  localparam int TAG_LAST_CHUNK = 1;  // activation words: the super-tile holds the last channels
 
   typedef struct packed {
     logic                         depthwise;
-    prec_e                        act_prec;        // as recoded, after any widening
+    prec_e                        act_prec;         // as recoded, after any widening
     prec_e                        wgt_prec;
-    logic [1:0]                   act_widen;       // log2 of recoded words per stored word
+    logic [1:0]                   act_widen;        // log2 of recoded words per stored word
     logic [1:0]                   wgt_widen;
-    logic [2:0]                   act_elems_log2;  // elements of a recoded word
+    logic [2:0]                   act_elems_log2;   // elements of a recoded word
     logic [2:0]                   wgt_elems_log2;
-    logic [1:0]                   subgroups_log2;  // weight groups per block and tap
-    logic [1:0]                   split_log2;      // blocks that share one weight word
-    logic [DIM_W-1:0]             blocks;          // input-channel blocks of the reduction
-    logic [DIM_W-1:0]             act_words;       // stored words per pixel
-    logic [DIM_W-1:0]             wgt_words;       // stored words per weight tap
-    logic [DIM_W-1:0]             channels;        // output channels of the layer
+    logic [1:0]                   subgroups_log2;   // weight groups per block and tap
+    logic [1:0]                   split_log2;       // blocks that share one weight word
+    logic [DIM_W-1:0]             blocks;           // input-channel blocks of the reduction
+    logic [DIM_W-1:0]             act_words;        // stored words per pixel
+    logic [DIM_W-1:0]             wgt_words;        // stored words per weight tap
+    logic [DIM_W-1:0]             channels;         // output channels of the layer
     logic [5:0]                   taps;
     logic [2:0]                   width_log2;
     logic                         stride2;
-    logic [PATCH_DIM_W-1:0]       rows_even;       // patch rows of plane 0 and 1
-    logic [PATCH_DIM_W-1:0]       rows_odd;        // patch rows of plane 2 and 3
+    logic [PATCH_DIM_W-1:0]       rows_even;        // patch rows of plane 0 and 1
+    logic [PATCH_DIM_W-1:0]       rows_odd;         // patch rows of plane 2 and 3
     logic [PATCH_DIM_W-1:0]       cols_even;
     logic [PATCH_DIM_W-1:0]       cols_odd;
-    logic [PATCH_DIM_W-1:0]       pitch;           // patch buffer words per plane row
+    logic [PATCH_DIM_W-1:0]       pitch;            // patch buffer words per plane row
     logic [3:0][PATCH_ADDR_W-1:0] plane_base;
-    logic [7:0][PATCH_ADDR_W-1:0] lane_offset;     // lane of a queue fill group to its word
-    logic [7:0][PATCH_ADDR_W-1:0] group_offset;    // first pixel of a group to its word
+    logic [7:0][PATCH_ADDR_W-1:0] lane_offset;      // lane of a queue fill group to its word
+    logic [7:0][PATCH_ADDR_W-1:0] group_offset;     // first pixel of a group to its word
+    logic [2:0]                   pixel_rows_log2;  // mode W tile rows
+    logic [2:0]                   pixel_cols_log2;  // mode W tile columns
+    logic                         hold;             // the patches of all blocks fit one half
+    logic [PATCH_ADDR_W-1:0]      block_words;      // patch buffer words of one block
   } feed_plan_t;
 
   // tile record from the planner to the address generators
   typedef struct packed {
-    logic [DIM_W-1:0] y0;
+    logic             mode_w;
+    logic             high_first;
+    logic [DIM_W-1:0] y0;          // first pixel of the tile
     logic [DIM_W-1:0] x0;
     logic [DIM_W-1:0] c0;
     logic [3:0]       super_id;
-    logic             new_block;  // first tile of its pixel block
+    logic             new_block;   // first tile of its pixel block
+    logic             super_last;  // last tile of its super-tile
+    logic [1:0]       order;       // issue count, wraps
   } tile_rec_t;
 
   // Next stride plane that holds words, or 0 when the patch ends. A patch one row high or
@@ -67,6 +78,11 @@ package jnp_feed_pkg;
     if (next[1] && rows_odd == '0) next = 2'd0;
     if (next == 2'd3 && cols_odd == '0) next = 2'd0;
     return next;
+  endfunction
+
+  // highest slice position of the streamed operand, the first pass of a high-first tile
+  function automatic logic [1:0] top_position(input logic [2:0] streamed_elems_log2);
+    return 2'((3'd1 << (3'd5 - streamed_elems_log2)) - 3'd1);
   endfunction
 
   function automatic logic [2:0] elems_log2(input prec_e prec);

@@ -2,7 +2,9 @@
 module jnp_seq
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-(
+#(
+    parameter bit HOLD_PATCH = 1'b0  // must match the distribution network
+) (
     input logic              clk,
     input logic              rst_n,
           jnp_ctl_if.seq     ctl,
@@ -31,7 +33,9 @@ module jnp_seq
 
   assign flush = ctl.flush;
 
-  jnp_seq_plan u_plan (
+  jnp_seq_plan #(
+      .HOLD_PATCH(HOLD_PATCH)
+  ) u_plan (
       .clk  (clk),
       .rst_n(rst_n),
       .start(ctl.start),
@@ -47,6 +51,12 @@ module jnp_seq
   logic [DIM_W-1:0] c0;
   logic [      3:0] super_id;
   logic             chunk_open;  // the choice for this super-tile was taken
+  logic             chunk_mode_w;
+  logic             chunk_high_first;
+  logic [      5:0] pixel_tile;  // mode W tile within the pixel block
+  logic [DIM_W-1:0] pixel_y;  // its offset from the block origin
+  logic [DIM_W-1:0] pixel_x;
+  logic [      1:0] order;
 
   logic [DIM_W-1:0] group;
   logic [DIM_W-1:0] tile_height;
@@ -58,17 +68,35 @@ module jnp_seq
   logic             act_full;
   logic             wgt_full;
   logic             emit;
+  logic             mode_w;
+  logic             high_first;
+  logic             last_pixel_tile;
+  logic [DIM_W-1:0] pixel_rows;
+  logic [DIM_W-1:0] pixel_cols;
 
   assign group = DIM_W'(1) << plan.wgt_elems_log2;
+  assign pixel_rows = DIM_W'(1) << plan.pixel_rows_log2;
+  assign pixel_cols = DIM_W'(1) << plan.pixel_cols_log2;
+  assign last_pixel_tile = pixel_tile == 6'((NUM_PE >> plan.act_elems_log2) - 1);
   assign tile_height = DIM_W'(NUM_PE) >> plan.width_log2;
   assign tile_width = DIM_W'(1) << plan.width_log2;
   assign last_chunk = chunk + DIM_W'(NUM_PE) >= plan.channels;
-  assign last_in_chunk = c0 + group >= plan.channels || c0 + group == chunk + DIM_W'(NUM_PE);
+  assign last_in_chunk = mode_w ? last_pixel_tile
+      : c0 + group >= plan.channels || c0 + group == chunk + DIM_W'(NUM_PE);
   assign last_col = x0 + tile_width >= ctl.cfg.out_w;
   assign last_row = y0 + tile_height >= ctl.cfg.out_h;
 
-  // The choice is taken at the first tile of every super-tile. Only mode A in merged
-  // order is built, so the offered mode is not applied.
+  // The choice is taken at the first tile of every super-tile. Depthwise layers always run
+  // in mode A and merged order, and a streamed operand of one slice has a single pass.
+  logic offered_sliced;
+
+  assign mode_w = chunk_open ? chunk_mode_w : choice.mode_w && !plan.depthwise;
+  assign offered_sliced = top_position(
+      choice.mode_w ? plan.wgt_elems_log2 : plan.act_elems_log2
+  ) != '0;
+  assign high_first = chunk_open ? chunk_high_first
+      : choice.high_first && !plan.depthwise && offered_sliced;
+
   assign emit = state == SEQ_TILES && !act_full && !wgt_full && (!tile.valid || tile.ready)
       && (chunk_open || choice.valid) && !flush;
   assign choice.ready = state == SEQ_TILES && !chunk_open && choice.valid && emit;
@@ -78,6 +106,8 @@ module jnp_seq
     if (!rst_n || flush) begin
       state <= SEQ_IDLE;
       chunk_open <= 1'b0;
+      chunk_mode_w <= 1'b0;
+      chunk_high_first <= 1'b0;
     end else begin
       case (state)
         SEQ_IDLE: begin
@@ -87,6 +117,8 @@ module jnp_seq
         SEQ_TILES: begin
           if (emit) begin
             chunk_open <= !last_in_chunk;
+            chunk_mode_w <= mode_w;
+            chunk_high_first <= high_first;
             if (last_in_chunk && last_chunk && last_col && last_row) state <= SEQ_IDLE;
           end
         end
@@ -102,11 +134,29 @@ module jnp_seq
       chunk <= '0;
       c0 <= '0;
       super_id <= '0;
+      pixel_tile <= '0;
+      pixel_y <= '0;
+      pixel_x <= '0;
+      order <= '0;
     end else if (emit) begin
+      order <= order + 1'b1;
       if (!last_in_chunk) begin
-        c0 <= c0 + group;
+        if (!mode_w) begin
+          c0 <= c0 + group;
+        end else begin
+          pixel_tile <= pixel_tile + 1'b1;
+          if (pixel_x + pixel_cols == tile_width) begin
+            pixel_x <= '0;
+            pixel_y <= pixel_y + pixel_rows;
+          end else begin
+            pixel_x <= pixel_x + pixel_cols;
+          end
+        end
       end else begin
         super_id <= super_id + 1'b1;
+        pixel_tile <= '0;
+        pixel_y <= '0;
+        pixel_x <= '0;
         if (!last_chunk) begin
           chunk <= chunk + DIM_W'(NUM_PE);
           c0 <= chunk + DIM_W'(NUM_PE);
@@ -134,11 +184,15 @@ module jnp_seq
   tile_rec_t wgt_tile;
 
   always_comb begin
-    record.y0 = y0;
-    record.x0 = x0;
+    record.mode_w = mode_w;
+    record.high_first = high_first;
+    record.y0 = mode_w ? y0 + pixel_y : y0;
+    record.x0 = mode_w ? x0 + pixel_x : x0;
     record.c0 = c0;
     record.super_id = super_id;
-    record.new_block = c0 == '0;
+    record.new_block = c0 == '0 && pixel_tile == '0;
+    record.super_last = last_in_chunk;
+    record.order = order;
   end
 
   jnp_seq_queue u_act_queue (
@@ -172,18 +226,26 @@ module jnp_seq
     else if (tile.ready) tile.valid <= 1'b0;
   end
 
+  // A mode W tile gives PE p output channel c0 + p, and its active bits mark the channels
+  // of the layer.
+  logic [NUM_PE-1:0] channel_mask;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PE; p++) channel_mask[p] = c0 + DIM_W'(p) < plan.channels;
+  end
+
   always_ff @(posedge clk) begin
     if (emit) begin
-      tile.tile.mode_w <= 1'b0;
-      tile.tile.high_first <= 1'b0;
+      tile.tile.mode_w <= mode_w;
+      tile.tile.high_first <= high_first;
       tile.tile.layer_last <= last_in_chunk && last_chunk && last_col && last_row;
-      tile.tile.y0 <= y0;
-      tile.tile.x0 <= x0;
+      tile.tile.y0 <= record.y0;
+      tile.tile.x0 <= record.x0;
       tile.tile.width_log2 <= plan.width_log2;
-      tile.tile.pixels <= 7'(NUM_PE);
+      tile.tile.pixels <= mode_w ? 7'(1 << plan.act_elems_log2) : 7'(NUM_PE);
       tile.tile.c0 <= c0;
-      tile.tile.channels <= 7'(group);
-      tile.tile.pe_active <= pixel_mask(
+      tile.tile.channels <= mode_w ? 7'(NUM_PE) : 7'(group);
+      tile.tile.pe_active <= mode_w ? channel_mask : pixel_mask(
           plan.width_log2, clip_left(ctl.cfg.out_h, y0), clip_left(ctl.cfg.out_w, x0)
       );
     end
@@ -192,17 +254,18 @@ module jnp_seq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stats.tile_mode_a <= 1'b0;
+      stats.tile_mode_w <= 1'b0;
       stats.tile_merged <= 1'b0;
+      stats.tile_high_first <= 1'b0;
     end else begin
-      stats.tile_mode_a <= emit;
-      stats.tile_merged <= emit;
+      stats.tile_mode_a <= emit && !mode_w;
+      stats.tile_mode_w <= emit && mode_w;
+      stats.tile_merged <= emit && !high_first;
+      stats.tile_high_first <= emit && high_first;
     end
   end
 
-  assign stats.tile_mode_w = 1'b0;
-  assign stats.tile_high_first = 1'b0;
-
-  // ACTIVATION STREAM
+  // WALKERS
   logic                          act_item_valid;
   logic                          act_item_ready;
   logic                          act_item_fetch;
@@ -212,7 +275,15 @@ module jnp_seq
   logic       [             1:0] act_item_part;
   word_meta_t                    act_item_meta;
   logic                          act_walk_idle;
-  logic                          act_fetch_idle;
+  logic                          wgt_item_valid;
+  logic                          wgt_item_ready;
+  logic                          wgt_item_fetch;
+  logic       [SPAD_WADDR_W-1:0] wgt_item_addr;
+  prec_e                         wgt_item_prec;
+  logic       [             1:0] wgt_item_widen;
+  logic       [             1:0] wgt_item_part;
+  word_meta_t                    wgt_item_meta;
+  logic                          wgt_walk_idle;
 
   jnp_seq_act u_act (
       .clk       (clk),
@@ -234,35 +305,6 @@ module jnp_seq
       .idle      (act_walk_idle)
   );
 
-  jnp_seq_fetch u_act_fetch (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .item_valid(act_item_valid),
-      .item_ready(act_item_ready),
-      .item_fetch(act_item_fetch),
-      .item_addr (act_item_addr),
-      .item_prec (act_item_prec),
-      .item_widen(act_item_widen),
-      .item_part (act_item_part),
-      .item_meta (act_item_meta),
-      .spad      (spad_word),
-      .out       (word_out),
-      .idle      (act_fetch_idle)
-  );
-
-  // WEIGHT STREAM
-  logic                          wgt_item_valid;
-  logic                          wgt_item_ready;
-  logic                          wgt_item_fetch;
-  logic       [SPAD_WADDR_W-1:0] wgt_item_addr;
-  prec_e                         wgt_item_prec;
-  logic       [             1:0] wgt_item_widen;
-  logic       [             1:0] wgt_item_part;
-  word_meta_t                    wgt_item_meta;
-  logic                          wgt_walk_idle;
-  logic                          wgt_fetch_idle;
-
   jnp_seq_wgt u_wgt (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -283,21 +325,76 @@ module jnp_seq
       .idle      (wgt_walk_idle)
   );
 
-  jnp_seq_fetch u_wgt_fetch (
+  // PATH SELECT
+  // The broadcast path (row port) carries the weights of a mode A tile and the activations
+  // of a mode W tile, the streamed path (word port) the other operand. Each path serves
+  // tiles in issue order, so a walker is connected only when its tile is the next one of
+  // that path.
+  logic [1:0] row_next;
+  logic [1:0] word_next;
+  logic       row_from_act;
+  logic       row_from_wgt;
+  logic       word_from_act;
+  logic       word_from_wgt;
+  logic       row_item_ready;
+  logic       word_item_ready;
+
+  assign row_from_act   = act_valid && act_tile.mode_w && act_tile.order == row_next;
+  assign row_from_wgt   = wgt_valid && !wgt_tile.mode_w && wgt_tile.order == row_next;
+  assign word_from_act  = act_valid && !act_tile.mode_w && act_tile.order == word_next;
+  assign word_from_wgt  = wgt_valid && wgt_tile.mode_w && wgt_tile.order == word_next;
+
+  assign act_item_ready = row_from_act && row_item_ready || word_from_act && word_item_ready;
+  assign wgt_item_ready = row_from_wgt && row_item_ready || word_from_wgt && word_item_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || state == SEQ_PLAN) begin
+      row_next  <= '0;
+      word_next <= '0;
+    end else begin
+      if (row_from_act && act_pop || row_from_wgt && wgt_pop) row_next <= row_next + 1'b1;
+      if (word_from_act && act_pop || word_from_wgt && wgt_pop) word_next <= word_next + 1'b1;
+    end
+  end
+
+  // BROADCAST STREAM
+  logic row_fetch_idle;
+
+  jnp_seq_fetch u_row_fetch (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .item_valid(wgt_item_valid),
-      .item_ready(wgt_item_ready),
-      .item_fetch(wgt_item_fetch),
-      .item_addr (wgt_item_addr),
-      .item_prec (wgt_item_prec),
-      .item_widen(wgt_item_widen),
-      .item_part (wgt_item_part),
-      .item_meta (wgt_item_meta),
+      .item_valid(row_from_act ? act_item_valid : row_from_wgt && wgt_item_valid),
+      .item_ready(row_item_ready),
+      .item_fetch(row_from_act ? act_item_fetch : wgt_item_fetch),
+      .item_addr (row_from_act ? act_item_addr : wgt_item_addr),
+      .item_prec (row_from_act ? act_item_prec : wgt_item_prec),
+      .item_widen(row_from_act ? act_item_widen : wgt_item_widen),
+      .item_part (row_from_act ? act_item_part : wgt_item_part),
+      .item_meta (row_from_act ? act_item_meta : wgt_item_meta),
       .spad      (spad_row),
       .out       (row_out),
-      .idle      (wgt_fetch_idle)
+      .idle      (row_fetch_idle)
+  );
+
+  // STREAMED STREAM
+  logic word_fetch_idle;
+
+  jnp_seq_fetch u_word_fetch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .item_valid(word_from_wgt ? wgt_item_valid : word_from_act && act_item_valid),
+      .item_ready(word_item_ready),
+      .item_fetch(word_from_wgt ? wgt_item_fetch : act_item_fetch),
+      .item_addr (word_from_wgt ? wgt_item_addr : act_item_addr),
+      .item_prec (word_from_wgt ? wgt_item_prec : act_item_prec),
+      .item_widen(word_from_wgt ? wgt_item_widen : act_item_widen),
+      .item_part (word_from_wgt ? wgt_item_part : act_item_part),
+      .item_meta (word_from_wgt ? wgt_item_meta : act_item_meta),
+      .spad      (spad_word),
+      .out       (word_out),
+      .idle      (word_fetch_idle)
   );
 
   // IDLE
@@ -305,7 +402,7 @@ module jnp_seq
     if (!rst_n) ctl.seq_idle <= 1'b1;
     else
       ctl.seq_idle <= state == SEQ_IDLE && !act_valid && !wgt_valid && act_walk_idle
-        && wgt_walk_idle && act_fetch_idle && wgt_fetch_idle && !tile.valid && !ctl.start;
+        && wgt_walk_idle && row_fetch_idle && word_fetch_idle && !tile.valid && !ctl.start;
   end
 
 endmodule

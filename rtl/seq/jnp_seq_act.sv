@@ -1,4 +1,4 @@
-// Walks the input patch of every tile and block and requests its activation words.
+// Requests the activation words of every tile, by patch in mode A and by tap in mode W.
 module jnp_seq_act
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
@@ -14,7 +14,10 @@ module jnp_seq_act
 
     input  logic      tile_valid,
     output logic      tile_pop,
+    // verilator lint_off UNUSEDSIGNAL
+    // The issue count of a record serves the path select only.
     input  tile_rec_t tile,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic                          item_valid,
     input  logic                          item_ready,
@@ -69,6 +72,24 @@ module jnp_seq_act
   logic        [PATCH_DIM_W-1:0] col_first;
   logic        [PATCH_DIM_W-1:0] col_stop;
 
+  // MODE W GROUPS
+  logic        [            3:0] kernel_y;
+  logic        [            3:0] kernel_x;
+  logic        [            1:0] piece;  // activation word within a weight block
+  logic signed [     CALC_W-1:0] tap_row_words;
+  logic signed [     CALC_W-1:0] tap_col_words;
+  logic        [PATCH_DIM_W-1:0] frame_rows;  // tile rows and columns inside the output
+  logic        [PATCH_DIM_W-1:0] frame_cols;
+  logic                          word_ok;  // the activation word lies inside the channels
+
+  // HIGH-FIRST PASSES
+  // A high-first tile is walked once per slice position of its streamed operand, highest
+  // first, and a merged tile once at position 0.
+  logic        [            1:0] pass;
+  logic        [            1:0] first_pass;
+  logic                          pass_done;  // the walk is in the last plane of its pass
+  logic                          pass_group;  // the word belongs to the last group of its pass
+
   // LAYER CONSTANTS
   always_ff @(posedge clk) begin
     row_pitch <= 16'(cfg.in_w * plan.act_words);
@@ -91,10 +112,39 @@ module jnp_seq_act
 
   assign y_odd = plane[1];
   assign x_odd = plane[0];
-  assign plane_rows = y_odd ? plan.rows_odd : plan.rows_even;
-  assign plane_cols = x_odd ? plan.cols_odd : plan.cols_even;
+  assign plane_rows = tile.mode_w ? PATCH_DIM_W'(1) << plan.pixel_rows_log2
+      : y_odd ? plan.rows_odd : plan.rows_even;
+  assign plane_cols = tile.mode_w ? PATCH_DIM_W'(1) << plan.pixel_cols_log2
+      : x_odd ? plan.cols_odd : plan.cols_even;
   assign last_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane) == 2'd0;
   assign last_block = plan.depthwise || block == plan.blocks - 1'b1;
+
+  // A mode W group is one activation word of every pixel of the tile, for one weight block,
+  // tap and piece. A weight block wider than an activation word takes several pieces, and
+  // a narrower one takes part of a word.
+  logic             last_piece;
+  logic             last_tap;
+  logic             last_group;
+  logic [DIM_W-1:0] pixel_word;
+  logic [      1:0] pixel_part;
+
+  assign last_piece = piece == (2'd1 << plan.split_log2) - 2'd1;
+  assign last_tap   = kernel_y == cfg.kernel_h - 1'b1 && kernel_x == cfg.kernel_w - 1'b1;
+  assign last_group = last_piece && last_tap && block == plan.wgt_words - 1'b1;
+  assign pixel_word = (block << plan.split_log2 | DIM_W'(piece)) >> plan.subgroups_log2;
+  assign pixel_part = 2'(block) & ((2'd1 << plan.subgroups_log2) - 2'd1);
+
+  assign pass_done  = tile.mode_w ? last_group : last_plane && last_block;
+  assign pass_group = tile.mode_w ? last_group : last_block;
+
+  // HELD PATCH
+  // When the patches of all blocks fit one half of the patch buffer, the first tile of a
+  // mode A super-tile in merged order sends them once and the other tiles send nothing.
+  logic hold;
+  logic reuse;
+
+  assign hold = plan.hold && !tile.mode_w && !tile.high_first;
+  assign reuse = hold && tile.c0[5:0] != '0;
 
   // A depthwise tile reads the one block of its channel group, possibly half or a quarter
   // of a stored word when the activations are widened.
@@ -111,6 +161,12 @@ module jnp_seq_act
     return PATCH_DIM_W'(count);
   endfunction
 
+  function automatic logic [PATCH_DIM_W-1:0] limit(input logic [PATCH_DIM_W-1:0] count,
+                                                   input logic bounded,
+                                                   input logic [PATCH_DIM_W-1:0] bound);
+    return bounded && bound < count ? bound : count;
+  endfunction
+
   // WALK
   logic last_col;
   logic last_row;
@@ -123,7 +179,7 @@ module jnp_seq_act
       state <= ACT_IDLE;
     end else begin
       case (state)
-        ACT_IDLE:    if (tile_valid) state <= ACT_ORIGIN;
+        ACT_IDLE:    if (tile_valid && !reuse) state <= ACT_ORIGIN;
         ACT_ORIGIN:  state <= ACT_PRODUCT;
         ACT_PRODUCT: state <= ACT_SUM;
         ACT_SUM:     state <= ACT_BASE;
@@ -132,7 +188,7 @@ module jnp_seq_act
         ACT_LIMITS:  state <= ACT_WORDS;
         ACT_WORDS: begin
           if (item_ready && last_col && last_row) begin
-            state <= last_plane && last_block ? ACT_IDLE : ACT_PLANE;
+            state <= pass_done && pass == '0 ? ACT_IDLE : ACT_PLANE;
           end
         end
         default:     state <= ACT_IDLE;
@@ -140,16 +196,29 @@ module jnp_seq_act
     end
   end
 
-  assign tile_pop = state == ACT_WORDS && item_ready && last_col && last_row && last_plane
-      && last_block;
+  assign tile_pop = state == ACT_WORDS && item_ready && last_col && last_row && pass_done
+      && pass == '0 || state == ACT_IDLE && tile_valid && reuse && item_ready;
 
   always_ff @(posedge clk) begin
     case (state)
       ACT_ORIGIN: begin
         tile_y <= (POS_W'(tile.y0) <<< plan.stride2) - POS_W'(cfg.pad_top);
         tile_x <= (POS_W'(tile.x0) <<< plan.stride2) - POS_W'(cfg.pad_left);
-        block  <= '0;
-        plane  <= '0;
+        block <= '0;
+        plane <= '0;
+        pass <= tile.high_first ? top_position(
+            tile.mode_w ? plan.wgt_elems_log2 : plan.act_elems_log2
+        ) : '0;
+        first_pass <= tile.high_first ? top_position(
+            tile.mode_w ? plan.wgt_elems_log2 : plan.act_elems_log2
+        ) : '0;
+        kernel_y <= '0;
+        kernel_x <= '0;
+        piece <= '0;
+        tap_row_words <= '0;
+        tap_col_words <= '0;
+        frame_rows <= clip(POS_W'(cfg.out_h) - POS_W'(tile.y0));
+        frame_cols <= clip(POS_W'(cfg.out_w) - POS_W'(tile.x0));
       end
       ACT_PRODUCT: begin
         tile_y_words <= CALC_W'(tile_y * $signed({1'b0, row_pitch}));
@@ -158,20 +227,29 @@ module jnp_seq_act
       ACT_SUM:  tile_offset <= tile_y_words + tile_x_words;
       ACT_BASE: tile_addr <= tile_offset + CALC_W'(cfg.act_base >> 4);
       ACT_PLANE: begin
-        plane_y <= tile_y + POS_W'(y_odd);
-        plane_x <= tile_x + POS_W'(x_odd);
-        plane_row_part <= tile_addr + (y_odd ? CALC_W'(row_pitch) : '0);
-        plane_col_part <= CALC_W'(stored_word) + (x_odd ? CALC_W'(plan.act_words) : '0);
+        if (tile.mode_w) begin
+          plane_y <= tile_y + POS_W'(kernel_y);
+          plane_x <= tile_x + POS_W'(kernel_x);
+          plane_row_part <= tile_addr + tap_row_words;
+          plane_col_part <= tap_col_words + CALC_W'(pixel_word);
+          word_ok <= pixel_word < plan.act_words;
+        end else begin
+          plane_y <= tile_y + POS_W'(y_odd);
+          plane_x <= tile_x + POS_W'(x_odd);
+          plane_row_part <= tile_addr + (y_odd ? CALC_W'(row_pitch) : '0);
+          plane_col_part <= CALC_W'(stored_word) + (x_odd ? CALC_W'(plan.act_words) : '0);
+          word_ok <= 1'b1;
+        end
       end
       ACT_LIMITS: begin
         row_first <= plane_y < 0 ? clip(
             (~plane_y + POS_W'(plan.stride2) + 1'b1) >>> plan.stride2
         ) : '0;
-        row_stop <= clip((rows_end - plane_y) >>> plan.stride2);
+        row_stop <= limit(clip((rows_end - plane_y) >>> plan.stride2), tile.mode_w, frame_rows);
         col_first <= plane_x < 0 ? clip(
             (~plane_x + POS_W'(plan.stride2) + 1'b1) >>> plan.stride2
         ) : '0;
-        col_stop <= clip((cols_end - plane_x) >>> plan.stride2);
+        col_stop <= limit(clip((cols_end - plane_x) >>> plan.stride2), tile.mode_w, frame_cols);
         row_addr <= plane_row_part + plane_col_part;
         addr <= plane_row_part + plane_col_part;
         row <= '0;
@@ -187,9 +265,30 @@ module jnp_seq_act
             row <= row + 1'b1;
             row_addr <= row_addr + step_y;
             addr <= row_addr + step_y;
+          end else if (tile.mode_w) begin
+            piece <= last_piece ? '0 : piece + 1'b1;
+            if (last_piece) begin
+              if (kernel_x != cfg.kernel_w - 1'b1) begin
+                kernel_x <= kernel_x + 1'b1;
+                tap_col_words <= tap_col_words + CALC_W'(plan.act_words);
+              end else if (kernel_y != cfg.kernel_h - 1'b1) begin
+                kernel_x <= '0;
+                kernel_y <= kernel_y + 1'b1;
+                tap_col_words <= '0;
+                tap_row_words <= tap_row_words + CALC_W'(row_pitch);
+              end else begin
+                kernel_x <= '0;
+                kernel_y <= '0;
+                tap_col_words <= '0;
+                tap_row_words <= '0;
+                block <= last_group ? '0 : block + 1'b1;
+                if (last_group) pass <= pass - 1'b1;
+              end
+            end
           end else begin
             plane <= following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
-            if (last_plane) block <= block + 1'b1;
+            if (last_plane) block <= last_block ? '0 : block + 1'b1;
+            if (last_plane && last_block) pass <= pass - 1'b1;
           end
         end
       end
@@ -202,14 +301,15 @@ module jnp_seq_act
   logic last_word;
 
   assign first_word = plane == '0 && row == '0 && col == '0;
-  assign last_word  = last_plane && last_row && last_col;
+  assign last_word = last_plane && last_row && last_col;
 
   assign item_valid = state == ACT_WORDS;
-  assign item_fetch = row >= row_first && row < row_stop && col >= col_first && col < col_stop;
-  assign item_addr  = SPAD_WADDR_W'(addr);
-  assign item_prec  = cfg.act_prec;
+  assign item_fetch = row >= row_first && row < row_stop && col >= col_first && col < col_stop
+      && word_ok && state == ACT_WORDS;
+  assign item_addr = SPAD_WADDR_W'(addr);
+  assign item_prec = cfg.act_prec;
   assign item_widen = plan.act_widen;
-  assign item_part  = part;
+  assign item_part = part;
 
   always_comb begin
     item_meta = '0;
@@ -217,8 +317,27 @@ module jnp_seq_act
     item_meta.first = first_word;
     item_meta.last = last_word;
     item_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
-    item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0;
-    item_meta.tag[TAG_TILE_END] = last_block;
+    item_meta.high_first = tile.high_first;
+    item_meta.position = pass;
+    item_meta.pass_end = pass_group;
+    item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && pass == first_pass;
+    item_meta.tag[TAG_TILE_END] = pass_group && pass == '0;
+    item_meta.super_end = (tile.super_last || hold) && pass_done && pass == '0 && last_row
+        && last_col;
+    if (hold) begin
+      item_meta.first = first_word && block == '0;
+      item_meta.last = last_word && last_block;
+      item_meta.tag[TAG_TILE_END] = 1'b1;
+      item_meta.tag[TAG_HOLD] = 1'b1;
+      item_meta.tag[TAG_LAST_CHUNK] = tile.c0 + DIM_W'(NUM_PE) >= plan.channels;
+    end
+    if (tile.mode_w) begin
+      item_meta.first = row == '0 && col == '0;
+      item_meta.last = last_row && last_col;
+      item_meta.tag[TAG_FIRST_GROUP] = block == '0 && kernel_y == '0 && kernel_x == '0
+          && piece == '0 && pass == first_pass;
+      item_meta.tag[TAG_PART_W-1:0] = pixel_part;
+    end
   end
 
   assign idle = state == ACT_IDLE;

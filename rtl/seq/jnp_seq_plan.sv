@@ -2,7 +2,9 @@
 module jnp_seq_plan
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-(
+#(
+    parameter bit HOLD_PATCH = 1'b0
+) (
     input  logic       clk,
     input  logic       rst_n,
     input  logic       start,
@@ -158,6 +160,13 @@ module jnp_seq_plan
   // OFFSETS OF THE CHOSEN SHAPE
   always_ff @(posedge clk) begin
     if (state == PLAN_OFFSETS) begin
+      plan.hold <= HOLD_PATCH && !plan.depthwise
+          && 32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS);
+      plan.block_words <= PATCH_ADDR_W'(patch_size);
+      plan.pixel_rows_log2 <= plan.act_elems_log2 > plan.width_log2 ?
+          plan.act_elems_log2 - plan.width_log2 : 3'd0;
+      plan.pixel_cols_log2 <= plan.act_elems_log2 > plan.width_log2 ?
+          plan.width_log2 : plan.act_elems_log2;
       plan.plane_base[0] <= '0;
       plan.plane_base[1] <= PATCH_ADDR_W'(even_size);
       plan.plane_base[2] <= PATCH_ADDR_W'(even_size << 1);

@@ -1,4 +1,4 @@
-// Requests the weight words of every tile in transposer groups, in reduction order.
+// Requests the weight words of every tile in reduction order, as broadcast or streamed words.
 module jnp_seq_wgt
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
@@ -52,6 +52,8 @@ module jnp_seq_wgt
   logic       [       1:0] subgroup;
   logic       [       5:0] lane;  // output channel within the group
   logic       [ DIM_W-1:0] channel;
+  logic       [       1:0] pass;  // slice position of a high-first pass, 0 in merged order
+  logic       [       1:0] first_pass;
 
   // LAYER CONSTANTS
   always_ff @(posedge clk) begin
@@ -70,11 +72,14 @@ module jnp_seq_wgt
   logic [      1:0] part;
   logic [      1:0] shared_part;
 
+  // In mode W every PE streams the weights of its own channel, one word per weight block
+  // and tap, so a group spans the 64 channels of the tile.
   assign group_size = plan.depthwise ? 6'd1 : 6'd1 << plan.wgt_elems_log2;
-  assign last_lane = lane == group_size - 1'b1;
-  assign last_subgroup = subgroup == (2'd1 << plan.subgroups_log2) - 2'd1;
+  assign last_lane = tile.mode_w ? lane == 6'(NUM_PE - 1) : lane == group_size - 1'b1;
+  assign last_subgroup = tile.mode_w || subgroup == (2'd1 << plan.subgroups_log2) - 2'd1;
   assign last_tap = tap == plan.taps - 1'b1;
-  assign last_block = plan.depthwise || block == plan.blocks - 1'b1;
+  assign last_block = plan.depthwise
+      || block == (tile.mode_w ? plan.wgt_words : plan.blocks) - 1'b1;
   assign last_group = last_subgroup && last_tap && last_block;
 
   // A conv block narrower than a weight word reads the word once per block, and a
@@ -86,6 +91,8 @@ module jnp_seq_wgt
     if (plan.depthwise) begin
       stored_word = channel_block >> plan.wgt_widen;
       part = 2'(channel_block) & ((2'd1 << plan.wgt_widen) - 2'd1);
+    end else if (tile.mode_w) begin
+      stored_word = block;
     end else if (plan.split_log2 != '0) begin
       stored_word = block >> plan.split_log2;
     end else begin
@@ -104,14 +111,14 @@ module jnp_seq_wgt
         WGT_BASE:  state <= WGT_GROUP;
         WGT_GROUP: state <= WGT_WORDS;
         WGT_WORDS: begin
-          if (item_ready && last_lane) state <= last_group ? WGT_IDLE : WGT_GROUP;
+          if (item_ready && last_lane) state <= last_group && pass == '0 ? WGT_IDLE : WGT_GROUP;
         end
         default:   state <= WGT_IDLE;
       endcase
     end
   end
 
-  assign tile_pop = state == WGT_WORDS && item_ready && last_lane && last_group;
+  assign tile_pop = state == WGT_WORDS && item_ready && last_lane && last_group && pass == '0;
 
   always_ff @(posedge clk) begin
     case (state)
@@ -120,6 +127,12 @@ module jnp_seq_wgt
         block <= '0;
         tap <= '0;
         subgroup <= '0;
+        pass <= tile.high_first ? top_position(
+            tile.mode_w ? plan.wgt_elems_log2 : plan.act_elems_log2
+        ) : '0;
+        first_pass <= tile.high_first ? top_position(
+            tile.mode_w ? plan.wgt_elems_log2 : plan.act_elems_log2
+        ) : '0;
       end
       WGT_BASE: begin
         tile_base <= channel_offset + CALC_W'(cfg.wgt_base >> 4);
@@ -146,7 +159,8 @@ module jnp_seq_wgt
               subgroup <= '0;
               tap <= '0;
               tap_base <= tile_base;
-              block <= block + 1'b1;
+              block <= last_block ? '0 : block + 1'b1;
+              if (last_block) pass <= pass - 1'b1;
             end
           end
         end
@@ -169,9 +183,20 @@ module jnp_seq_wgt
     item_meta.first = lane == '0;
     item_meta.last = last_lane;
     item_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
-    item_meta.tag[TAG_FIRST_GROUP] = block == '0 && tap == '0 && subgroup == '0;
-    item_meta.tag[TAG_TILE_END] = last_group;
+    item_meta.high_first = tile.high_first;
+    item_meta.position = pass;
+    item_meta.pass_end = last_group;
+    item_meta.tag[TAG_FIRST_GROUP] = block == '0 && tap == '0 && subgroup == '0
+        && pass == first_pass;
+    item_meta.tag[TAG_TILE_END] = last_group && pass == '0;
+    item_meta.super_end = tile.super_last && last_group && pass == '0 && last_lane;
     item_meta.tag[TAG_PART_W-1:0] = shared_part;
+    if (tile.mode_w) begin
+      item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && tap == '0
+          && pass == first_pass;
+      item_meta.tag[TAG_PART_W-1:0] = '0;
+      item_meta.tag[TAG_CHANNEL] = channel < plan.channels;
+    end
   end
 
   assign idle = state == WGT_IDLE;

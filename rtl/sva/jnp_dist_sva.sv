@@ -56,7 +56,7 @@ module jnp_dist_patch_sva
     input logic              clk,
     input logic              rst_n,
     input logic              flush,
-    input logic [       2:0] credit    [NUM_PE],
+    input logic [       2:0] credit     [NUM_PE],
     input logic [NUM_PE-1:0] spend,
     input logic [NUM_PE-1:0] q_pop,
     input logic              take,
@@ -66,8 +66,13 @@ module jnp_dist_patch_sva
     input logic              write_half,
     input logic              read_half,
     input logic              issue,
+    input logic              hold,
     input logic              at_start,
-    input logic              at_end
+    input logic              at_end,
+    input logic              direct_take,
+    input logic              read_idle,
+    input logic [       3:0] replay,
+    input logic [       3:0] replays
 );
 
   default clocking cb @(posedge clk);
@@ -113,8 +118,23 @@ module jnp_dist_patch_sva
     $error("queue words read from a half that is not full");
   end
 
+  // MODE W WORDS AND HELD HALVES
+  direct_after_patch_a :
+  assert property (direct_take |-> read_idle && half_full == '0 && !take)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("mode W word passed while mode A words wait in the patch buffer");
+  end
+
+  replay_bound_a :
+  assert property (issue |-> replay <= replays)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("held half issued for tile %0d of %0d", replay, replays);
+  end
+
   patch_order_a :
-  assert property (take |-> (first == at_start) && (last == at_end))
+  assert property (take |-> (first == at_start) && (last ? at_end : !at_end || hold))
   else begin
     jnp_sva_pkg::failures++;
     $error("patch word order differs from the plan: first %b last %b", first, last);
@@ -131,6 +151,7 @@ module jnp_dist_rows_sva (
     input logic       depthwise,
     input logic [5:0] lane,
     input logic [5:0] group_size,
+    input logic [5:0] mag_size,
     input logic       mag_valid,
     input logic [5:0] mag_index,
     input logic       mag_last
@@ -157,7 +178,7 @@ module jnp_dist_rows_sva (
   end
 
   mag_last_a :
-  assert property (mag_valid |-> mag_last == ((mag_index + 1'b1) % group_size == '0))
+  assert property (mag_valid |-> mag_last == ((mag_index + 1'b1) % mag_size == '0))
   else begin
     jnp_sva_pkg::failures++;
     $error("magnitude sum %0d marked last %b", mag_index, mag_last);
@@ -178,21 +199,26 @@ bind jnp_dist jnp_dist_sva u_dist_sva (
 );
 
 bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .credit    (credit),
-    .spend     (spend),
-    .q_pop     (q_pop),
-    .take      (take),
-    .first     (word_in.meta.first),
-    .last      (word_in.meta.last),
-    .half_full (half_full),
-    .write_half(write_half),
-    .read_half (read_half),
-    .issue     (issue),
-    .at_start  (plane == '0 && row == '0 && col == '0),
-    .at_end    (next_plane == '0 && row == plane_rows - 1'b1 && col == plane_cols - 1'b1)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .credit     (credit),
+    .spend      (spend),
+    .q_pop      (q_pop),
+    .take       (take),
+    .first      (word_in.meta.first),
+    .last       (word_in.meta.last),
+    .half_full  (half_full),
+    .write_half (write_half),
+    .read_half  (read_half),
+    .issue      (issue),
+    .hold       (word_in.meta.tag[TAG_HOLD]),
+    .at_start   (plane == '0 && row == '0 && col == '0 && fill_base == '0),
+    .at_end     (next_plane == '0 && row == plane_rows - 1'b1 && col == plane_cols - 1'b1),
+    .direct_take(direct_take),
+    .read_idle  (state == READ_IDLE),
+    .replay     (replay),
+    .replays    (replays)
 );
 
 bind jnp_dist_rows jnp_dist_rows_sva u_rows_sva (
@@ -204,6 +230,7 @@ bind jnp_dist_rows jnp_dist_rows_sva u_rows_sva (
     .depthwise (plan.depthwise),
     .lane      (lane),
     .group_size(group_size),
+    .mag_size  (mag_size),
     .mag_valid (mag_valid),
     .mag_index (mag_index),
     .mag_last  (mag_last)

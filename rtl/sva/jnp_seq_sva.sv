@@ -25,7 +25,13 @@ module jnp_seq_sva
     input logic       [SPAD_WADDR_W-1:0] word_req_addr,
     input logic                          word_req_write,
     input logic                          choice_valid,
-    input logic                          choice_ready
+    input logic                          choice_ready,
+    input logic                          row_from_act,
+    input logic                          row_from_wgt,
+    input logic                          word_from_act,
+    input logic                          word_from_wgt,
+    input logic                          act_pop,
+    input logic                          wgt_pop
 );
 
   default clocking cb @(posedge clk);
@@ -103,11 +109,34 @@ module jnp_seq_sva
     $error("choice taken while none is offered");
   end
 
-  tile_has_pixels_a :
-  assert property (tile_valid |-> tile.pe_active != '0 && !tile.mode_w && !tile.high_first)
+  // PATH SELECT
+  one_walker_a :
+  assert property (!(row_from_act && row_from_wgt) && !(word_from_act && word_from_wgt)
+                   && !(row_from_act && word_from_act) && !(row_from_wgt && word_from_wgt))
   else begin
     jnp_sva_pkg::failures++;
-    $error("tile descriptor without active PEs or in a mode that is not built");
+    $error("a fetch port selects two walkers or a walker feeds two ports");
+  end
+
+  act_pop_routed_a :
+  assert property (act_pop |-> row_from_act || word_from_act)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("the activation walker finished a tile that no port was serving");
+  end
+
+  wgt_pop_routed_a :
+  assert property (wgt_pop |-> row_from_wgt || word_from_wgt)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("the weight walker finished a tile that no port was serving");
+  end
+
+  tile_has_pixels_a :
+  assert property (tile_valid |-> tile.pe_active != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile descriptor without active PEs");
   end
 
 endmodule
@@ -215,7 +244,13 @@ bind jnp_seq jnp_seq_sva u_seq_sva (
     .word_req_addr (spad_word.req_addr),
     .word_req_write(spad_word.req_write),
     .choice_valid  (choice.valid),
-    .choice_ready  (choice.ready)
+    .choice_ready  (choice.ready),
+    .row_from_act  (row_from_act),
+    .row_from_wgt  (row_from_wgt),
+    .word_from_act (word_from_act),
+    .word_from_wgt (word_from_wgt),
+    .act_pop       (act_pop),
+    .wgt_pop       (wgt_pop)
 );
 
 bind jnp_seq_fetch jnp_seq_fetch_sva u_fetch_sva (

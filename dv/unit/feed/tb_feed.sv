@@ -1,6 +1,10 @@
 // Feed testbench: sequencer, recoders, monitor and distribution network against direct convolution.
-module tb_feed;
+module tb_feed
   import jnp_pkg::*;
+#(
+    // The monitor counts every array tile's patch and is kept out of runs with held patches.
+    parameter bit HOLD_PATCH = 1'b0
+);
 
   localparam int SPAD_DEPTH = 1 << SPAD_WADDR_W;
   localparam int LAYER_WATCHDOG = 400000;
@@ -13,13 +17,24 @@ module tb_feed;
   // TEST MODE
   // +perf runs the throughput layer with PEs timed as the protocol allows, otherwise the
   // PEs take random times and the layers cover shapes, strides and precisions.
+  // +mode_w runs the layers in mode W and then with the mode drawn per super-tile, and
+  // +high_first does the same in high-first order. +mode_w_perf times mode W against mode A,
+  // and +high_first_perf high-first order against merged order.
   bit perf_mode;
   bit sparse_mode;
+  bit mode_w_run;
+  bit mode_w_perf;
+  bit high_first_perf;
+  bit high_first_run;
   int errors = 0;
 
   initial begin
     sparse_mode = $test$plusargs("sparse");
-    perf_mode   = $test$plusargs("perf") || sparse_mode;
+    mode_w_perf = $test$plusargs("mode_w_perf");
+    high_first_perf = $test$plusargs("high_first_perf");
+    perf_mode   = $test$plusargs("perf") || sparse_mode || mode_w_perf || high_first_perf;
+    mode_w_run  = $test$plusargs("mode_w");
+    high_first_run = $test$plusargs("high_first");
   end
 
   // UNITS
@@ -27,6 +42,18 @@ module tb_feed;
   jnp_csr_if csr_if ();
   jnp_stats_if stats_if ();
   jnp_choice_if choice_if ();
+  jnp_choice_if monitor_choice_if ();
+  jnp_slice_if row_mon_if ();
+  jnp_slice_if word_mon_if ();
+
+  assign row_mon_if.valid = row_slice_if.valid && !HOLD_PATCH;
+  assign row_mon_if.ready = row_slice_if.ready;
+  assign row_mon_if.word = row_slice_if.word;
+  assign row_mon_if.meta = row_slice_if.meta;
+  assign word_mon_if.valid = stream_slice_if.valid && !HOLD_PATCH;
+  assign word_mon_if.ready = stream_slice_if.ready;
+  assign word_mon_if.word = stream_slice_if.word;
+  assign word_mon_if.meta = stream_slice_if.meta;
   jnp_spad_if spad_row_if ();
   jnp_spad_if spad_word_if ();
   jnp_word_if row_word_if ();
@@ -37,7 +64,9 @@ module tb_feed;
   jnp_ring_if ring_if ();
   jnp_mag_if mag_if ();
 
-  jnp_seq u_seq (
+  jnp_seq #(
+      .HOLD_PATCH(HOLD_PATCH)
+  ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
       .ctl      (ctl_if.seq),
@@ -69,13 +98,15 @@ module tb_feed;
       .rst_n   (rst_n),
       .ctl     (ctl_if.monitor),
       .csr     (csr_if.monitor),
-      .row_mon (row_slice_if.mon),
-      .word_mon(stream_slice_if.mon),
-      .choice  (choice_if.monitor),
+      .row_mon (row_mon_if.mon),
+      .word_mon(word_mon_if.mon),
+      .choice  (monitor_choice_if.monitor),
       .stats   (stats_if.monitor)
   );
 
-  jnp_dist u_dist (
+  jnp_dist #(
+      .HOLD_PATCH(HOLD_PATCH)
+  ) u_dist (
       .clk    (clk),
       .rst_n  (rst_n),
       .ctl    (ctl_if.net),
@@ -85,6 +116,68 @@ module tb_feed;
       .ring   (ring_if.net),
       .mag    (mag_if.net)
   );
+
+  // MODE CHOICE
+  // The monitor paces the choices, and the testbench picks the mode of each super-tile.
+  typedef enum int {
+    POLICY_MONITOR,
+    POLICY_MODE_A,
+    POLICY_MODE_W,
+    POLICY_ALTERNATE,
+    POLICY_RANDOM
+  } policy_e;
+
+  typedef enum int {
+    ORDER_POLICY_MERGED,
+    ORDER_POLICY_HIGH_FIRST,
+    ORDER_POLICY_RANDOM
+  } order_policy_e;
+
+  policy_e       policy = POLICY_MONITOR;
+  order_policy_e order_policy = ORDER_POLICY_MERGED;
+  logic          offered_mode_w;
+  logic          offered_high_first;
+
+  // With gate_on_report the choice for super-tile t+1 waits until the monitor has reported
+  // super-tile t, which is when an automatic choice can be made.
+  bit      gate_on_report = 0;
+  int      choices_taken;
+  int      reports_seen;
+
+  assign choice_if.valid = monitor_choice_if.valid
+      && (!gate_on_report || choices_taken == 0 || reports_seen >= choices_taken);
+  assign choice_if.mode_w = policy == POLICY_MONITOR ? monitor_choice_if.mode_w : offered_mode_w;
+  assign choice_if.high_first = offered_high_first;
+  assign monitor_choice_if.ready = choice_if.ready;
+  assign monitor_choice_if.super_tile_end = choice_if.super_tile_end;
+
+  always @(posedge clk) begin
+    if (ctl_if.start) begin
+      choices_taken <= 0;
+      reports_seen  <= 0;
+    end else begin
+      choices_taken <= choices_taken + int'(choice_if.valid && choice_if.ready);
+      reports_seen  <= reports_seen + int'(stats_if.monitor_report);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctl_if.start) offered_high_first <= order_policy == ORDER_POLICY_HIGH_FIRST;
+    else if (choice_if.valid && choice_if.ready && order_policy == ORDER_POLICY_RANDOM) begin
+      offered_high_first <= $urandom_range(0, 1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctl_if.start) offered_mode_w <= policy != POLICY_MONITOR && policy != POLICY_MODE_A;
+    else if (choice_if.valid && choice_if.ready) begin
+      case (policy)
+        POLICY_ALTERNATE: offered_mode_w <= !offered_mode_w;
+        POLICY_RANDOM:    offered_mode_w <= $urandom_range(0, 1);
+        default:          ;
+      endcase
+    end
+  end
 
   assign csr_if.monitor_margin = 8'd8;
   assign csr_if.monitor_threshold = 16'd64;
@@ -152,6 +245,7 @@ module tb_feed;
   int     act_words;
   int     wgt_words;
   bit     weights_dense = 0;  // weights without a zero digit
+  bit     weights_half_zero = 0;  // exactly half the digits of every weight zero
 
   function automatic int bits_of(input prec_e prec);
     return prec == PREC_INT4 ? 4 : prec == PREC_INT8 ? 8 : 16;
@@ -163,7 +257,8 @@ module tb_feed;
 
   // A dense value has no zero digit, so every slice costs a PE cycle. A value of the
   // sparse throughput run has exactly half of its digits zero.
-  function automatic int random_value(input prec_e prec, input int zero_percent, input bit dense);
+  function automatic int random_value(input prec_e prec, input int zero_percent, input bit dense,
+                                      input bit half_zero);
     int b;
     int v;
     b = bits_of(prec);
@@ -172,7 +267,7 @@ module tb_feed;
       v = $urandom_range(0, (1 << b) - 1) - (1 << (b - 1));
     end while (dense && zero_digits(
         v, prec
-    ) != (sparse_mode ? b / 8 : 0));
+    ) != (half_zero ? b / 8 : 0));
     return v;
   endfunction
 
@@ -245,9 +340,14 @@ module tb_feed;
       for (int i = 0; i < 4; i++) spad_mem[act_base+w][i*32+:32] = $urandom;
     end
     for (int w = 0; w < outputs * kernel_taps * wgt_words; w++) spad_mem[wgt_base+w] = '0;
-    foreach (act[i]) act[i] = random_value(cfg.act_prec, zero_percent, dense);
+    foreach (act[i]) act[i] = random_value(cfg.act_prec, zero_percent, dense, sparse_mode);
     foreach (wgt[i]) begin
-      wgt[i] = random_value(cfg.wgt_prec, weights_dense ? 0 : zero_percent / 2, weights_dense);
+      wgt[i] = random_value(
+          cfg.wgt_prec,
+          weights_dense || weights_half_zero ? 0 : zero_percent / 2,
+          weights_dense || weights_half_zero,
+          sparse_mode || weights_half_zero
+      );
     end
     for (int y = 0; y < int'(cfg.in_h); y++) begin
       for (int x = 0; x < int'(cfg.in_w); x++) begin
@@ -260,8 +360,10 @@ module tb_feed;
     for (int o = 0; o < outputs; o++) begin
       for (int t = 0; t < kernel_taps; t++) begin
         for (int c = 0; c < int'(cfg.in_c); c++) begin
+          // Compute the index first. Verilator 5.052 crashes on it inside the call.
+          int index = (o * kernel_taps + t) * int'(cfg.in_c) + c;
           put_element(wgt_base + (o * kernel_taps + t) * wgt_words + c / ew, c % ew, cfg.wgt_prec,
-                      wgt[(o*kernel_taps+t)*int'(cfg.in_c)+c]);
+                      wgt[index]);
         end
       end
     end
@@ -338,6 +440,60 @@ module tb_feed;
     return steps < 1 ? 1 : steps;
   endfunction
 
+  // A group passes its reduction once per slice position, highest first, in high-first
+  // order, and once at position 0 in merged order. A pass ends with the row that carries
+  // pass_last, and every pass spans the same rows.
+  int next_position[NUM_PE];  // -1 at the start of a group
+  int pass_rows    [NUM_PE];
+  int first_rows   [NUM_PE];
+
+  task automatic check_passes(input int p, input queue_word_t word);
+    int top;
+    int rows;
+    top = word.mode.high_first ? k_of(word.mode.queue_prec) - 1 : 0;
+    rows = int'(word.rows);
+    if (word.mode.high_first) begin
+      for (int s = rows; s < LANES; s++) begin
+        if (!word.zero_map[s]) begin
+          errors++;
+          $error("PE %0d: high-first word of %0d rows has slice %0d", p, rows, s);
+        end
+      end
+    end else if (word.position != '0) begin
+      errors++;
+      $error("PE %0d: merged word at position %0d", p, word.position);
+    end
+    if (next_position[p] < 0) begin
+      next_position[p] = top;
+      pass_rows[p] = 0;
+      first_rows[p] = -1;
+    end
+    if (int'(word.position) != next_position[p]) begin
+      errors++;
+      $error("PE %0d: word at position %0d, expected %0d", p, word.position, next_position[p]);
+    end
+    pass_rows[p] += rows;
+    if (rings[p][rows-1].pass_last) begin
+      if (first_rows[p] >= 0 && pass_rows[p] != first_rows[p]) begin
+        errors++;
+        $error("PE %0d: pass of %0d rows after one of %0d", p, pass_rows[p], first_rows[p]);
+      end
+      if (first_rows[p] < 0) first_rows[p] = pass_rows[p];
+      pass_rows[p] = 0;
+      next_position[p]--;
+      if (word.group_last != (next_position[p] < 0)) begin
+        errors++;
+        $error("PE %0d: group_last %b after the pass at position %0d", p, word.group_last,
+               word.position);
+      end
+      if (word.group_last) next_position[p] = -1;
+    end else if (word.group_last) begin
+      errors++;
+      $error("PE %0d: group_last without pass_last", p);
+      next_position[p] = -1;
+    end
+  endtask
+
   task automatic apply_word(input int p, input queue_word_t word);
     int ka;
     int kw;
@@ -368,6 +524,7 @@ module tb_feed;
         end
       end
     end else begin
+      check_passes(p, word);
       for (int e = 0; e < int'(word.rows); e++) begin
         ring_row_t r;
         r = rings[p][e];
@@ -375,7 +532,21 @@ module tb_feed;
           errors++;
           $error("PE %0d: row %0d of a word carries group_last", p, e);
         end
-        for (int i = 0; i < ka; i++) begin
+        if (r.pass_last && e != int'(word.rows) - 1 || r.group_last && !r.pass_last) begin
+          errors++;
+          $error("PE %0d: row %0d of a word carries pass_last %b", p, e, r.pass_last);
+        end
+        if (word.mode.high_first && !word.zero_map[e]) begin
+          for (int g = 0; g < groups; g++) begin
+            int sum;
+            sum = 0;
+            for (int j = 0; j < kw; j++) begin
+              sum += slice_value(word.slices[e]) * slice_value(r.slices[g*kw+j]) <<< (4 * j);
+            end
+            acc[p][g] += sum <<< (4 * int'(word.position));
+          end
+        end
+        for (int i = 0; i < ka && !word.mode.high_first; i++) begin
           int q;
           q = slice_value(word.slices[e*ka+i]);
           if (!word.zero_map[e*ka+i]) begin
@@ -391,7 +562,8 @@ module tb_feed;
     end
     if (word.group_last) begin
       acc_t done;
-      if (!rings[p][int'(word.rows)-1].group_last) begin
+      int   last_row = int'(word.rows) - 1;
+      if (!rings[p][last_row].group_last) begin
         errors++;
         $error("PE %0d: last word of a group without the group's last row", p);
       end
@@ -410,6 +582,7 @@ module tb_feed;
       busy[p] = 0;
       working[p] = 0;
       words_seen[p] = 0;
+      next_position[p] = -1;
     end
   endtask
 
@@ -512,7 +685,10 @@ module tb_feed;
   int      mag_value    [$];
   bit      mag_last     [$];
   longint  skip_total;
+  longint  skip_wgt_total;
   int      tiles_counted;
+  int      tiles_high_first;
+  int      super_ends[2];  // broadcast and streamed paths
   report_t reports      [$];  // one per super-tile the monitor finished
 
   always @(posedge clk) begin
@@ -533,15 +709,20 @@ module tb_feed;
       });
     end
     if (rst_n) begin
-      skip_total += longint'(stats_if.skip_act);
-      tiles_counted += int'(stats_if.tile_mode_a);
-      if (stats_if.skip_wgt != '0 || stats_if.tile_mode_w || stats_if.tile_high_first) begin
-        errors++;
-        $error("mode W or high-first activity");
+      if (row_slice_if.valid && row_slice_if.ready && row_slice_if.meta.super_end) super_ends[0]++;
+      if (stream_slice_if.valid && stream_slice_if.ready && stream_slice_if.meta.super_end) begin
+        super_ends[1]++;
       end
-      if (stats_if.tile_mode_a !== stats_if.tile_merged) begin
+      skip_total += longint'(stats_if.skip_act);
+      skip_wgt_total += longint'(stats_if.skip_wgt);
+      tiles_counted += int'(stats_if.tile_mode_a) + int'(stats_if.tile_mode_w);
+      tiles_high_first += int'(stats_if.tile_high_first);
+      if ((stats_if.tile_mode_a || stats_if.tile_mode_w)
+          !== (stats_if.tile_merged || stats_if.tile_high_first)
+          || stats_if.tile_mode_a && stats_if.tile_mode_w
+          || stats_if.tile_merged && stats_if.tile_high_first) begin
         errors++;
-        $error("mode A and merged tile pulses differ");
+        $error("mode and merged tile pulses differ");
       end
     end
   end
@@ -729,86 +910,267 @@ module tb_feed;
   endtask
 
   // LAYER CHECKS
-  function automatic int tile_count();
+  function automatic int group_of_layer();
+    if (cfg.layer_type != LAYER_DWCONV) return elems_of(cfg.wgt_prec);
+    return elems_of(cfg.act_prec) < elems_of(cfg.wgt_prec) ? elems_of(cfg.act_prec) :
+        elems_of(cfg.wgt_prec);
+  endfunction
+
+  // Tiles of a super-tile in issue order. A mode W tile holds E_a pixels of the block and
+  // every channel of the super-tile, one per PE.
+  function automatic void expected_tiles(input int by, input int bx, input int chunk,
+                                         input int width_log2, input bit mode_w,
+                                         input bit high_first, inout tile_t list[$]);
     int channels;
     int group;
-    int h;
-    int w;
-    int per_block;
+    int ea;
     channels = cfg.layer_type == LAYER_DWCONV ? int'(cfg.in_c) : int'(cfg.out_c);
-    group = cfg.layer_type == LAYER_DWCONV ? (elems_of(cfg.act_prec) < elems_of(cfg.wgt_prec) ?
-                                              elems_of(cfg.act_prec) : elems_of(cfg.wgt_prec)) :
-        elems_of(cfg.wgt_prec);
-    per_block = 0;
-    for (int c = 0; c < channels; c += 64) begin
-      per_block += ((channels - c > 64 ? 64 : channels - c) + group - 1) / group;
+    group = group_of_layer();
+    ea = elems_of(cfg.act_prec);
+    if (mode_w) begin
+      for (int k = 0; k < NUM_PE / ea; k++) begin
+        tile_t tile;
+        tile = '0;
+        tile.mode_w = 1'b1;
+        tile.high_first = high_first;
+        tile.y0 = DIM_W'(by + ((k * ea) >> width_log2));
+        tile.x0 = DIM_W'(bx + ((k * ea) & ((1 << width_log2) - 1)));
+        tile.width_log2 = 3'(width_log2);
+        tile.pixels = 7'(ea);
+        tile.c0 = DIM_W'(chunk);
+        tile.channels = 7'(NUM_PE);
+        for (int p = 0; p < NUM_PE; p++) tile.pe_active[p] = chunk + p < channels;
+        list.push_back(tile);
+      end
+    end else begin
+      for (int c = chunk; c < chunk + 64 && c < channels; c += group) begin
+        tile_t tile;
+        tile = '0;
+        tile.high_first = high_first;
+        tile.y0 = DIM_W'(by);
+        tile.x0 = DIM_W'(bx);
+        tile.width_log2 = 3'(width_log2);
+        tile.pixels = 7'(NUM_PE);
+        tile.c0 = DIM_W'(c);
+        tile.channels = 7'(group);
+        for (int p = 0; p < NUM_PE; p++) begin
+          tile.pe_active[p] = by + (p >> width_log2) < int'(cfg.out_h)
+              && bx + (p & ((1 << width_log2) - 1)) < int'(cfg.out_w);
+        end
+        list.push_back(tile);
+      end
     end
-    w = 1 << int'(tiles[0].width_log2);
-    h = 64 / w;
-    return ((int'(cfg.out_h) + h - 1) / h) * ((int'(cfg.out_w) + w - 1) / w) * per_block;
+  endfunction
+
+  // Walks the super-tiles in issue order and takes the mode of each from its first tile.
+  task automatic check_tile_list(input string name);
+    tile_t want[$];
+    int    w;
+    int    h;
+    int    channels;
+    int    next;
+    channels = cfg.layer_type == LAYER_DWCONV ? int'(cfg.in_c) : int'(cfg.out_c);
+    w = int'(tiles[0].width_log2);
+    h = NUM_PE >> w;
+    next = 0;
+    for (int by = 0; by < int'(cfg.out_h); by += h) begin
+      for (int bx = 0; bx < int'(cfg.out_w); bx += 1 << w) begin
+        for (int chunk = 0; chunk < channels; chunk += 64) begin
+          bit mode_w;
+          bit high_first;
+          mode_w = next < tiles.size() && tiles[next].mode_w;
+          high_first = next < tiles.size() && tiles[next].high_first;
+          if ((mode_w || high_first) && cfg.layer_type == LAYER_DWCONV) begin
+            errors++;
+            $error("%s: depthwise tile %0d in mode W or high-first order", name, next);
+          end
+          if (high_first && k_of(mode_w ? cfg.wgt_prec : cfg.act_prec) == 1) begin
+            errors++;
+            $error("%s: tile %0d in high-first order with one slice position", name, next);
+          end
+          expected_tiles(by, bx, chunk, w, mode_w, high_first, want);
+          next = want.size();
+        end
+      end
+    end
+    if (tiles.size() != want.size()) begin
+      errors++;
+      $error("%s: %0d tile descriptors, expected %0d", name, tiles.size(), want.size());
+    end
+    for (int t = 0; t < tiles.size() && t < want.size(); t++) begin
+      tile_t got;
+      got = tiles[t];
+      got.layer_last = 1'b0;
+      if (got !== want[t]) begin
+        errors++;
+        $error("%s: tile %0d is %p, expected %p", name, t, tiles[t], want[t]);
+      end
+      if (tiles[t].layer_last !== (t == tiles.size() - 1)) begin
+        errors++;
+        $error("%s: tile %0d layer_last is %b", name, t, tiles[t].layer_last);
+      end
+    end
+  endtask
+
+  function automatic int magnitude(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // output g of PE p in a tile, as pixel and channel
+  function automatic void output_of(input tile_t tile, input int p, input int g, output int y,
+                                    output int x, output int c, output bit valid);
+    int w;
+    int channels;
+    w = int'(tile.width_log2);
+    channels = cfg.layer_type == LAYER_DWCONV ? int'(cfg.in_c) : int'(cfg.out_c);
+    if (tile.mode_w) begin
+      y = int'(tile.y0) + (g >> w);
+      x = int'(tile.x0) + (g & ((1 << w) - 1));
+      c = int'(tile.c0) + p;
+      valid = g < int'(tile.pixels);
+    end else begin
+      y = int'(tile.y0) + (p >> w);
+      x = int'(tile.x0) + (p & ((1 << w) - 1));
+      c = int'(tile.c0) + g;
+      valid = g < int'(tile.channels);
+    end
+    valid = valid && y < int'(cfg.out_h) && x < int'(cfg.out_w) && c < channels;
+  endfunction
+
+  // zero digits of the activation words a mode A PE holding pixel (y, x) skips
+  function automatic longint act_skips(input tile_t tile, input int y, input int x);
+    longint count;
+    int wide_elems;
+    int blocks;
+    count = 0;
+    wide_elems = cfg.layer_type == LAYER_DWCONV ? group_of_layer() : elems_of(cfg.act_prec);
+    blocks = cfg.layer_type == LAYER_DWCONV ? 1 : act_words;
+    for (int b = 0; b < blocks; b++) begin
+      for (int ky = 0; ky < int'(cfg.kernel_h); ky++) begin
+        for (int kx = 0; kx < int'(cfg.kernel_w); kx++) begin
+          int iy;
+          int ix;
+          iy = y * int'(cfg.stride) + ky - int'(cfg.pad_top);
+          ix = x * int'(cfg.stride) + kx - int'(cfg.pad_left);
+          if (iy < 0 || iy >= int'(cfg.in_h) || ix < 0 || ix >= int'(cfg.in_w)) begin
+            count += wide_elems * k_of(cfg.act_prec);
+          end else begin
+            int first;
+            first = cfg.layer_type == LAYER_DWCONV ? int'(tile.c0) : b * wide_elems;
+            for (int e = first; e < first + wide_elems; e++) begin
+              int word;
+              word = (iy * int'(cfg.in_w) + ix) * act_words + e / elems_of(cfg.act_prec);
+              count += zero_digits(
+                  stored_element(word, e % elems_of(cfg.act_prec), cfg.act_prec), cfg.act_prec
+              );
+            end
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // zero digits of the weight words a mode W PE holding channel c skips
+  function automatic longint wgt_skips(input int c);
+    longint count;
+    int taps;
+    count = 0;
+    taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
+    for (int b = 0; b < wgt_words; b++) begin
+      for (int t = 0; t < taps; t++) begin
+        count += stored_zeros(int'(cfg.wgt_base) / 16 + (c * taps + t) * wgt_words + b, 0,
+                              elems_of(cfg.wgt_prec), cfg.wgt_prec, cfg.wgt_prec);
+      end
+    end
+    return count;
+  endfunction
+
+  // broadcast magnitude sum of output g of a tile
+  function automatic int expected_magnitude(input tile_t tile, input int g);
+    int kernel_taps;
+    int channels;
+    int sum;
+    kernel_taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
+    channels = cfg.layer_type == LAYER_DWCONV ? int'(cfg.in_c) : int'(cfg.out_c);
+    sum = 0;
+    if (tile.mode_w) begin
+      int y;
+      int x;
+      int w;
+      w = int'(tile.width_log2);
+      y = int'(tile.y0) + (g >> w);
+      x = int'(tile.x0) + (g & ((1 << w) - 1));
+      if (y >= int'(cfg.out_h) || x >= int'(cfg.out_w)) return 0;
+      for (int ky = 0; ky < int'(cfg.kernel_h); ky++) begin
+        for (int kx = 0; kx < int'(cfg.kernel_w); kx++) begin
+          int iy;
+          int ix;
+          iy = y * int'(cfg.stride) + ky - int'(cfg.pad_top);
+          ix = x * int'(cfg.stride) + kx - int'(cfg.pad_left);
+          if (iy >= 0 && iy < int'(cfg.in_h) && ix >= 0 && ix < int'(cfg.in_w)) begin
+            for (int a = 0; a < act_words; a++) begin
+              for (int e = 0; e < elems_of(cfg.act_prec); e++) begin
+                sum += magnitude(stored_element((iy * int'(cfg.in_w) + ix) * act_words + a, e,
+                                                cfg.act_prec));
+              end
+            end
+          end
+        end
+      end
+      return sum;
+    end
+    for (int k = 0; k < kernel_taps; k++) begin
+      if (cfg.layer_type == LAYER_DWCONV) begin
+        for (int cc = int'(tile.c0); cc < int'(tile.c0) + group_of_layer() && cc < channels; cc++)
+        begin
+          sum += magnitude(wgt[k*channels+cc]);
+        end
+      end else if (int'(tile.c0) + g < channels) begin
+        for (int cc = 0; cc < int'(cfg.in_c); cc++) begin
+          int index = ((int'(tile.c0) + g) * kernel_taps + k) * int'(cfg.in_c) + cc;
+          sum += magnitude(wgt[index]);
+        end
+      end
+    end
+    return sum;
   endfunction
 
   task automatic check_layer(input string name);
-    int group;
-    int wide_elems;
-    int stored_k;
-    int kernel_taps;
-    int channels;
     longint skip_expected;
-    int errors_before;
+    longint skip_wgt_expected;
+    int     errors_before;
+    int     mag_next;
+    bit     any_mode_w;
+    int     high_first_tiles;
     errors_before = errors;
-    kernel_taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
-    channels = cfg.layer_type == LAYER_DWCONV ? int'(cfg.in_c) : int'(cfg.out_c);
-    wide_elems = elems_of(cfg.act_prec);
-    if (cfg.layer_type == LAYER_DWCONV && elems_of(cfg.wgt_prec) < wide_elems) begin
-      wide_elems = elems_of(cfg.wgt_prec);
-    end
-    stored_k = k_of(cfg.act_prec);
-    group = cfg.layer_type == LAYER_DWCONV ? wide_elems : elems_of(cfg.wgt_prec);
     skip_expected = 0;
+    skip_wgt_expected = 0;
+    mag_next = 0;
+    any_mode_w = 0;
+    high_first_tiles = 0;
 
-    if (tiles.size() == 0 || tiles.size() != tile_count()) begin
+    if (tiles.size() == 0) begin
       errors++;
-      $error("%s: %0d tile descriptors, expected %0d", name, tiles.size(),
-             tiles.size() == 0 ? -1 : tile_count());
+      $error("%s: no tile descriptors", name);
+      return;
     end
+    check_tile_list(name);
     if (tiles_counted != tiles.size()) begin
       errors++;
       $error("%s: %0d tile pulses for %0d tiles", name, tiles_counted, tiles.size());
     end
-    if (mag_value.size() != tiles.size() * group) begin
-      errors++;
-      $error("%s: %0d magnitude sums for %0d tiles", name, mag_value.size(), tiles.size());
-    end
 
     for (int t = 0; t < tiles.size(); t++) begin
       tile_t tile;
-      int    w;
+      int    sums;
+      int    base;
       tile = tiles[t];
-      w = int'(tile.width_log2);
-      if (t == tiles.size() - 1 && !tile.layer_last || t != tiles.size() - 1 && tile.layer_last)
-      begin
-        errors++;
-        $error("%s: tile %0d layer_last is %b", name, t, tile.layer_last);
-      end
-      if (tile.mode_w || tile.high_first || int'(tile.channels) != group
-          || int'(tile.pixels) != NUM_PE) begin
-        errors++;
-        $error("%s: tile %0d has fields %p", name, t, tile);
-      end
+      any_mode_w |= tile.mode_w;
+      high_first_tiles += int'(tile.high_first);
 
       // accumulators of every PE
       for (int p = 0; p < NUM_PE; p++) begin
-        int y;
-        int x;
-        bit in_frame;
-        y = int'(tile.y0) + (p >> w);
-        x = int'(tile.x0) + (p & ((1 << w) - 1));
-        in_frame = y < int'(cfg.out_h) && x < int'(cfg.out_w);
-        if (tile.pe_active[p] !== in_frame) begin
-          errors++;
-          $error("%s: tile %0d PE %0d active bit %b", name, t, p, tile.pe_active[p]);
-        end
         if (results[p].size() <= t) begin
           if (errors < 20)
             $error(
@@ -818,80 +1180,62 @@ module tb_feed;
           continue;
         end
         for (int g = 0; g < 32; g++) begin
-          int want;
+          int y;
+          int x;
           int c;
-          c = int'(tile.c0) + g;
-          want = in_frame && g < group && c < channels ? expected_acc(y, x, c) : 0;
+          bit valid;
+          int want;
+          output_of(tile, p, g, y, x, c, valid);
+          want = valid ? expected_acc(y, x, c) : 0;
           if (results[p][t][g] !== want) begin
             if (errors - errors_before < 10) begin
-              $error("%s: tile %0d (y0 %0d x0 %0d c0 %0d) PE %0d output %0d is %0d, expected %0d",
-                     name, t, tile.y0, tile.x0, tile.c0, p, g, results[p][t][g], want);
+              $error("%s: tile %0d (y0 %0d x0 %0d c0 %0d W %b) PE %0d output %0d is %0d, expected %0d",
+                     name, t, tile.y0, tile.x0, tile.c0, tile.mode_w, p, g, results[p][t][g], want);
             end
             errors++;
           end
         end
-
-        // zero digits of the words this PE skips
-        if (in_frame) begin
-          int blocks;
-          blocks = cfg.layer_type == LAYER_DWCONV ? 1 : act_words;
-          for (int b = 0; b < blocks; b++) begin
-            for (int ky = 0; ky < int'(cfg.kernel_h); ky++) begin
-              for (int kx = 0; kx < int'(cfg.kernel_w); kx++) begin
-                int iy;
-                int ix;
-                iy = y * int'(cfg.stride) + ky - int'(cfg.pad_top);
-                ix = x * int'(cfg.stride) + kx - int'(cfg.pad_left);
-                if (iy < 0 || iy >= int'(cfg.in_h) || ix < 0 || ix >= int'(cfg.in_w)) begin
-                  skip_expected += wide_elems * stored_k;
-                end else begin
-                  int first;
-                  int word;
-                  first = cfg.layer_type == LAYER_DWCONV ? int'(tile.c0) : b * wide_elems;
-                  for (int e = first; e < first + wide_elems; e++) begin
-                    word = (iy * int'(cfg.in_w) + ix) * act_words + e / elems_of(cfg.act_prec);
-                    skip_expected += zero_digits(
-                        stored_element(word, e % elems_of(cfg.act_prec), cfg.act_prec), cfg.act_prec
-                    );
-                  end
-                end
-              end
-            end
-          end
+        if (!tile.mode_w && tile.pe_active[p]) begin
+          skip_expected += act_skips(tile, int'(tile.y0) + (p >> int'(tile.width_log2)),
+                                     int'(tile.x0) + (p & ((1 << int'(tile.width_log2)) - 1)));
         end
+        if (tile.mode_w && tile.pe_active[p]) skip_wgt_expected += wgt_skips(int'(tile.c0) + p);
       end
 
-      // magnitude sums of the broadcast operand
-      for (int g = 0; g < group && t * group + g < mag_value.size(); g++) begin
-        int want;
-        int c;
+      // magnitude sums of the broadcast operand, indexed within the super-tile
+      sums = tile.mode_w ? int'(tile.pixels) : group_of_layer();
+      if (tile.mode_w) begin
+        int h;
+        h = NUM_PE >> int'(tile.width_log2);
+        base = ((int'(tile.y0) % h) << int'(tile.width_log2))
+            + (int'(tile.x0) & ((1 << int'(tile.width_log2)) - 1));
+      end else begin
+        base = int'(tile.c0) % 64;
+      end
+      for (int g = 0; g < sums; g++) begin
         int n;
-        n = t * group + g;
-        c = int'(tile.c0) + g;
-        want = 0;
-        for (int k = 0; k < kernel_taps; k++) begin
-          if (cfg.layer_type == LAYER_DWCONV) begin
-            for (int cc = int'(tile.c0); cc < int'(tile.c0) + group && cc < channels; cc++) begin
-              want += wgt[k*channels+cc] < 0 ? -wgt[k*channels+cc] : wgt[k*channels+cc];
-            end
-          end else if (c < channels) begin
-            for (int cc = 0; cc < int'(cfg.in_c); cc++) begin
-              int v;
-              v = wgt[(c*kernel_taps+k)*int'(cfg.in_c)+cc];
-              want += v < 0 ? -v : v;
-            end
-          end
+        int want;
+        n = mag_next + g;
+        if (n >= mag_value.size()) begin
+          errors++;
+          $error("%s: tile %0d magnitude %0d missing", name, t, g);
+          break;
         end
-        if (mag_value[n] != want || mag_index[n] != (int'(tile.c0) % 64) + g
-            || mag_last[n] != (g == group - 1)) begin
+        want = expected_magnitude(tile, g);
+        if (mag_value[n] != want || mag_index[n] != base + g || mag_last[n] != (g == sums - 1))
+        begin
           if (errors - errors_before < 10) begin
             $error("%s: tile %0d magnitude %0d: index %0d value %0d last %b, expected %0d %0d",
-                   name, t, g, mag_index[n], mag_value[n], mag_last[n], (int'(tile.c0) % 64) + g,
-                   want);
+                   name, t, g, mag_index[n], mag_value[n], mag_last[n], base + g, want);
           end
           errors++;
         end
       end
+      mag_next += sums;
+    end
+    if (mag_next != mag_value.size()) begin
+      errors++;
+      $error("%s: %0d magnitude sums for %0d expected", name, mag_value.size(), mag_next);
     end
 
     for (int p = 0; p < NUM_PE; p++) begin
@@ -901,15 +1245,45 @@ module tb_feed;
                tiles.size());
       end
     end
-    check_monitor(name);
-    if (skip_total != skip_expected) begin
-      errors++;
-      $error("%s: %0d skipped slices counted, expected %0d", name, skip_total, skip_expected);
+
+    begin
+      int supers;
+      int w;
+      int channels;
+      w = int'(tiles[0].width_log2);
+      channels = cfg.layer_type == LAYER_DWCONV ? int'(cfg.in_c) : int'(cfg.out_c);
+      supers = ((int'(cfg.out_h) + (NUM_PE >> w) - 1) / (NUM_PE >> w))
+          * ((int'(cfg.out_w) + (1 << w) - 1) >> w) * ((channels + 63) / 64);
+      if (super_ends[0] != supers || super_ends[1] != supers) begin
+        errors++;
+        $error("%s: %0d and %0d super-tile ends for %0d super-tiles", name, super_ends[0],
+               super_ends[1], supers);
+      end
     end
-    $display("%s: %0d tiles of %0dx%0d pixels, %0d errors", name, tiles.size(),
-             tiles.size() > 0 ? 64 >> tiles[0].width_log2 : 0,
-             tiles.size() > 0 ? 1 << tiles[0].width_log2 : 0, errors - errors_before);
+    if (tiles_high_first != high_first_tiles) begin
+      errors++;
+      $error("%s: %0d high-first tile pulses for %0d tiles", name, tiles_high_first,
+             high_first_tiles);
+    end
+
+    // The monitor model walks mode A tiles in merged order only.
+    if (!any_mode_w && high_first_tiles == 0 && !HOLD_PATCH) check_monitor(name);
+    if (skip_total != skip_expected || skip_wgt_total != skip_wgt_expected) begin
+      errors++;
+      $error("%s: %0d and %0d skipped slices counted, expected %0d and %0d", name, skip_total,
+             skip_wgt_total, skip_expected, skip_wgt_expected);
+    end
+    $display("%s: %0d tiles of %0dx%0d pixel blocks, %0d in mode W, %0d high-first, %0d errors",
+             name, tiles.size(), 64 >> tiles[0].width_log2, 1 << tiles[0].width_log2,
+             count_mode_w(), high_first_tiles, errors - errors_before);
   endtask
+
+  function automatic int count_mode_w();
+    int count;
+    count = 0;
+    foreach (tiles[t]) count += int'(tiles[t].mode_w);
+    return count;
+  endfunction
 
   // LAYER RUN
   function automatic bit array_empty();
@@ -928,7 +1302,10 @@ module tb_feed;
     mag_last.delete();
     reports.delete();
     skip_total = 0;
+    skip_wgt_total = 0;
     tiles_counted = 0;
+    tiles_high_first = 0;
+    super_ends = '{0, 0};
     clear_array();
     @(posedge clk);
     ctl_if.cfg   <= cfg;
@@ -982,6 +1359,11 @@ module tb_feed;
   // FLUSH
   int flush_points[2] = '{40, 700};
 
+  // HIGH-FIRST MARGIN
+  localparam real HIGH_FIRST_MARGIN = 4.0;
+  int margin_zero_percent[4] = '{0, 50, 80, 100};
+  policy_e margin_policy[2] = '{POLICY_MODE_A, POLICY_MODE_W};
+
   task automatic flush_layer(input int after);
     int cycles;
     load_layer(20, 1'b0);
@@ -1002,6 +1384,77 @@ module tb_feed;
     repeat (3) @(posedge clk);
   endtask
 
+  function automatic string run_name();
+    string name;
+    name = mode_w_perf ? "feed_mode_w_perf" : high_first_perf ? "feed_high_first_perf"
+        : sparse_mode ? "feed_sparse" : perf_mode ? "feed_perf"
+        : mode_w_run ? "feed_mode_w"
+        : high_first_run ? "feed_high_first" : "feed";
+    return HOLD_PATCH ? {"feed_hold", name.substr(4, name.len() - 1)} : name;
+  endfunction
+
+  // LAYER LIST
+  task automatic run_layer_list(input string suffix);
+    int cycles;
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 20, 3, 1, 1, 1, 1, 1);
+    run_layer({"conv 3x3 s1 INT8 x INT8", suffix}, 20, 1'b0, cycles);
+
+    // Weights without a zero digit give a nonzero fraction of exactly one.
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 32, 32, 3, 1, 1, 1, 1, 1);
+    weights_dense = 1;
+    run_layer({"conv 3x3 s1 INT8 x INT8, weights without zero digits", suffix}, 20, 1'b0, cycles);
+    weights_dense = 0;
+
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT8, 11, 13, 12, 40, 5, 2, 2, 1, 1, 2);
+    run_layer({"conv 5x5 s2 INT4 x INT8", suffix}, 30, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT4, 9, 9, 10, 9, 7, 2, 3, 3, 3, 3);
+    run_layer({"conv 7x7 s2 INT16 x INT4", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 6, 20, 33, 70, 3, 1, 0, 0, 0, 0);
+    run_layer({"conv 3x3 4x16 tiles INT4 x INT4", suffix}, 40, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT8, 8, 8, 40, 40, 3, 1, 1, 1, 1, 1);
+    run_layer({"depthwise 3x3 s1 INT8 x INT8", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT4, PREC_INT8, 9, 9, 24, 24, 3, 2, 1, 0, 1, 0);
+    run_layer({"depthwise 3x3 s2 INT4 x INT8", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT16, 6, 7, 20, 20, 5, 1, 2, 2, 2, 2);
+    run_layer({"depthwise 5x5 s1 INT8 x INT16", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT16, PREC_INT4, 5, 6, 12, 12, 3, 1, 1, 1, 0, 0);
+    run_layer({"depthwise 3x3 s1 INT16 x INT4", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_MATMUL, PREC_INT8, PREC_INT16, 70, 1, 40, 24, 1, 1, 0, 0, 0, 0);
+    run_layer({"matmul 70x40x24 INT8 x INT16", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT8, 1, 100, 17, 33, 1, 1, 0, 0, 0, 0);
+    run_layer({"matmul 100x17x33 INT16 x INT8", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT4, 7, 70, 3, 5, 7, 1, 0, 0, 0, 0);
+    run_layer({"conv 7x7 1x64 tiles INT8 x INT4", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 20, 5, 8, 10, 3, 1, 1, 1, 0, 0);
+    run_layer({"conv 3x3 16x4 tiles INT16 x INT16", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT16, 30, 6, 16, 8, 1, 2, 0, 0, 0, 0);
+    run_layer({"conv 1x1 s2 16x4 tiles INT4 x INT16", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_DWCONV, PREC_INT4, PREC_INT4, 5, 5, 100, 100, 3, 1, 1, 1, 1, 1);
+    run_layer({"depthwise 3x3 two super-tiles INT4 x INT4", suffix}, 30, 1'b0, cycles);
+
+    // one weight word and one ring row a tile, so weight super-tiles end in quick succession
+    cfg = make_layer(LAYER_DWCONV, PREC_INT16, PREC_INT16, 40, 48, 8, 8, 1, 1, 0, 0, 0, 0);
+    run_layer({"depthwise 1x1 one tile a super-tile INT16 x INT16", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 1, 130, 20, 17, 1, 2, 0, 0, 0, 0);
+    run_layer({"conv 1x1 s2 one row INT8 x INT8", suffix}, 20, 1'b0, cycles);
+
+    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 130, 1, 9, 20, 1, 2, 0, 0, 0, 0);
+    run_layer({"conv 1x1 s2 one column INT16 x INT8", suffix}, 20, 1'b0, cycles);
+  endtask
+
   // SEQUENCE
   initial begin
     int cycles;
@@ -1011,11 +1464,88 @@ module tb_feed;
     pop_q = '0;
     ring_ok_q = 1'b0;
     skip_total = 0;
+    skip_wgt_total = 0;
     tiles_counted = 0;
+    tiles_high_first = 0;
+    super_ends = '{0, 0};
     clear_array();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if (mode_w_perf || high_first_perf) begin
+      longint macs;
+      int     mode_a_dense;
+      int     mode_w_dense;
+      int     mode_w_half;
+      int     merged;
+      int     high_first;
+      real    ratio;
+      drop_chance = 2;
+
+      // MODE W AGAINST MODE A
+      if (mode_w_perf) begin
+        cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 24, 24, 64, 64, 3, 1, 1, 1, 1, 1);
+        macs = longint'(cfg.out_h) * cfg.out_w * cfg.out_c * cfg.in_c * 9;
+        weights_dense = 1;
+        policy = POLICY_MODE_A;
+        run_layer("conv 3x3 24x24x64 to 64 INT8, dense, mode A", 0, 1'b1, mode_a_dense);
+        policy = POLICY_MODE_W;
+        run_layer("same layer in mode W", 0, 1'b1, mode_w_dense);
+        weights_dense = 0;
+        weights_half_zero = 1;
+        run_layer("same layer in mode W, half the weight slices zero", 0, 1'b1, mode_w_half);
+        weights_half_zero = 0;
+        $display("PERF mode_a_dense: %0d cycles, %0.1f%% of 512 MACs a cycle", mode_a_dense,
+                 100.0 * real'(macs) / (real'(mode_a_dense) * 512.0));
+        $display("PERF mode_w_dense: %0d cycles, %0.1f%% of 512 MACs a cycle (target 85%%)",
+                 mode_w_dense, 100.0 * real'(macs) / (real'(mode_w_dense) * 512.0));
+        $display("PERF mode_w_half_zero: %0d cycles, %0.1f%% of mode A dense (target below 100%%)",
+                 mode_w_half, 100.0 * real'(mode_w_half) / real'(mode_a_dense));
+        if (real'(macs) < 0.85 * 512.0 * real'(mode_w_dense)) begin
+          errors++;
+          $error("mode W dense below 85%% of the MAC rate");
+        end
+        if (mode_w_half >= mode_a_dense) begin
+          errors++;
+          $error("mode W with half the weight slices zero not below mode A dense");
+        end
+      end
+
+      // HIGH-FIRST AGAINST MERGED
+      if (high_first_perf) begin
+        cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 8, 8, 32, 32, 3, 1, 1, 1, 1, 1);
+        foreach (margin_policy[m]) begin
+          policy = margin_policy[m];
+          foreach (margin_zero_percent[i]) begin
+            run_layer($sformatf(
+                      "conv 3x3 8x8x32 to 32 INT16 x INT8, %0d%% zero activations, mode %s",
+                      margin_zero_percent[i],
+                      m == 0 ? "A" : "W"
+                      ), margin_zero_percent[i], i == 0, merged);
+            order_policy = ORDER_POLICY_HIGH_FIRST;
+            run_layer("same layer in high-first order", margin_zero_percent[i], i == 0, high_first);
+            order_policy = ORDER_POLICY_MERGED;
+            ratio = real'(high_first) / real'(merged);
+            $display("PERF high_first_int16_int8_%s_zero%0d: %0d cycles against %0d, %0.2f times",
+                     m == 0 ? "a" : "w", margin_zero_percent[i], high_first, merged, ratio);
+            if (ratio > HIGH_FIRST_MARGIN) begin
+              errors++;
+              $error("high-first order above %0.1f times merged order", HIGH_FIRST_MARGIN);
+            end
+          end
+        end
+        policy = POLICY_MONITOR;
+      end
+
+      if (errors == 0 && jnp_sva_pkg::failures == 0) begin
+        $display("TEST PASSED %s", run_name());
+      end else begin
+        $display("TEST FAILED %s: %0d errors, %0d assertion failures", run_name(), errors,
+                 jnp_sva_pkg::failures);
+      end
+      $finish;
+    end
 
     if (perf_mode) begin
       longint macs;
@@ -1028,6 +1558,31 @@ module tb_feed;
           0, 1'b1, cycles);
       macs = longint'(cfg.out_h) * cfg.out_w * cfg.out_c * cfg.in_c * 9;
       utilization = real'(macs) / (real'(cycles) * 512.0);
+      if (!sparse_mode) begin
+        int gated;
+        if (!HOLD_PATCH) begin
+          gate_on_report = 1;
+          run_layer("same layer, each choice after the report of the previous super-tile", 0,
+                    1'b1, gated);
+          gate_on_report = 0;
+          $display("PERF choice_after_report: %0d cycles against %0d, %0.1f%% more", gated,
+                   cycles, 100.0 * real'(gated - cycles) / real'(cycles));
+        end
+        policy = POLICY_MODE_W;
+        run_layer("same layer in mode W", 0, 1'b1, gated);
+        policy = POLICY_MONITOR;
+        $display("PERF mode_w_dense: %0d cycles, %0.1f%% of 512 MACs a cycle", gated,
+                 100.0 * real'(macs) / (real'(gated) * 512.0));
+        order_policy = ORDER_POLICY_HIGH_FIRST;
+        run_layer("same layer in high-first order", 0, 1'b1, gated);
+        order_policy = ORDER_POLICY_MERGED;
+        $display("PERF high_first_dense: %0d cycles, %0.1f%% of 512 MACs a cycle", gated,
+                 100.0 * real'(macs) / (real'(gated) * 512.0));
+        cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 24, 24, 64, 64, 1, 1, 0, 0, 0, 0);
+        run_layer("conv 1x1 24x24x64 to 64 INT8, dense", 0, 1'b1, gated);
+        $display("PERF conv1x1_dense: %0d cycles, %0.1f%% of 512 MACs a cycle", gated,
+                 100.0 * real'(longint'(24 * 24 * 64 * 64)) / (real'(gated) * 512.0));
+      end
       if (sparse_mode) begin
         $display("%0d cycles, %0.1f%% of the dense count of %0d (target at most 65%%)", cycles,
                  100.0 * real'(cycles) / real'(macs / 512), macs / 512);
@@ -1044,71 +1599,41 @@ module tb_feed;
         end
       end
       if (errors == 0 && jnp_sva_pkg::failures == 0) begin
-        $display("TEST PASSED %s", sparse_mode ? "feed_sparse" : "feed_perf");
+        $display("TEST PASSED %s", run_name());
       end else begin
-        $display("TEST FAILED %s: %0d errors, %0d assertion failures",
-                 sparse_mode ? "feed_sparse" : "feed_perf", errors, jnp_sva_pkg::failures);
+        $display("TEST FAILED %s: %0d errors, %0d assertion failures", run_name(), errors,
+                 jnp_sva_pkg::failures);
       end
       $finish;
     end
 
-    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 20, 3, 1, 1, 1, 1, 1);
-    run_layer("conv 3x3 s1 INT8 x INT8", 20, 1'b0, cycles);
-
-    // Weights without a zero digit give a nonzero fraction of exactly one.
-    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 32, 32, 3, 1, 1, 1, 1, 1);
-    weights_dense = 1;
-    run_layer("conv 3x3 s1 INT8 x INT8, weights without zero digits", 20, 1'b0, cycles);
-    weights_dense = 0;
-
-    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT8, 11, 13, 12, 40, 5, 2, 2, 1, 1, 2);
-    run_layer("conv 5x5 s2 INT4 x INT8", 30, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT4, 9, 9, 10, 9, 7, 2, 3, 3, 3, 3);
-    run_layer("conv 7x7 s2 INT16 x INT4", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 6, 20, 33, 70, 3, 1, 0, 0, 0, 0);
-    run_layer("conv 3x3 4x16 tiles INT4 x INT4", 40, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT8, 8, 8, 40, 40, 3, 1, 1, 1, 1, 1);
-    run_layer("depthwise 3x3 s1 INT8 x INT8", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_DWCONV, PREC_INT4, PREC_INT8, 9, 9, 24, 24, 3, 2, 1, 0, 1, 0);
-    run_layer("depthwise 3x3 s2 INT4 x INT8", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT16, 6, 7, 20, 20, 5, 1, 2, 2, 2, 2);
-    run_layer("depthwise 5x5 s1 INT8 x INT16", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_DWCONV, PREC_INT16, PREC_INT4, 5, 6, 12, 12, 3, 1, 1, 1, 0, 0);
-    run_layer("depthwise 3x3 s1 INT16 x INT4", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_MATMUL, PREC_INT8, PREC_INT16, 70, 1, 40, 24, 1, 1, 0, 0, 0, 0);
-    run_layer("matmul 70x40x24 INT8 x INT16", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT8, 1, 100, 17, 33, 1, 1, 0, 0, 0, 0);
-    run_layer("matmul 100x17x33 INT16 x INT8", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT4, 7, 70, 3, 5, 7, 1, 0, 0, 0, 0);
-    run_layer("conv 7x7 1x64 tiles INT8 x INT4", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 20, 5, 8, 10, 3, 1, 1, 1, 0, 0);
-    run_layer("conv 3x3 16x4 tiles INT16 x INT16", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT16, 30, 6, 16, 8, 1, 2, 0, 0, 0, 0);
-    run_layer("conv 1x1 s2 16x4 tiles INT4 x INT16", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_DWCONV, PREC_INT4, PREC_INT4, 5, 5, 100, 100, 3, 1, 1, 1, 1, 1);
-    run_layer("depthwise 3x3 two super-tiles INT4 x INT4", 30, 1'b0, cycles);
-
-    // one weight word and one ring row a tile, so weight super-tiles end in quick succession
-    cfg = make_layer(LAYER_DWCONV, PREC_INT16, PREC_INT16, 40, 48, 8, 8, 1, 1, 0, 0, 0, 0);
-    run_layer("depthwise 1x1 one tile a super-tile INT16 x INT16", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 1, 130, 20, 17, 1, 2, 0, 0, 0, 0);
-    run_layer("conv 1x1 s2 one row INT8 x INT8", 20, 1'b0, cycles);
-
-    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 130, 1, 9, 20, 1, 2, 0, 0, 0, 0);
-    run_layer("conv 1x1 s2 one column INT16 x INT8", 20, 1'b0, cycles);
+    if (mode_w_run) begin
+      policy = POLICY_MODE_W;
+      run_layer_list(" in mode W");
+      policy = POLICY_ALTERNATE;
+      cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 100, 3, 1, 1, 1, 1, 1);
+      run_layer("conv 3x3 s1 INT8 x INT8, modes alternating", 20, 1'b0, cycles);
+      cfg = make_layer(LAYER_MATMUL, PREC_INT4, PREC_INT16, 150, 1, 40, 70, 1, 1, 0, 0, 0, 0);
+      run_layer("matmul 150x40x70 INT4 x INT16, modes alternating", 20, 1'b0, cycles);
+      policy = POLICY_RANDOM;
+      cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1, 1);
+      run_layer("conv 3x3 s2 INT16 x INT8, modes drawn", 20, 1'b0, cycles);
+      cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 20, 20, 70, 70, 3, 1, 1, 0, 2, 1);
+      run_layer("conv 3x3 s1 INT4 x INT4, modes drawn", 30, 1'b0, cycles);
+    end else if (high_first_run) begin
+      order_policy = ORDER_POLICY_HIGH_FIRST;
+      run_layer_list(" in high-first order");
+      policy = POLICY_MODE_W;
+      run_layer_list(" in mode W and high-first order");
+      policy = POLICY_RANDOM;
+      order_policy = ORDER_POLICY_RANDOM;
+      cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1, 1);
+      run_layer("conv 3x3 s2 INT16 x INT8, modes and orders drawn", 20, 1'b0, cycles);
+      cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 20, 20, 40, 70, 3, 1, 1, 0, 2, 1);
+      run_layer("conv 3x3 s1 INT8 x INT16, modes and orders drawn", 30, 1'b0, cycles);
+    end else begin
+      run_layer_list("");
+    end
 
     // flush early and in the middle of a layer, each time followed by a clean layer
     foreach (flush_points[i]) begin
@@ -1118,11 +1643,12 @@ module tb_feed;
                 20, 1'b0, cycles);
     end
 
-    if (errors == 0 && jnp_sva_pkg::failures == 0) $display("TEST PASSED feed");
-    else
-      $display(
-          "TEST FAILED feed: %0d errors, %0d assertion failures", errors, jnp_sva_pkg::failures
-      );
+    if (errors == 0 && jnp_sva_pkg::failures == 0) begin
+      $display("TEST PASSED %s", run_name());
+    end else begin
+      $display("TEST FAILED %s: %0d errors, %0d assertion failures", run_name(), errors,
+               jnp_sva_pkg::failures);
+    end
     $finish;
   end
 

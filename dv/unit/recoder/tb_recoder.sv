@@ -30,6 +30,7 @@ module tb_recoder;
   stim_t expected[$];
   int    errors = 0;
   int    checked = 0;
+  bit    taken = 1'b0;  // word accepted on the last rising edge
 
   function automatic void add_word(input logic [SPAD_WORD_W-1:0] data, input prec_e prec);
     stim_t item;
@@ -159,27 +160,34 @@ module tb_recoder;
       add_word(data, prec_e'($urandom_range(0, 2)));
     end
 
+    // Drive on the falling edge and take handshakes on the rising edge. With the driver, sink and
+    // checker all on the rising edge, Verilator ordered them differently and skewed the queue.
     word_if.valid = 1'b0;
     word_if.data  = '0;
     word_if.prec  = PREC_INT4;
     word_if.meta  = '0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
 
     while (stimuli.size() > 0) begin
-      if ($urandom_range(0, 3) == 0) begin
-        word_if.valid <= 1'b0;
-        @(posedge clk);
-      end else begin
-        word_if.valid <= 1'b1;
-        word_if.data  <= stimuli[0].data;
-        word_if.prec  <= stimuli[0].prec;
-        word_if.meta  <= stimuli[0].meta;
-        @(posedge clk);
-        while (!word_if.ready) @(posedge clk);
-        expected.push_back(stimuli.pop_front());
-        word_if.valid <= 1'b0;
+      @(negedge clk);
+      if (!word_if.valid || taken) begin
+        taken = 1'b0;
+        word_if.valid = stimuli.size() > 0 && $urandom_range(0, 3) != 0;
+        if (word_if.valid) begin
+          word_if.data = stimuli[0].data;
+          word_if.prec = stimuli[0].prec;
+          word_if.meta = stimuli[0].meta;
+        end
       end
+    end
+  end
+
+  // INPUT MONITOR
+  always @(posedge clk) begin
+    if (rst_n && word_if.valid && word_if.ready) begin
+      expected.push_back(stimuli.pop_front());
+      taken = 1'b1;
     end
   end
 
@@ -187,11 +195,12 @@ module tb_recoder;
   initial begin
     slice_if.ready = 1'b0;
     forever begin
-      @(posedge clk);
-      slice_if.ready <= $urandom_range(0, 3) != 0;
+      @(negedge clk);
+      slice_if.ready = $urandom_range(0, 3) != 0;
     end
   end
 
+  // OUTPUT MONITOR
   always @(posedge clk) begin
     if (rst_n && slice_if.valid && slice_if.ready) begin
       if (expected.size() == 0) begin
