@@ -29,8 +29,11 @@ module jnp_acc
     logic [SLOT_W-1:0]                 slot;      // region, PE, upper beat
     logic [DRAIN_LANES-1:0][ACC_W-1:0] values;
     logic                              write;
-    logic                              half1;     // channels 8 to 15 hold valid lanes
+    logic                              half1;     // lanes 8 to 15 hold valid outputs
+    logic [ROTATE_W-1:0]               rotate;
     logic                              tile_end;
+    logic                              combine;   // lower passes added to the stored top pass
+    logic [ERR_ADDR_W-1:0]             err_addr;
   } write_entry_t;
 
   typedef struct packed {
@@ -74,6 +77,10 @@ module jnp_acc
   logic                                                p1_sram;
   logic                                                p1_emit;
   logic                                                p1_tile_end;
+  logic                                                p1_half1;
+  logic         [             ROTATE_W-1:0]            p1_rotate;
+  logic                                                p1_combine;
+  logic         [           ERR_ADDR_W-1:0]            p1_err_addr;
   logic         [               SLOT_W-1:0]            p1_slot;
   out_beat_t                                           p1_beat;
 
@@ -87,8 +94,11 @@ module jnp_acc
   logic                                                write_half;
   logic                                                wr_valid;
   logic                                                wr_grant;
+  logic                                                buffer_wr_valid;
+  logic                                                buffer_wr_grant;
+  logic         [            ACC_ROW_W-1:0]            wr_row;
+  logic         [             ROTATE_W-1:0]            wr_rotate;
   logic         [           HALF_LANES-1:0][ACC_W-1:0] wr_data;
-  logic         [            ACC_ROW_W-1:0]            rd_row;
 
   // REGIONS
   region_rec_t                                         region_in;
@@ -102,8 +112,11 @@ module jnp_acc
 
   // READOUT
   logic                                                rd_active;
-  logic         [               NUM_PE-1:0]            rd_mask;
-  logic                                                rd_upper;
+  logic         [               NUM_PE-1:0]            rd_mask;  // PEs or mode W pixels left
+  logic         [                      1:0]            rd_inner;  // beat of the PE or pixel
+  logic                                                rd_mode_w;
+  logic         [            ACC_BANKS-1:0][ACC_ROW_W-1:0] rd_rows;
+  logic         [             ROTATE_W-1:0]            rd_rotate;
   logic                                                rd_half;
   logic                                                rd_first;
   logic         [             PE_IDX_W-1:0]            rd_pe;
@@ -113,6 +126,10 @@ module jnp_acc
   logic                                                rd_start;
   logic                                                rd_valid;
   logic                                                rd_grant;
+  logic                                                sram_rd_valid;
+  logic                                                sram_rd_grant;
+  logic         [            ACC_BANKS-1:0][ACC_ROW_W-1:0] sram_rd_rows;
+  logic         [             ROTATE_W-1:0]            sram_rd_rotate;
   logic                                                rd_beat_done;
   read_meta_t                                          meta_in;
   logic                                                meta_valid;
@@ -122,6 +139,8 @@ module jnp_acc
 
   // SRAM RETURN
   logic                                                ret_valid;
+  logic                                                ret_tag;  // a combine read
+  logic                                                out_ret_valid;
   logic         [           HALF_LANES-1:0][ACC_W-1:0] ret_data;
   logic                                                ret_high;
   logic         [           HALF_LANES-1:0][ACC_W-1:0] ret_low;
@@ -129,17 +148,39 @@ module jnp_acc
   logic         [                      3:0]            ce_count;
   logic                                                ded_valid;
   logic         [          DED_INDEX_W-1:0]            ded_index;
+  logic         [                      3:0]            ded_extra;
 
   // OUTPUT QUEUE
   logic                                                out_push;
   out_beat_t                                           out_in;
   logic         [          OUT_COUNT_W-1:0]            out_count;
 
+  // COMBINE
+  logic                                                combine_in;
+  logic                                                combine_pop;
+  logic                                                combine_rd_valid;
+  logic                                                combine_rd_grant;
+  logic         [            ACC_ROW_W-1:0]            combine_rd_row;
+  logic         [             ROTATE_W-1:0]            combine_rd_rotate;
+  logic                                                combine_wb_valid;
+  logic                                                combine_wb_grant;
+  logic         [            ACC_ROW_W-1:0]            combine_wb_row;
+  logic         [             ROTATE_W-1:0]            combine_wb_rotate;
+  logic         [           HALF_LANES-1:0][ACC_W-1:0] combine_wb_data;
+  logic                                                combine_commit;
+  logic                                                combine_fail;
+  logic         [           ERR_ADDR_W-1:0]            combine_fail_addr;
+  logic                                                combine_busy;
+
   // RESIDUE AND ERRORS
   logic                                                fail_valid;
   logic         [           ERR_ADDR_W-1:0]            fail_addr;
   logic                                                residue_busy;
+  logic                                                residue_fail;
+  logic         [           ERR_ADDR_W-1:0]            residue_addr;
   logic                                                residue_pending;
+  logic         [           ERR_ADDR_W-1:0]            pending_addr;
+  logic                                                pending_extra;
 
   assign flush = ctl.flush;
 
@@ -149,6 +190,7 @@ module jnp_acc
       .rst_n     (rst_n),
       .flush     (flush),
       .out_base  (ctl.cfg.out_base),
+      .out_h     (ctl.cfg.out_h),
       .out_w     (ctl.cfg.out_w),
       .out_c     (ctl.cfg.out_c),
       .out_prec  (ctl.cfg.out_prec),
@@ -180,9 +222,13 @@ module jnp_acc
   );
 
   // ROUTING
-  // A tile passes straight to the post-processor unless an earlier tile is still in the SRAM or
-  // the output queue is full when its first beat arrives. Then the whole tile goes through the
-  // SRAM.
+  // A mode A tile passes straight to the post-processor unless an earlier tile is still in the
+  // SRAM or the output queue is full when its first beat arrives. Then the whole tile goes
+  // through the SRAM. A mode W tile drains by channel and leaves by pixel, so it is always
+  // transposed in the SRAM. A high-first tile drains twice, its top pass and then its lower
+  // passes, and the second round is added to the first in the SRAM.
+  logic [DRAIN_LANES-1:0] beat_pixels;  // mode W pixels of the beat inside the output
+
   assign meta = beat_meta(
       rec.tile.y0,
       rec.tile.x0,
@@ -190,12 +236,16 @@ module jnp_acc
       rec.tile.c0,
       rec.tile.channels,
       beat.pe,
-      beat.upper,
+      {1'b0, beat.upper},
       ctl.cfg.out_c
   );
-  assign emits = rec.tile.pe_active[beat.pe] && meta.lane_valid != '0;
+  assign beat_pixels = beat.upper ? rec.pixel_mask[PIXELS_W-1:DRAIN_LANES] :
+      rec.pixel_mask[DRAIN_LANES-1:0];
+  assign emits = rec.tile.pe_active[beat.pe] &&
+      (rec.tile.mode_w ? beat_pixels != '0 : meta.lane_valid != '0);
 
-  assign start_sram = region_count != '0 || rd_active || meta_count != '0 || !out_credit;
+  assign start_sram = region_count != '0 || rd_active || meta_count != '0 || !out_credit ||
+      rec.tile.mode_w || rec.tile.high_first;
   assign route_sram = tile_started ? tile_sram : start_sram;
 
   assign out_reserved = CREDIT_W'(out_count) + CREDIT_W'(meta_count) +
@@ -212,7 +262,7 @@ module jnp_acc
     end
   end
 
-  assign rec_pop = beat_pop && beat.tile_last;
+  assign rec_pop = beat_pop && beat.tile_last && !beat.top_pass;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -222,7 +272,7 @@ module jnp_acc
       tile_emitted <= '0;
       region_next  <= '0;
     end else if (beat_pop) begin
-      tile_started <= !beat.tile_last;
+      tile_started <= !(beat.tile_last && !beat.top_pass);
       if (!tile_started) begin
         tile_sram   <= start_sram;
         tile_region <= region_next;
@@ -243,7 +293,12 @@ module jnp_acc
     if (beat_pop) begin
       p1_sram            <= route_sram;
       p1_emit            <= emits;
-      p1_tile_end        <= beat.tile_last;
+      p1_tile_end        <= beat.tile_last && !beat.top_pass;
+      p1_combine         <= rec.tile.high_first && !beat.top_pass;
+      p1_err_addr        <= rec.err_addr;
+      p1_half1           <= rec.tile.mode_w ? beat_pixels[DRAIN_LANES-1:HALF_LANES] != '0 :
+          meta.lane_valid[DRAIN_LANES-1:HALF_LANES] != '0;
+      p1_rotate          <= rec.tile.mode_w ? beat.pe[ROTATE_W-1:0] : '0;
       p1_slot            <= {tile_started ? tile_region : region_next, beat.pe, beat.upper};
       p1_beat            <= meta;
       p1_beat.values     <= beat.values;
@@ -284,8 +339,11 @@ module jnp_acc
     write_in.slot     = p1_slot;
     write_in.values   = p1_beat.values;
     write_in.write    = p1_emit;
-    write_in.half1    = p1_beat.lane_valid[DRAIN_LANES-1:HALF_LANES] != '0;
+    write_in.half1    = p1_half1;
+    write_in.rotate   = p1_rotate;
     write_in.tile_end = p1_tile_end;
+    write_in.combine  = p1_combine;
+    write_in.err_addr = p1_err_addr;
   end
 
   jnp_fifo #(
@@ -304,19 +362,57 @@ module jnp_acc
       .count    (write_count)
   );
 
-  assign wr_valid = write_valid && write_head.write;
-  assign write_pop = write_valid && (!write_head.write ||
-      (wr_grant && (write_half || !write_head.half1)));
-  assign commit = write_pop && write_head.tile_end;
+  // Plain writes wait while a combine is in flight, so that tiles are committed in order.
+  assign combine_in = write_valid && write_head.combine;
+  assign buffer_wr_valid = write_valid && !write_head.combine && write_head.write && !combine_busy;
+  assign write_pop = combine_in ? combine_pop : write_valid && !combine_busy &&
+      (!write_head.write || (buffer_wr_grant && (write_half || !write_head.half1)));
+  assign commit = write_pop && !write_head.combine && write_head.tile_end || combine_commit;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) write_half <= 1'b0;
     else if (write_pop) write_half <= 1'b0;
-    else if (wr_grant) write_half <= 1'b1;
+    else if (buffer_wr_grant) write_half <= 1'b1;
   end
 
+  // COMBINE
+  jnp_acc_combine #(
+      .SLOT_W(SLOT_W)
+  ) u_combine (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .in_valid   (combine_in),
+      .in_write   (write_head.write),
+      .in_slot    (write_head.slot),
+      .in_values  (write_head.values),
+      .in_half1   (write_head.half1),
+      .in_rotate  (write_head.rotate),
+      .in_tile_end(write_head.tile_end),
+      .in_addr    (write_head.err_addr),
+      .in_pop     (combine_pop),
+      .rd_valid   (combine_rd_valid),
+      .rd_grant   (combine_rd_grant),
+      .rd_row     (combine_rd_row),
+      .rd_rotate  (combine_rd_rotate),
+      .ret_valid  (ret_valid && ret_tag),
+      .ret_data   (ret_data),
+      .wb_valid   (combine_wb_valid),
+      .wb_grant   (combine_wb_grant),
+      .wb_row     (combine_wb_row),
+      .wb_rotate  (combine_wb_rotate),
+      .wb_data    (combine_wb_data),
+      .commit     (combine_commit),
+      .fail       (combine_fail),
+      .fail_addr  (combine_fail_addr),
+      .busy       (combine_busy)
+  );
+
   // READOUT
-  // Tiles leave the SRAM in order, and a tile is read only after its last write.
+  // Tiles leave the SRAM in order, and a tile is read only after its last write. A mode A tile
+  // is read by PE and a mode W tile by pixel, each with up to four beats of 16 channels.
+  assign rd_mode_w = region_head.rec.tile.mode_w;
+
   always_comb begin
     rd_pe = '0;
     for (int p = NUM_PE - 1; p >= 0; p--) begin
@@ -331,18 +427,29 @@ module jnp_acc
       region_head.rec.tile.c0,
       region_head.rec.tile.channels,
       rd_pe,
-      rd_upper,
+      rd_inner,
       ctl.cfg.out_c
   );
   assign rd_half1 = rd_meta.lane_valid[DRAIN_LANES-1:HALF_LANES] != '0;
   assign rd_beat_last = (rd_mask & ~(NUM_PE'(1) << rd_pe)) == '0 &&
-      rd_upper == region_head.rec.upper_used;
-  // A tile without active PEs has nothing to read and leaves its record at once.
-  assign rd_start = !rd_active && region_valid && committed != '0 && !(p1_valid && !p1_sram);
+      rd_inner == region_head.rec.inner_last;
+
+  // A tile without active PEs or pixels has nothing to read and leaves its record at once. When
+  // it ends the layer, as the last mode W tiles of a block past the output do, it sends one beat
+  // without valid lanes behind every earlier beat, so that the post-processor sees layer_last.
+  logic [NUM_PE-1:0] rd_start_mask;
+  logic              rd_empty_last;
+  logic              empty_push;
+
+  assign rd_start_mask = rd_mode_w ? NUM_PE'(region_head.rec.pixel_mask) :
+      region_head.rec.tile.pe_active;
+  assign rd_empty_last = rd_start_mask == '0 && region_head.rec.tile.layer_last;
+  assign rd_start = !rd_active && region_valid && committed != '0 && !(p1_valid && !p1_sram) &&
+      (!rd_empty_last || meta_count == '0 && out_credit);
+  assign empty_push = rd_start && rd_empty_last;
   assign rd_valid = rd_active && (rd_half || out_credit);
   assign rd_beat_done = rd_grant && (rd_half || !rd_half1);
-  assign region_pop   = rd_beat_done && rd_beat_last ||
-      rd_start && region_head.rec.tile.pe_active == '0;
+  assign region_pop = rd_beat_done && rd_beat_last || rd_start && rd_start_mask == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -352,19 +459,19 @@ module jnp_acc
     end else begin
       committed <= committed + (REGION_W + 1)'(commit) - (REGION_W + 1)'(region_pop);
       if (rd_start) begin
-        rd_active <= region_head.rec.tile.pe_active != '0;
-        rd_mask   <= region_head.rec.tile.pe_active;
-        rd_upper  <= 1'b0;
+        rd_active <= rd_start_mask != '0;
+        rd_mask   <= rd_start_mask;
+        rd_inner  <= '0;
         rd_half   <= 1'b0;
         rd_first  <= 1'b1;
       end else if (rd_grant) begin
         rd_half <= !rd_beat_done;
         if (rd_beat_done) begin
           rd_first <= 1'b0;
-          if (!rd_upper && region_head.rec.upper_used) begin
-            rd_upper <= 1'b1;
+          if (rd_inner != region_head.rec.inner_last) begin
+            rd_inner <= rd_inner + 1'b1;
           end else begin
-            rd_upper       <= 1'b0;
+            rd_inner       <= '0;
             rd_mask[rd_pe] <= 1'b0;
           end
           if (rd_beat_last) rd_active <= 1'b0;
@@ -399,9 +506,46 @@ module jnp_acc
   );
 
   // ACCUMULATOR SRAM
-  assign wr_data = write_half ? write_head.values[DRAIN_LANES-1:HALF_LANES] :
-      write_head.values[HALF_LANES-1:0];
-  assign rd_row = {region_head.region, rd_pe, rd_upper, rd_half};
+  // Write-backs of a combine own the write port, and readout reads come before combine reads.
+  assign wr_valid = combine_wb_valid || buffer_wr_valid;
+  assign combine_wb_grant = wr_grant && combine_wb_valid;
+  assign buffer_wr_grant = wr_grant && !combine_wb_valid;
+  assign wr_row = combine_wb_valid ? combine_wb_row : {write_head.slot, write_half};
+  assign wr_rotate = combine_wb_valid ? combine_wb_rotate : write_head.rotate;
+
+  always_comb begin
+    if (combine_wb_valid) wr_data = combine_wb_data;
+    else if (write_half) wr_data = write_head.values[DRAIN_LANES-1:HALF_LANES];
+    else wr_data = write_head.values[HALF_LANES-1:0];
+  end
+
+  assign sram_rd_valid = rd_valid || combine_rd_valid;
+  assign rd_grant = sram_rd_grant && rd_valid;
+  assign combine_rd_grant = sram_rd_grant && !rd_valid;
+  assign sram_rd_rows = rd_valid ? rd_rows : {ACC_BANKS{combine_rd_row}};
+  assign sram_rd_rotate = rd_valid ? rd_rotate : combine_rd_rotate;
+  assign out_ret_valid = ret_valid && !ret_tag;
+
+  // READ ROWS
+  // A mode W value of channel p and pixel i sits in bank (i + p) mod 8, so that both the
+  // channel's drain and the pixel's readout touch eight different banks.
+  always_comb begin
+    for (int b = 0; b < ACC_BANKS; b++) begin
+      if (rd_mode_w) begin
+        rd_rows[b] = {
+          region_head.region,
+          rd_inner,
+          rd_half,
+          ROTATE_W'(b) - rd_pe[ROTATE_W-1:0],
+          rd_pe[ROTATE_W+1:ROTATE_W]
+        };
+      end else begin
+        rd_rows[b] = {region_head.region, rd_pe, rd_inner[0], rd_half};
+      end
+    end
+  end
+
+  assign rd_rotate = rd_mode_w ? rd_pe[ROTATE_W-1:0] : '0;
 
   jnp_acc_sram u_sram (
       .clk      (clk),
@@ -409,29 +553,34 @@ module jnp_acc
       .flush    (flush),
       .wr_valid (wr_valid),
       .wr_grant (wr_grant),
-      .wr_row   ({write_head.slot, write_half}),
+      .wr_row   (wr_row),
+      .wr_rotate(wr_rotate),
       .wr_data  (wr_data),
-      .rd_valid (rd_valid),
-      .rd_grant (rd_grant),
-      .rd_row   (rd_row),
+      .rd_valid (sram_rd_valid),
+      .rd_grant (sram_rd_grant),
+      .rd_rows  (sram_rd_rows),
+      .rd_rotate(sram_rd_rotate),
+      .rd_tag   (!rd_valid),
       .ret_valid(ret_valid),
+      .ret_tag  (ret_tag),
       .ret_data (ret_data),
       .ce_count (ce_count),
       .ded_valid(ded_valid),
       .ded_index(ded_index),
+      .ded_extra(ded_extra),
       .busy     (sram_busy)
   );
 
   // READ ASSEMBLY
-  assign meta_pop = ret_valid && meta_valid && (ret_high || !meta_head.half1);
+  assign meta_pop = out_ret_valid && meta_valid && (ret_high || !meta_head.half1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) ret_high <= 1'b0;
-    else if (ret_valid) ret_high <= !meta_pop;
+    else if (out_ret_valid) ret_high <= !meta_pop;
   end
 
   always_ff @(posedge clk) begin
-    if (ret_valid && !ret_high) ret_low <= ret_data;
+    if (out_ret_valid && !ret_high) ret_low <= ret_data;
   end
 
   // OUTPUT QUEUE
@@ -443,6 +592,13 @@ module jnp_acc
       out_in   = meta_head.beat;
       if (meta_head.half1) out_in.values = {ret_data, ret_low};
       else out_in.values = {(HALF_LANES * ACC_W)'(0), ret_data};
+    end else if (empty_push) begin
+      out_push              = 1'b1;
+      out_in                = rd_meta;
+      out_in.lane_valid     = '0;
+      out_in.tile_first     = 1'b1;
+      out_in.tile_last      = 1'b1;
+      out_in.layer_last     = 1'b1;
     end else if (p1_valid && !p1_sram && p1_emit) begin
       out_push = 1'b1;
     end
@@ -475,7 +631,7 @@ module jnp_acc
       .in_lane   (beat.lane_res),
       .in_wrap   (beat.wrap_res),
       .in_fault  (beat.res_fault),
-      .in_last   (beat.tile_last),
+      .in_last   (beat.tile_last && !beat.top_pass),
       .in_addr   (rec.err_addr),
       .fail_valid(fail_valid),
       .fail_addr (fail_addr),
@@ -483,27 +639,44 @@ module jnp_acc
   );
 
   // ERROR REPORT
-  assign err.extra = '0;
-
   // A double-bit error wins a cycle shared with a residue failure, which follows one cycle later.
+  // The tile check comes before the combine check when both fail together.
+  assign residue_fail = fail_valid || combine_fail;
+  assign residue_addr = fail_valid ? fail_addr : combine_fail_addr;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       err.valid       <= 1'b0;
       err.code        <= ERR_NONE;
       err.addr        <= '0;
+      err.extra       <= '0;
       residue_pending <= 1'b0;
+      pending_extra   <= 1'b0;
     end else begin
-      err.valid <= ded_valid || fail_valid || residue_pending;
+      err.valid <= ded_valid || residue_fail || residue_pending;
       if (ded_valid) begin
-        err.code        <= ERR_ACC_DED;
-        err.addr        <= AXI_ADDR_W'(ded_index);
-        residue_pending <= residue_pending || fail_valid;
-      end else if (fail_valid || residue_pending) begin
+        err.code  <= ERR_ACC_DED;
+        err.addr  <= AXI_ADDR_W'(ded_index);
+        err.extra <= ded_extra;
+        if (residue_fail && !residue_pending) begin
+          residue_pending <= 1'b1;
+          pending_extra   <= fail_valid && combine_fail;
+        end
+      end else if (residue_pending) begin
         err.code        <= ERR_RESIDUE;
-        err.addr        <= AXI_ADDR_W'(fail_addr);
+        err.addr        <= AXI_ADDR_W'(pending_addr);
+        err.extra       <= 4'(pending_extra) + 4'(residue_fail) + 4'(fail_valid && combine_fail);
         residue_pending <= 1'b0;
+      end else if (residue_fail) begin
+        err.code  <= ERR_RESIDUE;
+        err.addr  <= AXI_ADDR_W'(residue_addr);
+        err.extra <= 4'(fail_valid && combine_fail);
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ded_valid && residue_fail && !residue_pending) pending_addr <= residue_addr;
   end
 
   // COUNTERS
@@ -517,7 +690,7 @@ module jnp_acc
   // IDLE
   assign ctl.acc_idle = !intake_busy && beat_count == '0 && !tile_started && !p1_valid &&
       write_count == '0 && region_count == '0 && !rd_active && meta_count == '0 && !sram_busy &&
-      out_count == '0 && !residue_busy && !err.valid && !residue_pending;
+      out_count == '0 && !residue_busy && !err.valid && !residue_pending && !combine_busy;
 
   // BACKDOOR
 `ifndef SYNTHESIS
@@ -527,5 +700,4 @@ module jnp_acc
   endtask
 `endif
 `endif
-
 endmodule

@@ -9,6 +9,7 @@ module jnp_acc_intake
     input logic                    rst_n,
     input logic                    flush,
     input logic  [SPAD_ADDR_W-1:0] out_base,
+    input logic  [      DIM_W-1:0] out_h,
     input logic  [      DIM_W-1:0] out_w,
     input logic  [      DIM_W-1:0] out_c,
     input prec_e                   out_prec,
@@ -39,12 +40,19 @@ module jnp_acc_intake
   logic      [        31:0] t1_row_start;
   logic                     t1_upper_used;
   logic      [ BEATS_W-1:0] t1_beats;
+  logic      [     DIM_W:0] t1_rows_left;
+  logic      [     DIM_W:0] t1_cols_left;
+  logic      [     DIM_W:0] t1_channels_left;
   tile_t                    t2_tile;
   logic                     t2_upper_used;
   logic      [ BEATS_W-1:0] t2_beats;
   logic      [   DIM_W-1:0] t2_pixel;
+  logic      [PIXELS_W-1:0] t2_pixel_mask;
+  logic      [         1:0] t2_inner_last;
   tile_t                    t3_tile;
   logic                     t3_upper_used;
+  logic      [PIXELS_W-1:0] t3_pixel_mask;
+  logic      [         1:0] t3_inner_last;
   logic      [ BEATS_W-1:0] t3_beats;
   logic      [        31:0] t3_pixel_words;
   tile_rec_t                t4_rec;
@@ -90,7 +98,31 @@ module jnp_acc_intake
       t1_upper_used <= wide && tile.channels > 7'(DRAIN_LANES) &&
           {1'b0, tile.c0} + (DIM_W + 1)'(DRAIN_LANES) < {1'b0, out_c};
       t1_beats <= BEATS_W'($countones(tile.pe_active));
+      t1_rows_left <= {1'b0, out_h} - {1'b0, tile.y0};
+      t1_cols_left <= {1'b0, out_w} - {1'b0, tile.x0};
+      t1_channels_left <= {1'b0, out_c} - {1'b0, tile.c0};
     end
+  end
+
+  // MODE W PIXELS AND CHANNEL GROUPS
+  // Lane i of a mode W tile is pixel (y0 + i >> width_log2, x0 + i mod width). The tiles of a
+  // block that lie wholly past the output are issued too, so a negative distance masks every lane.
+  logic [DIM_W:0] t1_channels_valid;
+  logic [DIM_W:0] t1_column_mask;
+  logic           t1_inside;
+
+  assign t1_channels_valid = (DIM_W + 1)'(t1_tile.channels) < t1_channels_left ?
+      (DIM_W + 1)'(t1_tile.channels) : t1_channels_left;
+  assign t1_column_mask = ~((DIM_W + 1)'('1) << t1_tile.width_log2);
+  assign t1_inside = !t1_rows_left[DIM_W] && !t1_cols_left[DIM_W];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < PIXELS_W; i++) begin
+      t2_pixel_mask[i] <= t1_inside && 7'(i) < t1_tile.pixels &&
+          ((DIM_W + 1)'(i) >> t1_tile.width_log2) < t1_rows_left &&
+          ((DIM_W + 1)'(i) & t1_column_mask) < t1_cols_left;
+    end
+    t2_inner_last <= t1_tile.mode_w ? 2'((t1_channels_valid - 1'b1) >> 4) : {1'b0, t1_upper_used};
   end
 
   // PIXEL INDEX
@@ -106,6 +138,8 @@ module jnp_acc_intake
     t3_tile        <= t2_tile;
     t3_upper_used  <= t2_upper_used;
     t3_beats       <= t2_beats;
+    t3_pixel_mask  <= t2_pixel_mask;
+    t3_inner_last  <= t2_inner_last;
     t3_pixel_words <= 32'(t2_pixel) * 32'(out_words);
   end
 
@@ -114,6 +148,8 @@ module jnp_acc_intake
     t4_rec.tile       <= t3_tile;
     t4_rec.upper_used <= t3_upper_used;
     t4_rec.out_beats  <= t3_beats;
+    t4_rec.pixel_mask <= t3_pixel_mask;
+    t4_rec.inner_last <= t3_inner_last;
     t4_rec.err_addr   <= '0;
     t4_word           <= t3_pixel_words + (32'(t3_tile.c0) >> elem_lg);
   end

@@ -8,27 +8,25 @@ package jnp_acc_pkg;
   localparam int ACC_ROW_W = $clog2(ACC_ROWS);
   localparam int BEATS_W = PE_IDX_W + 2;  // up to two beats per PE
   localparam int ERR_ADDR_W = 32;
+  localparam int PIXELS_W = 32;  // pixels of a mode W tile at most
+  localparam int ROTATE_W = $clog2(HALF_LANES);
 
   // tile descriptor with what the unit derives from it on intake
   typedef struct packed {
     tile_t                 tile;
     logic                  upper_used;  // PEs drain a second beat with valid channels
+    logic [PIXELS_W-1:0]   pixel_mask;  // mode W: pixels inside the output
+    logic [1:0]            inner_last;  // last beat of a PE (mode A) or pixel (mode W)
     logic [BEATS_W-1:0]    out_beats;   // output beats of the tile
     logic [ERR_ADDR_W-1:0] err_addr;    // output word of the tile's first output
   } tile_rec_t;
 
-  // SRAM row of one half beat: region, PE, upper beat, half
-  function automatic logic [ACC_ROW_W-1:0] slot_row(input logic [REGION_W-1:0] region,
-                                                    input logic [PE_IDX_W-1:0] pe,
-                                                    input logic upper, input logic half);
-    return {region, pe, upper, half};
-  endfunction
-
-  // Position and channel validity of the output beat of PE pe, without values.
+  // Position and channel validity of one output beat, without values. The pixel is PE pe of a
+  // mode A tile or lane pe of a mode W tile, and the beat holds channel group 16 x group.
   function automatic out_beat_t beat_meta(input logic [DIM_W-1:0] y0, input logic [DIM_W-1:0] x0,
                                           input logic [2:0] width_log2, input logic [DIM_W-1:0] c0,
                                           input logic [6:0] channels, input logic [PE_IDX_W-1:0] pe,
-                                          input logic upper, input logic [DIM_W-1:0] out_c);
+                                          input logic [1:0] group, input logic [DIM_W-1:0] out_c);
     out_beat_t             beat;
     logic      [DIM_W-1:0] column_mask;
     logic      [  DIM_W:0] channel;
@@ -36,10 +34,10 @@ package jnp_acc_pkg;
     column_mask = ~(DIM_W'('1) << width_log2);
     beat.y = y0 + (DIM_W'(pe) >> width_log2);
     beat.x = x0 + (DIM_W'(pe) & column_mask);
-    beat.c0 = c0 + (upper ? DIM_W'(DRAIN_LANES) : '0);
+    beat.c0 = c0 + DIM_W'({group, 4'd0});
     for (int j = 0; j < DRAIN_LANES; j++) begin
       channel = {1'b0, beat.c0} + (DIM_W + 1)'(j);
-      beat.lane_valid[j] = 7'({upper, 4'(j)}) < channels && channel < {1'b0, out_c};
+      beat.lane_valid[j] = 7'({group, 4'(j)}) < channels && channel < {1'b0, out_c};
     end
     return beat;
   endfunction

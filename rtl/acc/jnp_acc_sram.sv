@@ -11,33 +11,42 @@ module jnp_acc_sram
     input  logic                             wr_valid,
     output logic                             wr_grant,
     input  logic [ ACC_ROW_W-1:0]            wr_row,
+    input  logic [  ROTATE_W-1:0]            wr_rotate,  // lane l goes to bank l + rotate
     input  logic [HALF_LANES-1:0][ACC_W-1:0] wr_data,
 
     // READ PORT, data returns three cycles after the grant
     input  logic                             rd_valid,
     output logic                             rd_grant,
-    input  logic [ ACC_ROW_W-1:0]            rd_row,
+    input  logic [ACC_BANKS-1:0][ACC_ROW_W-1:0] rd_rows,  // own row per bank
+    input  logic [  ROTATE_W-1:0]            rd_rotate,  // lane l comes from bank l + rotate
+    input  logic                             rd_tag,     // returned with the data
     output logic                             ret_valid,
+    output logic                             ret_tag,
     output logic [HALF_LANES-1:0][ACC_W-1:0] ret_data,
 
     // ERROR EVENTS
     output logic [                            3:0] ce_count,
     output logic                                   ded_valid,
     output logic [ACC_ROW_W+$clog2(ACC_BANKS)-1:0] ded_index,
+    output logic [                            3:0] ded_extra,  // further failing banks
     output logic                                   busy
 );
 
   localparam int BANK_W = $clog2(ACC_BANKS);
 
   logic                                 prefer_read;
-  logic [ACC_ROW_W-1:0]                 bank_addr;
+  logic [ACC_BANKS-1:0][ ACC_ROW_W-1:0] bank_addr;
   logic [ACC_BANKS-1:0][ACC_CODE_W-1:0] bank_rdata;
 
   // READ PIPELINE
   logic                                 r1_valid;
-  logic [ACC_ROW_W-1:0]                 r1_row;
+  logic [ACC_BANKS-1:0][ ACC_ROW_W-1:0] r1_rows;
+  logic [  ROTATE_W-1:0]                r1_rotate;
+  logic                                 r1_tag;
   logic                                 r2_valid;
-  logic [ACC_ROW_W-1:0]                 r2_row;
+  logic [ACC_BANKS-1:0][ ACC_ROW_W-1:0] r2_rows;
+  logic [  ROTATE_W-1:0]                r2_rotate;
+  logic                                 r2_tag;
   logic [ACC_BANKS-1:0][ACC_CODE_W-1:0] r2_code;
   logic [ACC_BANKS-1:0][     ACC_W-1:0] decoded;
   logic [ACC_BANKS-1:0]                 corrected;
@@ -45,11 +54,10 @@ module jnp_acc_sram
   logic [   BANK_W-1:0]                 ded_bank;
 
   // ARBITRATION
-  // Every bank does the same access, so a cycle is either one write or one read of a half beat.
-  // Reads and writes alternate when both wait.
-  assign wr_grant  = wr_valid && (!rd_valid || !prefer_read);
-  assign rd_grant  = rd_valid && !wr_grant;
-  assign bank_addr = wr_grant ? wr_row : rd_row;
+  // Every bank does the same kind of access, so a cycle is either one write or one read of a
+  // half beat. Reads and writes alternate when both wait.
+  assign wr_grant = wr_valid && (!rd_valid || !prefer_read);
+  assign rd_grant = rd_valid && !wr_grant;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) prefer_read <= 1'b0;
@@ -59,9 +67,13 @@ module jnp_acc_sram
   // BANKS
   for (genvar b = 0; b < ACC_BANKS; b++) begin : g_bank
     logic [ACC_CODE_W-1:0] code;
+    logic [     ACC_W-1:0] data;
+
+    assign data = wr_data[ROTATE_W'(b)-wr_rotate];
+    assign bank_addr[b] = wr_grant ? wr_row : rd_rows[b];
 
     jnp_secded39_enc u_enc (
-        .data  (wr_data[b]),
+        .data  (data),
         .poison(1'b0),
         .code  (code)
     );
@@ -73,7 +85,7 @@ module jnp_acc_sram
         .clk  (clk),
         .en   (wr_grant || rd_grant),
         .we   (wr_grant),
-        .addr (bank_addr),
+        .addr (bank_addr[b]),
         .wdata(code),
         .rdata(bank_rdata[b])
     );
@@ -95,28 +107,37 @@ module jnp_acc_sram
       ret_valid <= 1'b0;
       ce_count  <= '0;
       ded_valid <= 1'b0;
+      ded_extra <= '0;
     end else begin
       r1_valid  <= rd_grant;
       r2_valid  <= r1_valid;
       ret_valid <= r2_valid;
       ce_count  <= r2_valid ? 4'($countones(corrected & ~uncorrectable)) : '0;
       ded_valid <= r2_valid && uncorrectable != '0;
+      ded_extra <= r2_valid && uncorrectable != '0 ? 4'($countones(uncorrectable)) - 1'b1 : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_grant) r1_row <= rd_row;
+    if (rd_grant) begin
+      r1_rows   <= rd_rows;
+      r1_rotate <= rd_rotate;
+      r1_tag    <= rd_tag;
+    end
     if (r1_valid) begin
-      r2_row  <= r1_row;
-      r2_code <= bank_rdata;
+      r2_rows   <= r1_rows;
+      r2_rotate <= r1_rotate;
+      r2_tag    <= r1_tag;
+      r2_code   <= bank_rdata;
     end
     if (r2_valid) begin
-      ret_data  <= decoded;
-      ded_index <= {ded_bank, r2_row};
+      for (int l = 0; l < HALF_LANES; l++) ret_data[l] <= decoded[ROTATE_W'(l)+r2_rotate];
+      ded_index <= {ded_bank, r2_rows[ded_bank]};
+      ret_tag   <= r2_tag;
     end
   end
 
-  // The lowest failing bank of a half beat is reported, and the job ends with the first one anyway.
+  // The lowest failing bank of a half beat is reported and the others are counted.
   always_comb begin
     ded_bank = '0;
     for (int b = ACC_BANKS - 1; b >= 0; b--) begin

@@ -3,7 +3,10 @@ module jnp_monitor
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
   import jnp_monitor_pkg::*;
-(
+#(
+    parameter bit MODE_W_BUILT     = 1'b0,
+    parameter bit HIGH_FIRST_BUILT = 1'b0
+) (
     input logic                 clk,
     input logic                 rst_n,
           jnp_ctl_if.monitor    ctl,
@@ -25,72 +28,145 @@ module jnp_monitor
   assign clear = flush || ctl.start;
 
   // LAYER FACTORS
-  // Dense cycles of a super-tile are its ring rows times the activation slices per
-  // element. A weight word shared by several blocks is counted once per block.
-  logic             depthwise;
-  logic [      2:0] act_log2;
-  logic [      2:0] wgt_log2;
-  logic [      2:0] split_log2;
-  logic [      2:0] act_slices_log2;
-  logic [DIM_W-1:0] group;  // output channels of an array tile
+  // The dense cycles of a super-tile are 32 x T x B x K, or T x K x 32/E for depthwise layers,
+  // with T the array tiles of its channels, B the input-channel blocks and K the taps. B x K is
+  // formed once per layer, a bit a cycle, and T is applied per super-tile.
+  localparam int BASE_W = COUNT_W;
+  localparam int TAPS_W = 8;
+
+  logic                depthwise;
+  logic [         2:0] act_log2;
+  logic [         2:0] wgt_log2;
+  logic [         2:0] group_log2;  // output channels of an array tile
+  logic [         2:0] dense_log2;
+  logic [   DIM_W-1:0] blocks;
+  logic [  TAPS_W-1:0] taps;
+  logic [  BASE_W-1:0] base;  // B x K
+  logic [         3:0] base_step;
+  logic                base_done;
 
   always_comb begin
     depthwise  = ctl.cfg.layer_type == LAYER_DWCONV;
     act_log2   = elems_log2(ctl.cfg.act_prec);
     wgt_log2   = elems_log2(ctl.cfg.wgt_prec);
-    split_log2 = wgt_log2 > act_log2 ? wgt_log2 - act_log2 : '0;
+    group_log2 = wgt_log2;
+    dense_log2 = 3'd5;
+    blocks     = DIM_W'(({1'b0, ctl.cfg.in_c} + (DIM_W + 1)'((1 << act_log2) - 1)) >> act_log2);
     if (depthwise) begin
-      act_log2   = act_log2 < wgt_log2 ? act_log2 : wgt_log2;
-      split_log2 = '0;
+      group_log2 = act_log2 < wgt_log2 ? act_log2 : wgt_log2;
+      dense_log2 = 3'd5 - group_log2;
+      blocks     = DIM_W'(1);
     end
-    act_slices_log2 = 3'd5 - act_log2;
   end
 
   always_ff @(posedge clk) begin
-    group <= DIM_W'(1) << (depthwise ? act_log2 : wgt_log2);
+    taps <= TAPS_W'(ctl.cfg.kernel_h) * TAPS_W'(ctl.cfg.kernel_w);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.start) begin
+      base      <= '0;
+      base_step <= '0;
+      base_done <= 1'b0;
+    end else if (!base_done) begin
+      if (taps[base_step[2:0]]) base <= base + (BASE_W'(blocks) << base_step[2:0]);
+      base_step <= base_step + 1'b1;
+      base_done <= base_step == 4'(TAPS_W - 1);
+    end
   end
 
   // COUNTS PER SUPER-TILE
-  tally_t act_head;
-  tally_t wgt_head;
-  logic   act_head_valid;
-  logic   wgt_head_valid;
-  logic   act_pop;
-  logic   wgt_pop;
+  // The word port carries the streamed operand and the row port the broadcast one, so the
+  // operand bit of a super-tile's words tells which tally holds the activations. Only the
+  // first pass of a high-first super-tile is counted, because the later passes send the same
+  // words again.
+  tally_t             word_head;
+  tally_t             row_head;
+  logic [COUNT_W-1:0] act_words;
+  logic [COUNT_W-1:0] act_zeros;
+  logic [COUNT_W-1:0] wgt_words;
+  logic [COUNT_W-1:0] wgt_zeros;
+  logic               word_head_valid;
+  logic               row_head_valid;
+  logic               heads_pop;
+  logic               word_first_pass;
+  logic               row_first_pass;
 
-  jnp_monitor_tally u_act_tally (
+  // The streamed operand is the word port's own and the other one on the row port.
+  function automatic logic first_pass(input logic high_first, input logic [1:0] position,
+                                      input logic streamed_weights,
+                                      input logic [2:0] act_elems_log2,
+                                      input logic [2:0] wgt_elems_log2);
+    return !high_first ||
+        position == top_position(streamed_weights ? wgt_elems_log2 : act_elems_log2);
+  endfunction
+
+  assign word_first_pass = first_pass(
+      word_mon.meta.high_first,
+      word_mon.meta.position,
+      word_mon.meta.operand,
+      act_log2,
+      wgt_log2
+  );
+  assign row_first_pass = first_pass(
+      row_mon.meta.high_first,
+      row_mon.meta.position,
+      !row_mon.meta.operand,
+      act_log2,
+      wgt_log2
+  );
+
+  jnp_monitor_tally u_word_tally (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
       .take      (word_mon.valid && word_mon.ready),
+      .count     (word_first_pass),
+      .operand   (word_mon.meta.operand),
       .zero_map  (word_mon.word.zero_map),
-      .tile_end  (word_mon.meta.last && word_mon.meta.tag[TAG_TILE_END]),
-      .group     (group),
-      .channels  (ctl.cfg.out_c),
-      .head_valid(act_head_valid),
-      .head_pop  (act_pop),
-      .head      (act_head)
+      .super_end (word_mon.meta.super_end),
+      .head_valid(word_head_valid),
+      .head_pop  (heads_pop),
+      .head      (word_head)
   );
 
-  jnp_monitor_tally u_wgt_tally (
+  jnp_monitor_tally u_row_tally (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
       .take      (row_mon.valid && row_mon.ready),
+      .count     (row_first_pass),
+      .operand   (row_mon.meta.operand),
       .zero_map  (row_mon.word.zero_map),
-      .tile_end  (row_mon.meta.last && row_mon.meta.tag[TAG_TILE_END]),
-      .group     (group),
-      .channels  (ctl.cfg.out_c),
-      .head_valid(wgt_head_valid),
-      .head_pop  (wgt_pop),
-      .head      (wgt_head)
+      .super_end (row_mon.meta.super_end),
+      .head_valid(row_head_valid),
+      .head_pop  (heads_pop),
+      .head      (row_head)
   );
+
+  assign act_words = word_head.operand ? row_head.words : word_head.words;
+  assign act_zeros = word_head.operand ? row_head.zeros : word_head.zeros;
+  assign wgt_words = word_head.operand ? word_head.words : row_head.words;
+  assign wgt_zeros = word_head.operand ? word_head.zeros : row_head.zeros;
+
+  // CHANNELS OF THE SUPER-TILE
+  // Super-tiles step through 64 channels at a time, innermost, so the range of the one being
+  // estimated follows from a count that wraps at OUT_C.
+  logic [DIM_W-1:0] chunk;
+  logic [  DIM_W:0] chunk_left;
+  logic [      6:0] chunk_channels;
+  logic [      7:0] chunk_tiles;  // eight bits, so that every step of the multiply reads a bit
+
+  assign chunk_left = {1'b0, ctl.cfg.out_c} - {1'b0, chunk};
+  assign chunk_channels = chunk_left >= (DIM_W + 1)'(NUM_PE) ? 7'(NUM_PE) : 7'(chunk_left);
+  assign chunk_tiles = (8'(chunk_channels) + (8'(1) << group_log2) - 1'b1) >> group_log2;
 
   // ESTIMATES
   // Each mode's estimate is the dense cycle count scaled by the nonzero fraction of the
   // operand it skips. One divider and one multiplier are shared, a bit a cycle.
   typedef enum logic [2:0] {
     EST_IDLE,
+    EST_DENSE,
     EST_LOAD,
     EST_NORMALIZE,
     EST_DIVIDE,
@@ -116,11 +192,10 @@ module jnp_monitor
   // They stay queued until both estimates are stored.
   logic pair_waiting;
 
-  assign pair_waiting = act_head_valid && wgt_head_valid;
-  assign estimate_start = state == EST_IDLE && pair_waiting;
+  assign pair_waiting = word_head_valid && row_head_valid;
+  assign estimate_start = state == EST_IDLE && pair_waiting && base_done;
   assign estimate_end = state == EST_STORE && second;
-  assign act_pop = estimate_end;
-  assign wgt_pop = estimate_end;
+  assign heads_pop = estimate_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -128,7 +203,8 @@ module jnp_monitor
       second <= 1'b0;
     end else begin
       case (state)
-        EST_IDLE: if (estimate_start) state <= EST_LOAD;
+        EST_IDLE: if (estimate_start) state <= EST_DENSE;
+        EST_DENSE: if (step == 4'd6) state <= EST_LOAD;
         EST_LOAD: state <= EST_NORMALIZE;
         EST_NORMALIZE: if (denominator < (COUNT_W + 6)'(1 << DEN_W)) state <= EST_DIVIDE;
         EST_DIVIDE: if (step == '0) state <= EST_SCALE;
@@ -145,12 +221,17 @@ module jnp_monitor
   always_ff @(posedge clk) begin
     case (state)
       EST_IDLE: begin
-        dense <= (wgt_head.words >> split_log2) << act_slices_log2;
+        dense <= '0;
+        step  <= '0;
+      end
+      EST_DENSE: begin
+        if (chunk_tiles[step[2:0]]) dense <= dense + ((base << dense_log2) << step[2:0]);
+        step <= step + 1'b1;
       end
       EST_LOAD: begin
-        denominator <= (COUNT_W + 6)'(second ? wgt_head.words : act_head.words) << 5;
-        numerator <= ((COUNT_W + 6)'(second ? wgt_head.words : act_head.words) << 5)
-            - (COUNT_W + 6)'(second ? wgt_head.zeros : act_head.zeros);
+        denominator <= (COUNT_W + 6)'(second ? wgt_words : act_words) << 5;
+        numerator <= ((COUNT_W + 6)'(second ? wgt_words : act_words) << 5)
+            - (COUNT_W + 6)'(second ? wgt_zeros : act_zeros);
       end
       EST_NORMALIZE: begin
         if (denominator >= (COUNT_W + 6)'(1 << DEN_W)) begin
@@ -189,6 +270,12 @@ module jnp_monitor
     endcase
   end
 
+  // NEXT CHANNEL RANGE
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) chunk <= '0;
+    else if (estimate_end) chunk <= chunk_left <= (DIM_W + 1)'(NUM_PE) ? '0 : chunk + DIM_W'(NUM_PE);
+  end
+
   // REPORT
   logic               report;
   logic [INDEX_W-1:0] report_index;
@@ -209,8 +296,8 @@ module jnp_monitor
   always_ff @(posedge clk) begin
     if (estimate_end) begin
       report_index <= next_index;
-      report_zeros_act <= act_head.zeros;
-      report_zeros_wgt <= wgt_head.zeros;
+      report_zeros_act <= act_zeros;
+      report_zeros_wgt <= wgt_zeros;
     end
   end
 
@@ -222,21 +309,44 @@ module jnp_monitor
   assign stats.monitor_estimate_w = estimate_wgt;
 
   // CHOICE
-  // One choice is offered per super-tile, again after the sequencer ends the previous one.
-  // Only mode A in merged order is built, so every super-tile, the first one of a layer
-  // included, runs as mode A.
+  logic [COUNT_W-1:0] report_dense;
+  logic               choice_busy;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) choice.valid <= 1'b0;
-    else if (ctl.start || choice.super_tile_end) choice.valid <= 1'b1;
-    else if (choice.ready) choice.valid <= 1'b0;
+    if (estimate_end) report_dense <= dense;
   end
 
-  assign choice.mode_w = 1'b0;
-  assign choice.high_first = 1'b0;
+  jnp_monitor_choice #(
+      .MODE_W_BUILT    (MODE_W_BUILT),
+      .HIGH_FIRST_BUILT(HIGH_FIRST_BUILT)
+  ) u_choice (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .start         (ctl.start),
+      .depthwise     (depthwise),
+      .skip_mode     (ctl.cfg.skip_mode),
+      .slice_order   (ctl.cfg.slice_order),
+      .spec_en       (ctl.cfg.spec_en),
+      .act_prec      (ctl.cfg.act_prec),
+      .wgt_prec      (ctl.cfg.wgt_prec),
+      .margin        (csr.monitor_margin),
+      .threshold     (csr.monitor_threshold),
+      .report        (report),
+      .estimate_act  (estimate_act),
+      .estimate_wgt  (estimate_wgt),
+      .dense         (report_dense),
+      .super_tile_end(choice.super_tile_end),
+      .ready         (choice.ready),
+      .valid         (choice.valid),
+      .mode_w        (choice.mode_w),
+      .high_first    (choice.high_first),
+      .busy          (choice_busy)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) ctl.monitor_idle <= 1'b1;
-    else ctl.monitor_idle <= state == EST_IDLE && !pair_waiting && !ctl.start;
+    else ctl.monitor_idle <= state == EST_IDLE && !pair_waiting && !choice_busy && !ctl.start;
   end
 
 endmodule

@@ -6,6 +6,7 @@ package jnp_monitor_pkg;
   localparam int PENDING_DEPTH = 4;  // finished super-tiles held per stream
 
   typedef struct packed {
+    logic               operand;  // 0: activations, 1: weights
     logic [COUNT_W-1:0] words;
     logic [COUNT_W-1:0] zeros;
   } tally_t;

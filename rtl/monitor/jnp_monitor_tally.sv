@@ -1,75 +1,66 @@
-// Zero-slice tally of one operand stream, closed at the last word of every super-tile.
+// Zero-slice tally of one port's word stream, closed at the last word of every super-tile.
 module jnp_monitor_tally
   import jnp_pkg::*;
   import jnp_monitor_pkg::*;
 (
     input  logic             clk,
     input  logic             rst_n,
-    input  logic             clear,     // layer start or flush
+    input  logic             clear,      // layer start or flush
     input  logic             take,
+    input  logic             count,      // the word belongs to the first pass of its super-tile
+    input  logic             operand,
     input  logic [LANES-1:0] zero_map,
-    input  logic             tile_end,  // last word of an array tile
-    input  logic [DIM_W-1:0] group,     // output channels of an array tile
-    input  logic [DIM_W-1:0] channels,
+    input  logic             super_end,  // last word of the super-tile on this port
     output logic             head_valid,
     input  logic             head_pop,
     output tally_t           head
 );
 
-  // SUPER-TILE EDGES
-  // Channel groups are innermost and a super-tile spans 64 channels, so its last array tile
-  // is the one that reaches a multiple of 64 or the channel count of the layer.
-  logic [DIM_W-1:0] c0;
-  logic [  DIM_W:0] next_c0;
-  logic             layer_edge;
-  logic             super_edge;
-
-  assign next_c0 = {1'b0, c0} + {1'b0, group};
-  assign layer_edge = next_c0 >= {1'b0, channels};
-  assign super_edge = layer_edge || next_c0[5:0] == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) c0 <= '0;
-    else if (take && tile_end) c0 <= layer_edge ? '0 : next_c0[DIM_W-1:0];
-  end
-
   // SLICE COUNT
   logic       counted;
-  logic       counted_last;  // the word ended its super-tile
+  logic       closing;
   logic [5:0] counted_zeros;
+  logic       counted_operand;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       counted <= 1'b0;
-      counted_last <= 1'b0;
+      closing <= 1'b0;
     end else begin
-      counted <= take;
-      counted_last <= take && tile_end && super_edge;
+      counted <= take && count;
+      closing <= take && super_end;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) counted_zeros <= 6'($countones(zero_map));
+    if (take) begin
+      counted_zeros   <= 6'($countones(zero_map));
+      counted_operand <= operand;
+    end
   end
 
   // OPEN SUPER-TILE
+  // In high-first order the super-tile ends on a word of the last pass, which is not counted.
   logic [COUNT_W-1:0] open_words;
   logic [COUNT_W-1:0] open_zeros;
-  logic               fresh;   // the next word starts a super-tile
+  logic               open_operand;
+  logic               fresh;   // the next counted word starts a super-tile
   logic               closed;  // the open counts are final in this cycle
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      fresh <= 1'b1;
+      fresh  <= 1'b1;
       closed <= 1'b0;
     end else begin
-      closed <= counted_last;
-      if (counted) fresh <= counted_last;
+      closed <= closing;
+      if (closing) fresh <= 1'b1;
+      else if (counted) fresh <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (counted) begin
+      open_operand <= counted_operand;
       open_words <= fresh ? COUNT_W'(1) : open_words + 1'b1;
       open_zeros <= (fresh ? '0 : open_zeros) + COUNT_W'(counted_zeros);
     end
@@ -88,7 +79,7 @@ module jnp_monitor_tally
       .flush    (clear),
       .in_valid (closed),
       .in_ready (),
-      .in_data  ({open_words, open_zeros}),
+      .in_data  ({open_operand, open_words, open_zeros}),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),

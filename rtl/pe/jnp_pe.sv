@@ -18,6 +18,7 @@ module jnp_pe
     output logic                              drain_req,
     output logic                              drain_upper,
     output logic                              drain_last,
+    output logic                              drain_top,  // partial sums of a top pass
     output logic [DRAIN_LANES-1:0][ACC_W-1:0] drain_values,
     output logic [            1:0]            drain_lane_res,
     output logic [            1:0]            drain_wrap_res,
@@ -41,10 +42,7 @@ module jnp_pe
   logic [QUEUE_PTR_W-1:0] queue_head;
   logic [QUEUE_PTR_W-1:0] queue_tail;
   logic [QUEUE_PTR_W:0] queue_count;
-  // verilator lint_off UNUSEDSIGNAL
-  // The slice position is only read in high-first order, which the scheduler does not run.
   queue_word_t head;
-  // verilator lint_on UNUSEDSIGNAL
   logic head_valid;
 
   // RING POINTERS
@@ -52,6 +50,7 @@ module jnp_pe
   logic [RING_IDX_W-1:0] ring_rptr;
   logic [COUNT_W-1:0] ring_count;
   logic [1:0] row_writes;
+  logic [RING_DEPTH-1:0] pass_ends;  // pass_last of every row in the ring
 
   // SCHEDULER STATE
   logic [CURSOR_W-1:0] cursor;  // next slice of the head word to look at
@@ -59,12 +58,14 @@ module jnp_pe
   logic acc_bank;  // bank the open group accumulates into
   logic [1:0] bank_held;  // closed, waiting for the pipeline and the drain
   logic group_open;
+  logic top_pass;  // a high-first group is still in its top pass
   logic [1:0] bank_release;
 
   // SCHEDULER DECISION
-  logic [1:0] queue_lg;
+  logic [1:0] queue_lg;  // log2 of slices per queue element in the head word
   logic [1:0] row_lg;
   logic [1:0] step_mask;
+  logic high_first;
   logic [LANES-1:0] nonzero;
   logic [LANES-1:0] remaining;
   logic [LANES-1:0] remaining_after;
@@ -84,6 +85,8 @@ module jnp_pe
   logic [1:0] rows_freed;
   logic word_done;
   logic close;
+  logic pass_end;  // the head word ends a pass over the reduction
+  logic close_top;
   logic [RING_IDX_W-1:0] read_index;
   logic word_fault;
   slice_t [LANES-1:0] operand_next;
@@ -98,10 +101,12 @@ module jnp_pe
   logic [LANES-1:0][1:0] s1_res;
   logic [1:0] s1_row_lg;
   logic s1_close;
+  logic s1_top;
   logic s1_fault;
   logic mac_busy;
 
   // RING BANKS
+  logic write_on;
   logic even_we;
   logic odd_we;
   logic [BANK_AW-1:0] even_waddr;
@@ -139,28 +144,38 @@ module jnp_pe
   assign write_next = ring_wptr[RING_IDX_W-1:1] + 1'b1;
   assign row_writes = !rst_n || flush ? 2'd0 : 2'(row_valid[0]) + 2'(row_valid[1]);
 
+  // Reset and flush gate only the write enables, because a reset term in the data select would
+  // fan out to every ring bit.
+  assign write_on = rst_n && !flush && row_valid[0];
+
   always_comb begin
-    even_we    = 1'b0;
-    odd_we     = 1'b0;
-    even_waddr = ring_wptr[RING_IDX_W-1:1];
-    odd_waddr  = ring_wptr[RING_IDX_W-1:1];
-    even_wdata = row[0];
-    odd_wdata  = row[0];
-    if (rst_n && !flush && row_valid[0]) begin
-      if (ring_wptr[0]) begin
-        odd_we     = 1'b1;
-        even_we    = row_valid[1];
-        even_waddr = write_next;
-        even_wdata = row[1];
-      end else begin
-        even_we   = 1'b1;
-        odd_we    = row_valid[1];
-        odd_wdata = row[1];
-      end
+    if (ring_wptr[0]) begin
+      even_we    = write_on && row_valid[1];
+      odd_we     = write_on;
+      even_waddr = write_next;
+      odd_waddr  = ring_wptr[RING_IDX_W-1:1];
+      even_wdata = row[1];
+      odd_wdata  = row[0];
+    end else begin
+      even_we    = write_on;
+      odd_we     = write_on && row_valid[1];
+      even_waddr = ring_wptr[RING_IDX_W-1:1];
+      odd_waddr  = ring_wptr[RING_IDX_W-1:1];
+      even_wdata = row[0];
+      odd_wdata  = row[1];
     end
   end
 
   assign ring_room = ring_count + COUNT_W'(row_writes) <= COUNT_W'(RING_DEPTH - ROOM_MIN);
+
+  // The pass flags stay in flops beside the ring, because a pass can end on a row that is never
+  // read when its slices are all zero.
+  always_ff @(posedge clk) begin
+    if (rst_n && !flush && row_valid[0]) begin
+      pass_ends[ring_wptr] <= row[0].pass_last;
+      if (row_valid[1]) pass_ends[ring_wptr+1'b1] <= row[1].pass_last;
+    end
+  end
 
   jnp_ram_1r1w #(
       .WIDTH(ROW_W),
@@ -201,10 +216,12 @@ module jnp_pe
   end
 
   // NONZERO MAP
-  // In diagonal mode bit i stands for step i, the digit position i of every channel at once.
-  assign queue_lg  = prec_log(head.mode.queue_prec);
-  assign row_lg    = prec_log(head.mode.row_prec);
-  assign step_mask = {queue_lg == 2'd2, queue_lg != 2'd0};
+  // In diagonal mode bit i stands for step i, the digit position i of every channel at once. A
+  // high-first word holds one slice per entry, all of the same position.
+  assign high_first = head.mode.high_first;
+  assign queue_lg   = high_first ? 2'd0 : prec_log(head.mode.queue_prec);
+  assign row_lg     = prec_log(head.mode.row_prec);
+  assign step_mask  = {queue_lg == 2'd2, queue_lg != 2'd0};
 
   always_comb begin
     logic [LANES-1:0] steps;
@@ -255,6 +272,12 @@ module jnp_pe
   assign close = word_done && head.group_last;
   assign read_index = ring_rptr + RING_IDX_W'(pop_ahead);
 
+  // TOP PASS
+  // The end of the top pass closes the bank like a group end, so its partial sums drain while the
+  // lower passes accumulate into the other bank.
+  assign pass_end = pass_ends[ring_rptr+RING_IDX_W'(rows_freed)-1'b1];
+  assign close_top = word_done && high_first && top_pass && pass_end && !head.group_last;
+
   // A zero-marked slice with a nonzero residue was skipped although it may have carried a value.
   always_comb begin
     word_fault = 1'b0;
@@ -270,6 +293,7 @@ module jnp_pe
       acc_bank   <= 1'b0;
       bank_held  <= '0;
       group_open <= 1'b0;
+      top_pass   <= 1'b1;
     end else begin
       if (word_done) begin
         cursor   <= '0;
@@ -278,10 +302,12 @@ module jnp_pe
         if (pop) cursor <= CURSOR_W'(slice_first) + 1'b1;
         word_row <= word_row + CURSOR_W'(rows_freed);
       end
-      if (close) acc_bank <= ~acc_bank;
+      if (close || close_top) acc_bank <= ~acc_bank;
       if (word_done) group_open <= !head.group_last;
+      if (close) top_pass <= 1'b1;
+      else if (close_top) top_pass <= 1'b0;
       for (int b = 0; b < 2; b++) begin
-        if (close && acc_bank == 1'(b)) bank_held[b] <= 1'b1;
+        if ((close || close_top) && acc_bank == 1'(b)) bank_held[b] <= 1'b1;
         else if (bank_release[b]) bank_held[b] <= 1'b0;
       end
     end
@@ -292,10 +318,12 @@ module jnp_pe
     if (!rst_n || flush) begin
       s1_valid <= 1'b0;
       s1_close <= 1'b0;
+      s1_top   <= 1'b0;
       s1_fault <= 1'b0;
     end else begin
       s1_valid <= pop;
-      s1_close <= close;
+      s1_close <= close || close_top;
+      s1_top   <= close_top;
       s1_fault <= word_done && word_fault;
     end
   end
@@ -321,7 +349,7 @@ module jnp_pe
     if (pop || word_done) begin
       s1_bank      <= acc_bank;
       s1_ring_bank <= read_index[0];
-      s1_shift     <= slice_first[1:0] & step_mask;
+      s1_shift     <= high_first ? head.position : slice_first[1:0] & step_mask;
       s1_row_lg    <= row_lg;
       s1_operand   <= operand_next;
       s1_res       <= res_next;
@@ -341,6 +369,7 @@ module jnp_pe
       .in_res         (s1_res),
       .in_row_lg      (s1_row_lg),
       .in_close       (s1_close),
+      .in_top         (s1_top),
       .in_fault       (s1_fault),
       .even_rdata     (even_rdata),
       .odd_rdata      (odd_rdata),
@@ -348,6 +377,7 @@ module jnp_pe
       .drain_req      (drain_req),
       .drain_upper    (drain_upper),
       .drain_last     (drain_last),
+      .drain_top      (drain_top),
       .drain_values   (drain_values),
       .drain_lane_res (drain_lane_res),
       .drain_wrap_res (drain_wrap_res),

@@ -21,6 +21,7 @@ module jnp_pe_array
   logic [NUM_PE-1:0] pe_req;
   logic [NUM_PE-1:0] pe_upper;
   logic [NUM_PE-1:0] pe_last;
+  logic [NUM_PE-1:0] pe_top;
   logic [NUM_PE-1:0][DRAIN_LANES-1:0][ACC_W-1:0] pe_values;
   logic [NUM_PE-1:0][1:0] pe_lane_res;
   logic [NUM_PE-1:0][1:0] pe_wrap_res;
@@ -77,6 +78,7 @@ module jnp_pe_array
         .drain_req      (pe_req[p]),
         .drain_upper    (pe_upper[p]),
         .drain_last     (pe_last[p]),
+        .drain_top      (pe_top[p]),
         .drain_values   (pe_values[p]),
         .drain_lane_res (pe_lane_res[p]),
         .drain_wrap_res (pe_wrap_res[p]),
@@ -94,7 +96,9 @@ module jnp_pe_array
   end
 
   // DRAIN GRANT
-  // The PE in flight is masked for one cycle because it advances its beat only when taken.
+  // The PE in flight is masked for one cycle because it advances its beat only when taken. Every
+  // PE drains once a round, so a high-first tile drains in two rounds, the top pass and then the
+  // rest, and each round ends with tile_last.
   always_comb begin
     eligible = pe_req & ~tile_done;
     if (take_valid) eligible[take_pe] = 1'b0;
@@ -143,6 +147,7 @@ module jnp_pe_array
     take_beat.upper     = take_upper;
     take_beat.values    = pe_values[take_pe];
     take_beat.pe_last   = take_pe_last;
+    take_beat.top_pass  = pe_top[take_pe];
     take_beat.tile_last = take_tile_last;
     if (take_pe_last) begin
       take_beat.lane_res  = pe_lane_res[take_pe];

@@ -15,10 +15,11 @@ module jnp_pe_mac
     input logic      [LANES-1:0][1:0] in_res,
     input logic      [      1:0]      in_row_lg,
     input logic                       in_close,
+    input logic                       in_top,    // the close ends a top pass
     input logic                       in_fault,
     // verilator lint_off UNUSEDSIGNAL
-    // The row flags stay in the ring for high-first passes, and merged order ends groups by the
-    // queue words.
+    // The row flags are not read here. Groups end by the queue words, and the scheduler keeps its
+    // own copy of the pass ends.
     input ring_row_t                  even_rdata,
     input ring_row_t                  odd_rdata,
     // verilator lint_on UNUSEDSIGNAL
@@ -28,6 +29,7 @@ module jnp_pe_mac
     output logic                              drain_req,
     output logic                              drain_upper,
     output logic                              drain_last,
+    output logic                              drain_top,
     output logic [DRAIN_LANES-1:0][ACC_W-1:0] drain_values,
     output logic [            1:0]            drain_lane_res,
     output logic [            1:0]            drain_wrap_res,
@@ -56,6 +58,7 @@ module jnp_pe_mac
   // STAGE 2
   logic                          s2_valid;
   logic                          s2_close;
+  logic                          s2_top;
   logic                          s2_bank;
   logic                          s2_ring_bank;
   logic     [          1:0]      s2_shift;
@@ -66,6 +69,7 @@ module jnp_pe_mac
   // STAGE 3
   logic                          s3_valid;
   logic                          s3_close;
+  logic                          s3_top;
   logic                          s3_bank;
   logic     [          1:0]      s3_shift;
   logic     [          1:0]      s3_row_lg;
@@ -75,6 +79,7 @@ module jnp_pe_mac
   // STAGE 4
   logic                          s4_valid;
   logic                          s4_close;
+  logic                          s4_top;
   logic                          s4_bank;
   logic     [          1:0]      s4_shift;
   logic     [          1:0]      s4_row_lg;
@@ -84,6 +89,7 @@ module jnp_pe_mac
   // STAGE 5
   logic                          s5_valid;
   logic                          s5_close;
+  logic                          s5_top;
   logic                          s5_bank;
   logic     [          1:0]      s5_shift;
   logic                          s5_wide;
@@ -93,6 +99,7 @@ module jnp_pe_mac
   // STAGE 6
   logic                          s6_valid;
   logic                          s6_close;
+  logic                          s6_top;
   logic                          s6_bank;
   logic                          s6_wide;
   logic     [    LANES-1:0][1:0] s6_wrap;
@@ -104,6 +111,7 @@ module jnp_pe_mac
   logic     [          1:0]      res_fault;
   logic     [          1:0]      bank_final;
   logic     [          1:0]      bank_wide;
+  logic     [          1:0]      bank_top;
   logic                          drain_bank;
   logic                          drain_beat;
 
@@ -152,6 +160,14 @@ module jnp_pe_mac
       s6_valid <= s5_valid;
       s6_close <= s5_close;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_top <= in_top;
+    s3_top <= s2_top;
+    s4_top <= s3_top;
+    s5_top <= s4_top;
+    s6_top <= s5_top;
   end
 
   always_ff @(posedge clk) begin
@@ -270,6 +286,7 @@ module jnp_pe_mac
       res_fault  <= '0;
       bank_final <= '0;
       bank_wide  <= '0;
+      bank_top   <= '0;
       drain_bank <= 1'b0;
       drain_beat <= 1'b0;
     end else begin
@@ -286,6 +303,7 @@ module jnp_pe_mac
           if (s6_close && s6_bank == 1'(b)) begin
             bank_final[b] <= 1'b1;
             bank_wide[b]  <= s6_wide;
+            bank_top[b]   <= s6_top;
           end
         end
       end
@@ -300,6 +318,7 @@ module jnp_pe_mac
   assign drain_req       = bank_final[drain_bank];
   assign drain_upper     = drain_beat;
   assign drain_last      = drain_beat || !bank_wide[drain_bank];
+  assign drain_top       = bank_top[drain_bank];
   assign drain_lane_res  = lane_res[drain_bank];
   assign drain_wrap_res  = wrap_res[drain_bank];
   assign drain_res_fault = res_fault[drain_bank];

@@ -8,9 +8,12 @@ module jnp_acc_sva
     input logic                   tile_valid,
     input logic                   tile_ready,
     input logic                   tile_mode_w,
-    input logic                   tile_high_first,
+    input logic                   rec_high_first,
+    input logic      [       6:0] tile_pixels,
     input logic      [NUM_PE-1:0] tile_pe_active,
     input logic                   drain_ready,
+    input logic                   drain_valid,  // head of the drain queue
+    input logic                   drain_top,
     input logic                   out_valid,
     input logic                   out_ready,
     input out_beat_t              out_beat,
@@ -47,12 +50,20 @@ module jnp_acc_sva
   end
 
   // TILE DESCRIPTORS
-  // Mode W and high-first tiles are not handled yet, and every tile has at least one pixel.
-  a_tile_mode :
-  assert property (tile_valid |-> !tile_mode_w && !tile_high_first)
+  // Every tile has at least one active PE.
+  a_top_pass_tile :
+  assert property (drain_valid && drain_top && rec_valid |-> rec_high_first)
   else begin
     jnp_sva_pkg::failures++;
-    $error("mode W or high-first tile");
+    $error("top-pass beat drained for a merged-order tile");
+  end
+
+  // The lanes of a mode W tile hold its pixels.
+  a_tile_w_pixels :
+  assert property (tile_valid && tile_mode_w |-> tile_pixels <= 7'(LANES))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("mode W tile of %0d pixels", tile_pixels);
   end
 
   a_tile_active :
@@ -78,10 +89,11 @@ module jnp_acc_sva
   end
 
   a_out_lanes :
-  assert property (out_valid |-> out_beat.lane_valid != '0)
+  assert property (out_valid |-> out_beat.lane_valid != '0 ||
+                    out_beat.layer_last && out_beat.tile_first && out_beat.tile_last)
   else begin
     jnp_sva_pkg::failures++;
-    $error("output beat without a valid channel");
+    $error("output beat without a valid channel that does not end the layer");
   end
 
   // TILE ORDER AT THE OUTPUT
@@ -203,6 +215,48 @@ module jnp_acc_sram_sva (
 
 endmodule
 
+module jnp_acc_combine_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       ret_valid,
+    input logic       pending_valid,
+    input logic [2:0] halves_out,
+    input logic       wb_valid,
+    input logic       in_valid,
+    input logic       in_write,
+    input logic       commit
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // Reads are issued against room for their write-backs, so the write-back queue never overflows.
+  a_halves_bound :
+  assert property (halves_out <= 3'd4)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("%0d combine halves in flight", halves_out);
+  end
+
+  a_return_has_entry :
+  assert property (ret_valid |-> pending_valid)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("combine read returned without its pending beat");
+  end
+
+  // A tile end without a write commits only once every earlier write-back has landed.
+  a_commit_after_writes :
+  assert property (commit && in_valid && !in_write |-> !wb_valid && halves_out == '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("combined tile committed with write-backs outstanding");
+  end
+
+endmodule
+
 // ACCUMULATOR UNIT
 bind jnp_acc jnp_acc_sva u_acc_sva (
     .clk            (clk),
@@ -211,9 +265,12 @@ bind jnp_acc jnp_acc_sva u_acc_sva (
     .tile_valid     (tile.valid),
     .tile_ready     (tile.ready),
     .tile_mode_w    (tile.tile.mode_w),
-    .tile_high_first(tile.tile.high_first),
+    .rec_high_first (rec.tile.high_first),
+    .tile_pixels    (tile.tile.pixels),
     .tile_pe_active (tile.tile.pe_active),
     .drain_ready    (drain.ready),
+    .drain_valid    (beat_valid),
+    .drain_top      (beat.top_pass),
     .out_valid      (out.valid),
     .out_ready      (out.ready),
     .out_beat       (out.beat),
@@ -233,6 +290,19 @@ bind jnp_acc jnp_acc_sva u_acc_sva (
     .tile_space     (u_intake.u_queue.in_ready),
     .rec_pop        (rec_pop),
     .rec_valid      (rec_valid)
+);
+
+bind jnp_acc_combine jnp_acc_combine_sva u_combine_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .ret_valid    (ret_valid),
+    .pending_valid(pending_valid),
+    .halves_out   (halves_out),
+    .wb_valid     (wb_valid),
+    .in_valid     (in_valid),
+    .in_write     (in_write),
+    .commit       (commit)
 );
 
 bind jnp_acc_sram jnp_acc_sram_sva u_sram_sva (

@@ -1,12 +1,22 @@
 // Checkers of the sparsity monitor: the choice handshake and the estimator.
-module jnp_monitor_sva (
+module jnp_monitor_sva #(
+    parameter bit MODE_W_BUILT     = 1'b0,
+    parameter bit HIGH_FIRST_BUILT = 1'b0
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       flush,
+    input logic       start,
     input logic       choice_valid,
     input logic       choice_ready,
     input logic       mode_w,
     input logic       high_first,
+    input logic       depthwise,
+    input logic       report,
+    input logic       deciding,
+    input logic       pairing,
+    input logic       word_operand,
+    input logic       row_operand,
     input logic       dividing,
     input logic [8:0] density
 );
@@ -15,22 +25,45 @@ module jnp_monitor_sva (
   endclocking
   default disable iff (!rst_n || flush);
 
+  // A layer start replaces the offer left over from the last super-tile of the layer before.
   jnp_handshake_sva #(
       .WIDTH(2)
   ) u_choice_sva (
       .clk  (clk),
       .rst_n(rst_n),
-      .flush(flush),
+      .flush(flush || start),
       .valid(choice_valid),
       .ready(choice_ready),
       .data ({mode_w, high_first})
   );
 
-  mode_a_merged_a :
-  assert property (choice_valid |-> !mode_w && !high_first)
+  mode_built_a :
+  assert property (choice_valid |-> (MODE_W_BUILT || !mode_w) && (HIGH_FIRST_BUILT || !high_first))
   else begin
     jnp_sva_pkg::failures++;
     $error("the monitor offered a mode that is not built");
+  end
+
+  depthwise_mode_a_a :
+  assert property (choice_valid && choice_ready && depthwise |-> !mode_w && !high_first)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a depthwise layer took mode W or high-first order");
+  end
+
+  // The two ports of one super-tile carry different operands.
+  tally_pair_a :
+  assert property (pairing |-> word_operand != row_operand)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("both ports of a super-tile carried the same operand");
+  end
+
+  report_while_deciding_a :
+  assert property (report |-> !deciding)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a super-tile was reported before the previous choice was decided");
   end
 
   density_bound_a :
@@ -42,14 +75,24 @@ module jnp_monitor_sva (
 
 endmodule
 
-bind jnp_monitor jnp_monitor_sva u_monitor_sva (
+bind jnp_monitor jnp_monitor_sva #(
+    .MODE_W_BUILT    (MODE_W_BUILT),
+    .HIGH_FIRST_BUILT(HIGH_FIRST_BUILT)
+) u_monitor_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .flush       (ctl.flush),
+    .start       (ctl.start),
     .choice_valid(choice.valid),
     .choice_ready(choice.ready),
     .mode_w      (choice.mode_w),
     .high_first  (choice.high_first),
+    .depthwise   (ctl.cfg.layer_type == LAYER_DWCONV),
+    .report      (report),
+    .deciding    (choice_busy),
+    .pairing     (estimate_start),
+    .word_operand(word_head.operand),
+    .row_operand (row_head.operand),
     .dividing    (state == EST_DIVIDE),
     .density     (density)
 );

@@ -74,18 +74,17 @@ module jnp_pe_sva
   end
 
   // WORD FORMAT
-  // Only merged order is scheduled, and a diagonal word pairs one row of its own precision.
-  a_merged_order :
-  assert property (head_valid |-> !mode.high_first)
+  // A diagonal word pairs one row of its own precision, and depthwise layers run in merged order.
+  a_high_first_plain :
+  assert property (head_valid && mode.high_first |-> !mode.diagonal)
   else begin
     jnp_sva_pkg::failures++;
-    $error("high-first queue word");
+    $error("diagonal queue word in high-first order");
   end
 
   a_word_rows :
-  assert property (head_valid |-> rows == (mode.diagonal ? 6'd1 : 6'(LANES >> prec_lg(
-      mode.queue_prec
-  ))))
+  assert property (head_valid |-> (mode.high_first ? rows != '0 && rows <= 6'(LANES) :
+      rows == (mode.diagonal ? 6'd1 : 6'(LANES >> prec_lg(mode.queue_prec)))))
   else begin
     jnp_sva_pkg::failures++;
     $error("queue word spans %0d rows", rows);
@@ -200,7 +199,21 @@ module jnp_pe_array_sva
 
   // TILE ORDER
   // Each PE drains its group once per tile, the upper beat after the lower one, and tile_last
-  // closes the tile on the 64th group.
+  // closes the tile on the 64th group. The top-pass round of a high-first tile counts as a tile
+  // of its own, and every beat of a round carries the same top_pass.
+  logic round_top;
+
+  always_ff @(posedge clk) begin
+    if (accept && drained == '0) round_top <= drain_beat.top_pass;
+  end
+
+  a_round_top :
+  assert property (accept && drained != '0 |-> drain_beat.top_pass == round_top)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("top-pass and final beats mixed in one drain round");
+  end
+
   assign accept = drain_valid && drain_ready;
   assign drained_next = drained | (NUM_PE'(drain_beat.pe_last) << drain_beat.pe);
 

@@ -48,6 +48,7 @@ module tb_acc;
   int out_ready_pct;
   int drain_pct;
   bit hold_out;
+  bit all_tiles;  // issue the mode W tiles that lie wholly past the output, as the sequencer does
   logic tile_ready_q;
   logic drain_ready_q;
 
@@ -61,6 +62,9 @@ module tb_acc;
   logic [39:0] error_addr[$];
   err_code_e error_code[$];
   int errors_seen;
+  int extra_error;  // index of the error report that counts one further bank
+  int beat_limit;  // drained beats stop here when not negative
+  bit flush_q;  // flush was high at the last clock edge
   int tile_sent;
   int beat_sent;
   int out_tile;
@@ -104,11 +108,15 @@ module tb_acc;
   // lane of every PE is made to agree with its values unless the tile is listed to fail.
   task automatic add_layer(input int height, input int width, input int channels, input int wprec,
                            input int oprec, input bit rows_of_64, input bit clip_channels,
-                           input int lane_fail_tile, input int fault_tile);
+                           input int lane_fail_tile, input int fault_tile,
+                           input int aprec = -1, input int w_pct = 0, input int hf_pct = 0);
     int group;
     int tile_w;
     int tile_h;
     int width_log2;
+    int pixels_w;
+    if (aprec < 0) aprec = wprec;
+    pixels_w = elems_of(aprec);
     out_h    = height;
     out_w    = width;
     out_c    = channels;
@@ -121,14 +129,31 @@ module tb_acc;
     tile_h = 64 / tile_w;
     for (int ty = 0; ty < height; ty += tile_h) begin
       for (int tx = 0; tx < width; tx += tile_w) begin
-        for (int c0 = 0; c0 < channels; c0 += group) begin
+        for (int chunk = 0; chunk < channels; chunk += NUM_PE) begin
+        if (w_pct > 0 && int'($urandom_range(99, 0)) < w_pct) begin
+          for (int s = 0; s < NUM_PE / pixels_w; s++) begin
+            int y0;
+            int x0;
+            y0 = rows_of_64 ? ty : ty + s * pixels_w / tile_w;
+            x0 = rows_of_64 ? tx + s * pixels_w : tx;
+            if (all_tiles || y0 < height && x0 < width) begin
+              add_tile_w(y0, x0, rows_of_64 ? $clog2(pixels_w) : width_log2, pixels_w, chunk,
+                         clip_channels, lane_fail_tile, fault_tile, hf_pct);
+            end
+          end
+          continue;
+        end
+        for (int c0 = chunk; c0 < chunk + NUM_PE && c0 < channels; c0 += group) begin
           tile_t      t;
           tile_info_t ti;
           int         order      [NUM_PE];
           int         beat_count;
           int         lane_total;
           int         fail_pe;
+          int         first_beat;
+          first_beat   = beats.size();
           t            = '0;
+          t.high_first = hf_pct > 0 && int'($urandom_range(99, 0)) < hf_pct;
           t.y0         = DIM_W'(ty);
           t.x0         = DIM_W'(tx);
           t.width_log2 = 3'(width_log2);
@@ -202,7 +227,9 @@ module tb_acc;
           end
           ti.count = beat_count;
           info.push_back(ti);
+          if (t.high_first) split_high_first(first_beat, tiles.size() == lane_fail_tile);
           tiles.push_back(t);
+        end
         end
       end
     end
@@ -212,15 +239,161 @@ module tb_acc;
     ctl_if.cfg.out_w                 = DIM_W'(width);
     ctl_if.cfg.out_c                 = DIM_W'(channels);
     ctl_if.cfg.wgt_prec              = prec_e'(wprec);
-    ctl_if.cfg.act_prec              = prec_e'(wprec);
+    ctl_if.cfg.act_prec              = prec_e'(aprec);
     ctl_if.cfg.out_prec              = prec_e'(oprec);
     ctl_if.cfg.out_base              = SPAD_ADDR_W'(out_base);
+  endtask
+
+  // Mode W tile: PE p holds channel c0 + p and its lanes hold the tile's pixels, so every drained
+  // beat is one channel of 16 pixels and every output beat one pixel of 16 channels.
+  task automatic add_tile_w(input int y0, input int x0, input int width_log2, input int pixels,
+                            input int c0, input bit clip_channels, input int lane_fail_tile,
+                            input int fault_tile, input int hf_pct);
+    tile_t                  t;
+    tile_info_t             ti;
+    int                     order     [NUM_PE];
+    logic       [ACC_W-1:0] values    [NUM_PE] [32];
+    int                     beat_count;
+    int                     fail_pe;
+    int                     uppers;
+    int                     first_beat;
+    first_beat   = beats.size();
+    t            = '0;
+    t.mode_w     = 1'b1;
+    t.high_first = hf_pct > 0 && int'($urandom_range(99, 0)) < hf_pct;
+    t.y0         = DIM_W'(y0);
+    t.x0         = DIM_W'(x0);
+    t.width_log2 = 3'(width_log2);
+    t.pixels     = 7'(pixels);
+    t.c0         = DIM_W'(c0);
+    t.channels   = 7'(clip_channels && out_c - c0 < NUM_PE ? out_c - c0 : NUM_PE);
+    for (int p = 0; p < NUM_PE; p++) t.pe_active[p] = p < int'(t.channels) && c0 + p < out_c;
+    ti.first  = expected.size();
+    ti.active = t.pe_active;
+    if (tiles.size() == lane_fail_tile || tiles.size() == fault_tile) begin
+      residue_fail.push_back(tiles.size());
+      error_code.push_back(ERR_RESIDUE);
+      error_addr.push_back(tile_addr(t));
+    end
+    fail_pe = int'($urandom_range(NUM_PE - 1, 0));
+    uppers = pixels > DRAIN_LANES ? 2 : 1;
+
+    // drain order
+    for (int p = 0; p < NUM_PE; p++) order[p] = p;
+    order.shuffle();
+    for (int n = 0; n < NUM_PE; n++) begin
+      int p;
+      int value_res;
+      p = order[n];
+      value_res = 0;
+      for (int upper = 0; upper < uppers; upper++) begin
+        drain_beat_t b;
+        b = '0;
+        b.pe    = PE_IDX_W'(p);
+        b.upper = upper[0];
+        for (int j = 0; j < DRAIN_LANES; j++) begin
+          int i;
+          i = upper * DRAIN_LANES + j;
+          b.values[j] = i < pixels ? ACC_W'($urandom) : '0;
+          values[p][i] = b.values[j];
+          value_res += mod3(longint'($signed(b.values[j])));
+        end
+        b.pe_last = upper == uppers - 1;
+        if (b.pe_last) begin
+          b.wrap_res = 2'($urandom_range(2, 0));
+          b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
+          if (tiles.size() == lane_fail_tile && p == fail_pe) b.lane_res = 2'((b.lane_res + 1) % 3);
+          if (tiles.size() == fault_tile && p == fail_pe) b.res_fault = 1'b1;
+        end
+        b.tile_last = n == NUM_PE - 1 && b.pe_last;
+        beats.push_back(b);
+      end
+    end
+
+    // output beats, pixel by pixel
+    beat_count = 0;
+    for (int i = 0; i < pixels; i++) begin
+      int y;
+      int x;
+      y = y0 + (i >> width_log2);
+      x = x0 + (i & ((1 << width_log2) - 1));
+      if (y >= out_h || x >= out_w) continue;
+      for (int group = 0; group < NUM_PE / DRAIN_LANES; group++) begin
+        out_beat_t o;
+        o    = '0;
+        o.y  = DIM_W'(y);
+        o.x  = DIM_W'(x);
+        o.c0 = DIM_W'(c0 + group * DRAIN_LANES);
+        for (int j = 0; j < DRAIN_LANES; j++) begin
+          int p;
+          p = group * DRAIN_LANES + j;
+          o.lane_valid[j] = p < int'(t.channels) && c0 + p < out_c;
+          o.values[j] = values[p][i];
+        end
+        if (o.lane_valid != '0) begin
+          expected.push_back(o);
+          matched.push_back(1'b0);
+          beat_count++;
+        end
+      end
+    end
+    ti.count = beat_count;
+    info.push_back(ti);
+    if (t.high_first) split_high_first(first_beat, tiles.size() == lane_fail_tile);
+    tiles.push_back(t);
+  endtask
+
+  // A high-first tile drains twice in the same PE order: random top-pass partial sums, then the
+  // lower passes that complete them to the final values. Each round has residue lanes of its own.
+  task automatic split_high_first(input int first, input bit corrupt_lane);
+    drain_beat_t final_beats[$];
+    logic [DRAIN_LANES-1:0][ACC_W-1:0] top[$];
+    while (beats.size() > first) final_beats.push_front(beats.pop_back());
+    for (int round = 0; round < 2; round++) begin
+      int value_res;
+      bit corrupted;
+      value_res = 0;
+      corrupted = 1'b0;
+      for (int n = 0; n < final_beats.size(); n++) begin
+        drain_beat_t b;
+        b = final_beats[n];
+        if (round == 0) begin
+          for (int j = 0; j < DRAIN_LANES; j++) b.values[j] = ACC_W'($urandom);
+          top.push_back(b.values);
+        end else begin
+          for (int j = 0; j < DRAIN_LANES; j++) b.values[j] = final_beats[n].values[j] - top[n][j];
+        end
+        for (int j = 0; j < DRAIN_LANES; j++) value_res += mod3(longint'($signed(b.values[j])));
+        b.top_pass = round == 0;
+        b.tile_last = n == final_beats.size() - 1;
+        if (b.pe_last) begin
+          b.wrap_res = 2'($urandom_range(2, 0));
+          b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
+          if (corrupt_lane && round == 0 && !corrupted) begin
+            b.lane_res = 2'((b.lane_res + 1) % 3);
+            corrupted = 1'b1;
+          end
+          value_res = 0;
+        end
+        beats.push_back(b);
+      end
+    end
   endtask
 
   // OUTPUT CHECK
   task automatic check_out(input out_beat_t o);
     int found;
     int first;
+    while (out_tile < info.size() && info[out_tile].count == 0 && !tiles[out_tile].layer_last) out_tile++;
+    if (out_tile < info.size() && info[out_tile].count == 0) begin
+      if (o.lane_valid != '0 || !o.tile_first || !o.tile_last || !o.layer_last) begin
+        $error("tile %0d: the empty last tile sent lane_valid %h tile_first %0b tile_last %0b layer_last %0b",
+               out_tile, o.lane_valid, o.tile_first, o.tile_last, o.layer_last);
+        errors++;
+      end
+      out_tile++;
+      return;
+    end
     if (out_tile >= info.size()) begin
       $error("output beat after the last tile");
       errors++;
@@ -284,8 +457,13 @@ module tb_acc;
         if (tile_sent < tiles.size()) tile_if.tile = tiles[tile_sent];
       end
       if (!(drain_if.valid && !drain_ready_q)) begin
-        drain_if.valid = beat_sent < beats.size() && $urandom_range(99, 0) < drain_pct;
+        drain_if.valid = beat_sent < beats.size() && $urandom_range(99, 0) < drain_pct &&
+            (beat_limit < 0 || beat_sent < beat_limit);
         if (beat_sent < beats.size()) drain_if.beat = beats[beat_sent];
+      end
+      if (flush_q) begin
+        tile_if.valid  = 1'b0;
+        drain_if.valid = 1'b0;
       end
       out_if.ready = !hold_out && $urandom_range(99, 0) < out_ready_pct;
     end
@@ -295,15 +473,18 @@ module tb_acc;
   always @(negedge clk) begin
     if (rst_n) begin
       tile_ready_q  = tile_if.ready;
+      flush_q       = ctl_if.flush;
       drain_ready_q = drain_if.ready;
       if (out_if.valid && out_if.ready) check_out(out_if.beat);
       ce_total += int'(stats_if.acc_ce);
       if (err_if.valid) begin
         if (errors_seen < error_code.size() && err_if.code == error_code[errors_seen] &&
-            err_if.addr == error_addr[errors_seen]) begin
+            err_if.addr == error_addr[errors_seen] &&
+            err_if.extra == 4'(errors_seen == extra_error)) begin
           errors_seen++;
         end else begin
-          $error("unexpected error report: code %0d addr %0h", err_if.code, err_if.addr);
+          $error("unexpected error report: code %0d addr %0h extra %0d", err_if.code, err_if.addr,
+                 err_if.extra);
           errors++;
         end
       end
@@ -332,6 +513,7 @@ module tb_acc;
     out_ready_pct         = 100;
     drain_pct             = 100;
     hold_out              = 1'b0;
+    all_tiles             = $test$plusargs("all_tiles");
     skip_values_tile      = -1;
     skip_values_pe        = -1;
     tile_sent             = 0;
@@ -341,6 +523,8 @@ module tb_acc;
     out_tile              = 0;
     out_in_tile           = 0;
     errors_seen           = 0;
+    extra_error           = -1;
+    beat_limit            = -1;
     ce_total              = 0;
     sram_tiles            = 0;
     bypass_tiles          = 0;
@@ -381,6 +565,41 @@ module tb_acc;
         add_layer(1, 2, 32, 0, 1, 1'b0, 1'b0, -1, -1);
         add_layer(8, 24, 32, 0, 1, 1'b0, 1'b0, -1, -1);
       end
+      "mode_w": begin
+        int aprec;
+        if (!$value$plusargs("act_prec=%d", aprec)) aprec = 0;
+        add_layer(13, 11, 100, 1, 1, 1'b0, 1'b1, -1, -1, aprec, 100);
+        out_ready_pct = 70;
+        drain_pct = 80;
+      end
+      "mixed_w": begin
+        if ($test$plusargs("blocks")) add_layer(10, 12, 40, 2, 0, 1'b0, 1'b1, -1, -1, 2, 50);
+        else add_layer(3, 90, 72, 0, 2, 1'b1, 1'b0, -1, -1, 1, 50);
+        out_ready_pct = 60;
+        drain_pct = 90;
+      end
+      "high_first": begin
+        int aprec;
+        int w_pct;
+        if (!$value$plusargs("act_prec=%d", aprec)) aprec = 1;
+        if (!$value$plusargs("w_pct=%d", w_pct)) w_pct = 0;
+        add_layer(12, 10, 72, 1, 1, 1'b0, 1'b1, -1, -1, aprec, w_pct, 60);
+        out_ready_pct = 70;
+        drain_pct = 80;
+      end
+      "residue_hf": begin
+        add_layer(9, 9, 40, 0, 1, 1'b0, 1'b1, 2, 5, 1, 30, 100);
+        out_ready_pct = 50;
+      end
+      // Tile 0 stops after its top round, or in the middle of its lower round, and is flushed.
+      "abort_hf": begin
+        add_layer(8, 16, 16, 1, 1, 1'b0, 1'b1, -1, -1, 1, 0, 100);
+        beat_limit = $test$plusargs("ded") ? NUM_PE : NUM_PE + 20;
+      end
+      "residue_w": begin
+        add_layer(9, 9, 80, 1, 1, 1'b0, 1'b1, 1, 4, 0, 100);
+        out_ready_pct = 50;
+      end
       default:  $fatal(1, "unknown scenario %s", scenario);
     endcase
 
@@ -418,10 +637,75 @@ module tb_acc;
       u_acc.backdoor_flip(3 * BANK_ROWS + half_row, 20);
       error_code.push_back(ERR_ACC_DED);
       error_addr.push_back(40'(3 * BANK_ROWS + half_row));
+      if ($test$plusargs("two_banks")) begin
+        // a second bank of the same half beat fails too, and only the lower one is reported
+        u_acc.backdoor_flip(6 * BANK_ROWS + half_row, 1);
+        u_acc.backdoor_flip(6 * BANK_ROWS + half_row, 30);
+        extra_error = error_code.size() - 1;
+      end
       skip_values_tile = 2;
       skip_values_pe = (int'(tiles[2].y0) + pe / 8) * 1000 + int'(tiles[2].x0) + pe % 8;
       hold_out = 1'b0;
       out_ready_pct = 80;
+    end
+
+    if (scenario == "abort_hf") begin
+      int pe;
+      int half_row;
+      int waited;
+      while (beat_sent < beat_limit) @(posedge clk);
+      repeat (60) @(posedge clk);
+      if ($test$plusargs("ded")) begin
+        // a double-bit error in a stored top-pass word, found by the combine read
+        pe = 0;
+        while (!tiles[0].pe_active[pe]) pe++;
+        half_row = pe << 2;
+        u_acc.backdoor_flip(3 * BANK_ROWS + half_row, 4);
+        u_acc.backdoor_flip(3 * BANK_ROWS + half_row, 20);
+        error_code.push_back(ERR_ACC_DED);
+        error_addr.push_back(40'(3 * BANK_ROWS + half_row));
+        beat_limit = -1;
+        waited = 0;
+        while (errors_seen == 0 && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (errors_seen == 0) begin
+          $error("no ACC_DED report from the combine read");
+          errors++;
+        end
+      end
+      if (out_tile != 0) begin
+        $error("%0d tiles left before the flush", out_tile);
+        errors++;
+      end
+
+      // flush, then a clean layer
+      @(posedge clk);
+      #1;
+      ctl_if.flush = 1'b1;
+      repeat (4) @(posedge clk);
+      #1;
+      if (!ctl_if.acc_idle) begin
+        $error("acc_idle low while flushing");
+        errors++;
+      end
+      ctl_if.flush = 1'b0;
+      tiles.delete();
+      beats.delete();
+      expected.delete();
+      matched.delete();
+      info.delete();
+      residue_fail.delete();
+      error_code.delete();
+      error_addr.delete();
+      tile_sent   = 0;
+      beat_sent   = 0;
+      out_tile    = 0;
+      out_in_tile = 0;
+      errors_seen = 0;
+      beat_limit  = -1;
+      add_layer(9, 11, 40, 0, 1, 1'b0, 1'b1, -1, -1, 1, 40, 60);
     end
 
     wait_done();

@@ -43,6 +43,7 @@ module tb_pe_array;
   int tile_outputs[$];
   longint tile_exact[$];  // (tile * NUM_PE + pe) * OUTPUTS + output
   bit tile_fault[$];  // tile * NUM_PE + pe
+  bit tile_top[$];  // the tile is the top-pass round of a high-first group
   int tiles_checked;
   int beats_seen;
   bit pe_seen[NUM_PE];
@@ -168,6 +169,7 @@ module tb_pe_array;
     elems = diagonal ? 1 : LANES / kq;
     base = tile_outputs.size() * NUM_PE;
     tile_outputs.push_back(outputs);
+    tile_top.push_back(1'b0);
     for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
     for (int p = 0; p < NUM_PE; p++) tile_fault.push_back(1'b0);
     for (int p = 0; p < NUM_PE; p++) active[p] = $urandom_range(9, 0) != 0;
@@ -239,6 +241,96 @@ module tb_pe_array;
               tile_exact[(base+p)*OUTPUTS+g] += elem[e] * weight[w*elems+e][g];
             end
           end
+        end
+      end
+      if (pe_cycles > slowest) slowest = pe_cycles;
+    end
+    cycle_bound += slowest;
+  endtask
+
+  // High-first group: the reduction of entries is passed once per slice position of the streamed
+  // operand, highest first. The top pass drains as a round of its own, the lower passes as the
+  // next one.
+  task automatic add_tile_hf(input int row_prec, input int queue_prec, input int entries,
+                             input int style_max);
+    int     kr;
+    int     kq;
+    int     outputs;
+    int     top_base;
+    int     rest_base;
+    longint weight   []        [OUTPUTS];
+    longint elem     [];
+    bit     active   [NUM_PE];
+    int     slowest;
+    kr = slices_of(row_prec);
+    kq = slices_of(queue_prec);
+    outputs = LANES / kr;
+    top_base = tile_outputs.size() * NUM_PE;
+    tile_outputs.push_back(outputs);
+    tile_top.push_back(kq > 1);
+    for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
+    for (int p = 0; p < NUM_PE; p++) tile_fault.push_back(1'b0);
+    rest_base = top_base;
+    if (kq > 1) begin
+      rest_base = tile_outputs.size() * NUM_PE;
+      tile_outputs.push_back(outputs);
+      tile_top.push_back(1'b0);
+      for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
+      for (int p = 0; p < NUM_PE; p++) tile_fault.push_back(1'b0);
+    end
+    for (int p = 0; p < NUM_PE; p++) active[p] = $urandom_range(9, 0) != 0;
+
+    // rows, sent again for every pass
+    weight = new[entries];
+    for (int e = 0; e < entries; e++) begin
+      int style;
+      style = $urandom_range(style_max, 1);
+      for (int g = 0; g < OUTPUTS; g++) weight[e][g] = g < outputs ? make_elem(row_prec, style) : 0;
+    end
+    for (int q = kq - 1; q >= 0; q--) begin
+      for (int e = 0; e < entries; e++) begin
+        ring_row_t row;
+        row = make_row(weight[e], row_prec, 1'b0);
+        row.pass_last = e == entries - 1;
+        row.group_last = q == 0 && e == entries - 1;
+        rows.push_back(row);
+      end
+    end
+
+    // queue words, 32 entries of one position each
+    slowest = 0;
+    elem = new[entries];
+    for (int p = 0; p < NUM_PE; p++) begin
+      int pe_cycles;
+      pe_cycles = 0;
+      for (int e = 0; e < entries; e++) begin
+        elem[e] = active[p] ? make_elem(queue_prec, $urandom_range(style_max + 1, 1) % (style_max + 1))
+            : 0;
+      end
+      for (int q = kq - 1; q >= 0; q--) begin
+        for (int first = 0; first < entries; first += LANES) begin
+          queue_word_t word;
+          word = '0;
+          for (int i = 0; i < LANES && first + i < entries; i++) begin
+            int digit[4];
+            recode(elem[first+i], kq, digit);
+            word.slices[i]    = slice_t'(digit[q]);
+            word.zero_map[i]  = digit[q] == 0;
+            word.slice_res[i] = 2'(mod3(digit[q]));
+            for (int g = 0; g < outputs; g++) begin
+              longint part;
+              part = longint'(digit[q]) * (64'sd1 <<< (4 * q)) * weight[first+i][g];
+              tile_exact[((q == kq - 1 ? top_base : rest_base)+p)*OUTPUTS+g] += part;
+            end
+          end
+          word.rows            = 6'(entries - first < LANES ? entries - first : LANES);
+          word.position        = 2'(q);
+          word.mode.row_prec   = prec_e'(row_prec);
+          word.mode.queue_prec = prec_e'(queue_prec);
+          word.mode.high_first = 1'b1;
+          word.group_last      = q == 0 && first + LANES >= entries;
+          words[p].push_back(word);
+          pe_cycles += word_cycles(word);
         end
       end
       if (pe_cycles > slowest) slowest = pe_cycles;
@@ -319,6 +411,11 @@ module tb_pe_array;
     base = (tiles_checked * NUM_PE + p) * OUTPUTS;
     if (pe_seen[p]) begin
       $error("tile %0d: pe %0d drained twice", tiles_checked, p);
+      errors++;
+    end
+    if (beat.top_pass != tile_top[tiles_checked]) begin
+      $error("tile %0d: pe %0d top_pass %0b, expected %0b", tiles_checked, p, beat.top_pass,
+             tile_top[tiles_checked]);
       errors++;
     end
     if (beat.upper != upper_due[p]) begin
@@ -442,6 +539,7 @@ module tb_pe_array;
     tile_outputs.delete();
     tile_exact.delete();
     tile_fault.delete();
+    tile_top.delete();
     cycle_bound = 0;
   endtask
 
@@ -546,6 +644,27 @@ module tb_pe_array;
                  cycle - start, cycle_bound);
           errors++;
         end
+      end
+      // high-first groups of every pairing, between merged tiles
+      "high_first": begin
+        for (int rp = 0; rp < 3; rp++) begin
+          for (int qp = 0; qp < 3; qp++) begin
+            add_tile_hf(rp, qp, $urandom_range(70, 1), 2);
+            if ($urandom_range(1, 0) == 1) add_tile(rp, qp, 1'b0, 1 + $urandom_range(1, 0), 2, 1'b0);
+            add_tile_hf(rp, qp, $urandom_range(40, 20), 4);
+          end
+        end
+        run_streams(0);
+      end
+      "high_first_flush": begin
+        add_tile_hf(1, 1, 50, 2);
+        add_tile_hf(0, 2, 30, 2);
+        run_streams(300);
+        flush_array();
+        clear_streams();
+        add_tile_hf(2, 1, 33, 2);
+        add_tile(1, 1, 1'b0, 2, 2, 1'b0);
+        run_streams(0);
       end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase

@@ -1,0 +1,180 @@
+// Skip mode and slice order of the next super-tile, chosen from the estimates of the last one.
+module jnp_monitor_choice
+  import jnp_pkg::*;
+  import jnp_monitor_pkg::*;
+#(
+    parameter bit MODE_W_BUILT     = 1'b0,
+    parameter bit HIGH_FIRST_BUILT = 1'b0
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush,
+    input  logic               start,
+    input  logic               depthwise,
+    input  skip_mode_e         skip_mode,
+    input  slice_order_e       slice_order,
+    input  logic               spec_en,
+    input  prec_e              act_prec,
+    input  prec_e              wgt_prec,
+    input  logic [        7:0] margin,
+    input  logic [       15:0] threshold,
+    input  logic               report,
+    input  logic [COUNT_W-1:0] estimate_act,
+    input  logic [COUNT_W-1:0] estimate_wgt,
+    input  logic [COUNT_W-1:0] dense,
+    input  logic               super_tile_end,
+    input  logic               ready,
+    output logic               valid,
+    output logic               mode_w,
+    output logic               high_first,
+    output logic               busy
+);
+
+  localparam int DIFF_W = COUNT_W + 1;
+  localparam int SCALED_W = COUNT_W + 8;
+  localparam int MARGIN_SHIFT = 6;  // MARGIN counts 1/64 of the merged estimate
+
+  typedef enum logic [2:0] {
+    DEC_IDLE,
+    DEC_COMPARE,
+    DEC_MODE,
+    DEC_SCALE,
+    DEC_LIMIT,
+    DEC_ORDER
+  } decide_state_e;
+
+  // LAYER RULES
+  logic mode_auto;
+  logic mode_forced_w;
+  logic order_auto;
+  logic order_forced;
+  logic waits;  // the next choice needs the report of the current super-tile
+
+  assign mode_auto = MODE_W_BUILT && !depthwise && skip_mode == SKIP_AUTO;
+  assign mode_forced_w = MODE_W_BUILT && !depthwise && skip_mode == SKIP_WGT;
+  assign order_auto = HIGH_FIRST_BUILT && !depthwise && slice_order == ORDER_AUTO && spec_en;
+  assign order_forced = HIGH_FIRST_BUILT && !depthwise && slice_order == ORDER_HIGH_FIRST;
+  assign waits = mode_auto || order_auto;
+
+  // High-first order needs a streamed operand of more than one slice.
+  function automatic logic sliced(input prec_e streamed);
+    return streamed != PREC_INT4;
+  endfunction
+
+  // DECISION
+  decide_state_e                state;
+  logic          [COUNT_W-1:0] held_act;
+  logic          [COUNT_W-1:0] held_wgt;
+  logic          [COUNT_W-1:0] held_half;  // ring-row floor of high-first order
+  logic          [ DIFF_W-1:0] gain_w;  // cycles saved by moving to mode W
+  logic          [ DIFF_W-1:0] gain_a;
+  logic                        next_mode_w;
+  logic          [COUNT_W-1:0] merged;  // estimate of the chosen mode
+  logic          [SCALED_W-1:0] scaled;
+  logic          [        2:0] step;
+  logic          [ DIFF_W-1:0] limit;
+  logic                        next_high_first;
+  logic                        decided;
+  logic                        ended;  // the sequencer closed the current super-tile
+  logic                        offer_fixed;
+  logic                        offer_decided;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      state <= DEC_IDLE;
+    end else begin
+      case (state)
+        DEC_IDLE: if (report && waits) state <= DEC_COMPARE;
+        DEC_COMPARE: state <= DEC_MODE;
+        DEC_MODE: state <= DEC_SCALE;
+        DEC_SCALE: if (step == 3'd7) state <= DEC_LIMIT;
+        DEC_LIMIT: state <= DEC_ORDER;
+        DEC_ORDER: state <= DEC_IDLE;
+        default: state <= DEC_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case (state)
+      DEC_IDLE: begin
+        held_act  <= estimate_act;
+        held_wgt  <= estimate_wgt;
+        held_half <= dense >> 1;
+      end
+      DEC_COMPARE: begin
+        gain_w <= {1'b0, held_act} - {1'b0, held_wgt};
+        gain_a <= {1'b0, held_wgt} - {1'b0, held_act};
+      end
+      DEC_MODE: begin
+        next_mode_w <= mode_forced_w;
+        if (mode_auto) begin
+          if (!mode_w) begin
+            next_mode_w <= !gain_w[DIFF_W-1] && gain_w != '0 && gain_w >= DIFF_W'(threshold);
+          end else begin
+            next_mode_w <= gain_a[DIFF_W-1] || gain_a == '0 || gain_a < DIFF_W'(threshold);
+          end
+        end
+        scaled <= '0;
+        step   <= '0;
+      end
+      DEC_SCALE: begin
+        merged <= next_mode_w ? held_wgt : held_act;
+        if (margin[step]) begin
+          scaled <= scaled + (SCALED_W'(next_mode_w ? held_wgt : held_act) << step);
+        end
+        step <= step + 1'b1;
+      end
+      DEC_LIMIT: begin
+        limit <= {1'b0, merged} + DIFF_W'(scaled >> MARGIN_SHIFT);
+      end
+      DEC_ORDER: begin
+        next_high_first <= sliced(next_mode_w ? wgt_prec : act_prec) &&
+            (order_forced || (order_auto && {1'b0, held_half} <= limit));
+      end
+      default: ;
+    endcase
+  end
+
+  // OFFER
+  // Without an automatic field the choice is the same for every super-tile and is offered as
+  // soon as the sequencer closes the previous one. Otherwise it also waits for the decision.
+  assign offer_fixed = !waits && super_tile_end;
+  assign offer_decided = waits && decided && (ended || super_tile_end);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid      <= 1'b0;
+      mode_w     <= 1'b0;
+      high_first <= 1'b0;
+      ended      <= 1'b0;
+      decided    <= 1'b0;
+    end else if (start) begin
+      valid      <= 1'b1;
+      mode_w     <= mode_forced_w;
+      high_first <= order_forced && sliced(mode_forced_w ? wgt_prec : act_prec);
+      ended      <= 1'b0;
+      decided    <= 1'b0;
+    end else begin
+      if (offer_fixed) begin
+        valid      <= 1'b1;
+        high_first <= order_forced && sliced(mode_w ? wgt_prec : act_prec);
+      end else if (offer_decided) begin
+        valid      <= 1'b1;
+        mode_w     <= next_mode_w;
+        high_first <= next_high_first;
+      end else if (ready) begin
+        valid <= 1'b0;
+      end
+
+      if (offer_decided) ended <= 1'b0;
+      else if (waits && super_tile_end) ended <= 1'b1;
+
+      if (offer_decided) decided <= 1'b0;
+      else if (state == DEC_ORDER) decided <= 1'b1;
+    end
+  end
+
+  assign busy = state != DEC_IDLE;
+
+endmodule
