@@ -25,27 +25,58 @@ module jnp_vpu_sva
     input logic      [   SPAD_WADDR_W-1:0] wr_req_addr,
     input logic      [    SPAD_WORD_W-1:0] wr_req_wdata,
     input logic      [SPAD_WORD_BYTES-1:0] wr_req_wmask,
+    input logic                            rd1_req_valid,
+    input logic                            rd1_req_ready,
+    input logic                            rd1_req_write,
+    input logic      [   SPAD_WADDR_W-1:0] rd1_req_addr,
+    input logic                            rd1_rsp_valid,
+    input logic                            rd1_rsp_expected,
+    input logic                            wr1_req_valid,
+    input logic                            wr1_req_ready,
+    input logic                            wr1_req_write,
+    input logic      [   SPAD_WADDR_W-1:0] wr1_req_addr,
+    input logic      [    SPAD_WORD_W-1:0] wr1_req_wdata,
+    input logic      [SPAD_WORD_BYTES-1:0] wr1_req_wmask,
 
     // INTERNAL
-    input logic       take,
-    input logic       lookup_hit,
-    input logic       table_loaded,
-    input logic       param_response,
-    input logic       fetch_busy,
-    input logic [6:0] fetch_issued,
-    input logic [6:0] fetch_received,
-    input logic [3:0] act_reserved,
-    input logic [3:0] act_count,
-    input logic       act_response,
-    input logic [3:0] second_reserved,
-    input logic [3:0] second_count,
-    input logic       second_response,
-    input logic       chunk_take,
-    input logic       act_chunk_ready,
-    input logic       second_chunk_ready
+    input logic             take,
+    input logic             lookup_hit,
+    input logic             table_loaded,
+    input logic             param_response,
+    input logic             fetch_busy,
+    input logic [ 6:0]      fetch_issued,
+    input logic [ 6:0]      fetch_received,
+    input logic [ 4:0]      act_reserved,
+    input logic [ 1:0]      act_response,
+    input logic [ 1:0][3:0] act_response_slot,
+    input logic [15:0]      act_slot_full,
+    input logic [ 4:0]      second_reserved,
+    input logic [ 1:0]      second_response,
+    input logic [ 1:0][3:0] second_response_slot,
+    input logic [15:0]      second_slot_full,
+    input logic             chunk_take,
+    input logic             act_chunk_ready,
+    input logic             second_chunk_ready,
+
+    // POOLING
+    input logic                   pool_take,
+    input logic [            2:0] pool_c0,         // low bits of the first channel
+    input logic                   pool_sweep,
+    input logic [            6:1] pool_step_valid,
+    input logic                   pool_update,      // at the first step stage
+    input logic [      DIM_W-1:0] pool_py,
+    input logic [      DIM_W-1:0] pool_px,
+    input logic [      DIM_W-5:0] pool_group,
+    input logic [      DIM_W-1:0] pooled_h,
+    input logic [      DIM_W-1:0] pooled_w,
+    input logic [            9:0] pool_groups,
+    input logic                   pool_merge,       // an update at the merge stage
+    input logic [            1:0] pool_halves,
+    input logic [            1:0][3:0] pool_count,
+    input logic [            3:0] pool_window_pixels
 );
 
-  localparam int OPERAND_DEPTH = 8;
+  localparam int OPERAND_SLOTS = 16;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -80,25 +111,47 @@ module jnp_vpu_sva
   ))
   else fail("write request changed while waiting for ready");
 
+  a_rd1_held :
+  assert property (rd1_req_valid && !rd1_req_ready |=> rd1_req_valid)
+  else fail("second read request withdrawn before ready");
+  a_rd1_stable :
+  assert property (rd1_req_valid && !rd1_req_ready |=> $stable({rd1_req_write, rd1_req_addr}))
+  else fail("second read request changed while waiting for ready");
+  a_wr1_held :
+  assert property (wr1_req_valid && !wr1_req_ready |=> wr1_req_valid)
+  else fail("second write request withdrawn before ready");
+  a_wr1_stable :
+  assert property (wr1_req_valid && !wr1_req_ready |=> $stable(
+      {wr1_req_write, wr1_req_addr, wr1_req_wdata, wr1_req_wmask}
+  ))
+  else fail("second write request changed while waiting for ready");
+
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0)
-      !rst_n |-> !in_ready && !rd_req_valid && !wr_req_valid)
+      !rst_n |-> !in_ready && !rd_req_valid && !wr_req_valid && !rd1_req_valid && !wr1_req_valid)
   else fail("port active in reset");
   a_read_port_reads :
-  assert property (rd_req_valid |-> !rd_req_write)
-  else fail("write on the read port");
+  assert property (rd_req_valid || rd1_req_valid |-> !(rd_req_valid && rd_req_write) &&
+      !(rd1_req_valid && rd1_req_write))
+  else fail("write on a read port");
   a_write_port_writes :
-  assert property (wr_req_valid |-> wr_req_write)
-  else fail("read on the write port");
+  assert property (wr_req_valid || wr1_req_valid |-> !(wr_req_valid && !wr_req_write) &&
+      !(wr1_req_valid && !wr1_req_write))
+  else fail("read on a write port");
   a_write_has_bytes :
-  assert property (wr_req_valid |-> wr_req_wmask != '0)
+  assert property (wr_req_valid || wr1_req_valid |-> !(wr_req_valid && wr_req_wmask == '0) &&
+      !(wr1_req_valid && wr1_req_wmask == '0))
   else fail("write without bytes");
   a_response_on_time :
   assert property (rd_rsp_expected |-> rd_rsp_valid)
   else fail("read response missing at the expected cycle");
+  a_response1_on_time :
+  assert property (rd1_rsp_expected |-> rd1_rsp_valid)
+  else fail("second read response missing at the expected cycle");
 
   // FLUSH
   logic flushing;
+  logic in_flush;
 
   always_ff @(posedge clk) begin
     if (!rst_n) flushing <= 1'b0;
@@ -106,15 +159,24 @@ module jnp_vpu_sva
     else if (idle) flushing <= 1'b0;
   end
 
+  assign in_flush = flush || flushing;
+
   // Only a request offered before the flush may still be offered until it is accepted.
   a_no_write_after_flush :
-  assert property ((flush || flushing) && wr_req_valid |-> $past(wr_req_valid && !wr_req_ready))
+  assert property (in_flush && wr_req_valid |-> $past(wr_req_valid && !wr_req_ready))
   else fail("new write request between flush and idle");
   a_no_read_after_flush :
-  assert property ((flush || flushing) && rd_req_valid |-> $past(rd_req_valid && !rd_req_ready))
+  assert property (in_flush && rd_req_valid |-> $past(rd_req_valid && !rd_req_ready))
   else fail("new read request between flush and idle");
+  a_no_write1_after_flush :
+  assert property (in_flush && wr1_req_valid |-> $past(wr1_req_valid && !wr1_req_ready))
+  else fail("new second write request between flush and idle");
+  a_no_read1_after_flush :
+  assert property (in_flush && rd1_req_valid |-> $past(rd1_req_valid && !rd1_req_ready))
+  else fail("new second read request between flush and idle");
   a_idle_quiet :
-  assert property (idle |-> !wr_req_valid && !rd_req_valid && !in_ready)
+  assert property (idle |-> !wr_req_valid && !rd_req_valid && !wr1_req_valid && !rd1_req_valid &&
+      !in_ready)
   else fail("port active while idle");
 
   // DONE
@@ -173,64 +235,123 @@ module jnp_vpu_sva
   assert property (fetch_busy |-> fetch_received <= fetch_issued)
   else fail("more parameter responses than reads");
 
-  // OPERAND BUFFERS
-  // Words are reserved at the request, so a buffer never holds more than it reserved.
+  // OPERAND SLOTS
+  // A slot is reserved when its read is made, so a response always lands in an empty slot.
   a_act_reserved :
-  assert property (act_reserved <= 4'(OPERAND_DEPTH) && act_count <= act_reserved)
-  else fail("activation buffer over its reservation");
+  assert property (act_reserved <= 5'(OPERAND_SLOTS))
+  else fail("activation reservations over the slots");
   a_second_reserved :
-  assert property (second_reserved <= 4'(OPERAND_DEPTH) && second_count <= second_reserved)
-  else fail("second operand buffer over its reservation");
-  a_act_room :
-  assert property (act_response |-> act_count < 4'(OPERAND_DEPTH))
-  else fail("activation word without room");
-  a_second_room :
-  assert property (second_response |-> second_count < 4'(OPERAND_DEPTH))
-  else fail("second operand word without room");
+  assert property (second_reserved <= 5'(OPERAND_SLOTS))
+  else fail("second operand reservations over the slots");
+
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    a_act_slot_free :
+    assert property (act_response[p] |-> !act_slot_full[act_response_slot[p]])
+    else fail("activation word into a full slot");
+    a_second_slot_free :
+    assert property (second_response[p] |-> !second_slot_full[second_response_slot[p]])
+    else fail("second operand word into a full slot");
+  end
+
+  a_act_slots_apart :
+  assert property (act_response == 2'b11 |-> act_response_slot[0] != act_response_slot[1])
+  else fail("two activation words into one slot");
+  a_second_slots_apart :
+  assert property (second_response == 2'b11 |-> second_response_slot[0] != second_response_slot[1])
+  else fail("two second operand words into one slot");
   a_chunk_ready :
   assert property (chunk_take |-> act_chunk_ready && second_chunk_ready)
   else fail("chunk taken before its words arrived");
 
+  // POOLING
+  // A beat must start at channel 0 or 8 of its group. Two windows that share an entry show up
+  // as a count past the window size.
+  a_pool_first_channel :
+  assert property (pool_take |-> pool_c0 == '0)
+  else fail("pooled beat starts inside half a channel group");
+  a_pool_sweep_alone :
+  assert property (pool_sweep |-> pool_step_valid == '0)
+  else fail("window update while the buffer is cleared");
+  a_pool_window_inside :
+  assert property (pool_step_valid[1] && pool_update |-> pool_py < pooled_h && pool_px < pooled_w &&
+      pool_group < (DIM_W - 4)'(pool_groups))
+  else fail("window update outside the pooled output");
+  for (genvar h = 0; h < 2; h++) begin : g_pool_half
+    a_pool_count :
+    assert property (pool_merge && pool_halves[h] |-> pool_count[h] <= pool_window_pixels &&
+        pool_count[h] != '0)
+    else fail("window counts more pixels than it holds");
+  end
+
 endmodule
 
 bind jnp_vpu jnp_vpu_sva u_vpu_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .start             (ctl.start),
-    .flush             (ctl.flush),
-    .done              (ctl.done),
-    .idle              (ctl.vpu_idle),
-    .out_prec          (ctl.cfg.out_prec),
-    .out_c             (ctl.cfg.out_c),
-    .in_valid          (in.valid),
-    .in_ready          (in.ready),
-    .in_beat           (in.beat),
-    .rd_req_valid      (spad_rd.req_valid),
-    .rd_req_ready      (spad_rd.req_ready),
-    .rd_req_write      (spad_rd.req_write),
-    .rd_req_addr       (spad_rd.req_addr),
-    .rd_rsp_valid      (spad_rd.rsp_valid),
-    .rd_rsp_expected   (rsp_arrives),
-    .wr_req_valid      (spad_wr.req_valid),
-    .wr_req_ready      (spad_wr.req_ready),
-    .wr_req_write      (spad_wr.req_write),
-    .wr_req_addr       (spad_wr.req_addr),
-    .wr_req_wdata      (spad_wr.req_wdata),
-    .wr_req_wmask      (spad_wr.req_wmask),
-    .take              (take),
-    .lookup_hit        (lookup_hit),
-    .table_loaded      (table_loaded),
-    .param_response    (u_param.rsp_valid),
-    .fetch_busy        (u_param.fetch_busy),
-    .fetch_issued      (u_param.fetch_issued),
-    .fetch_received    (u_param.fetch_received),
-    .act_reserved      (u_eltwise.u_act.reserved),
-    .act_count         (u_eltwise.u_act.count),
-    .act_response      (u_eltwise.u_act.rsp_valid),
-    .second_reserved   (u_eltwise.u_second.reserved),
-    .second_count      (u_eltwise.u_second.count),
-    .second_response   (u_eltwise.u_second.rsp_valid),
-    .chunk_take        (u_eltwise.take),
-    .act_chunk_ready   (u_eltwise.act_chunk_ready),
-    .second_chunk_ready(u_eltwise.second_chunk_ready)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .start               (ctl.start),
+    .flush               (ctl.flush),
+    .done                (ctl.done),
+    .idle                (ctl.vpu_idle),
+    .out_prec            (ctl.cfg.out_prec),
+    .out_c               (ctl.cfg.out_c),
+    .in_valid            (in.valid),
+    .in_ready            (in.ready),
+    .in_beat             (in.beat),
+    .rd_req_valid        (spad_rd.req_valid),
+    .rd_req_ready        (spad_rd.req_ready),
+    .rd_req_write        (spad_rd.req_write),
+    .rd_req_addr         (spad_rd.req_addr),
+    .rd_rsp_valid        (spad_rd.rsp_valid),
+    .rd_rsp_expected     (u_read.arrives[0]),
+    .wr_req_valid        (spad_wr.req_valid),
+    .wr_req_ready        (spad_wr.req_ready),
+    .wr_req_write        (spad_wr.req_write),
+    .wr_req_addr         (spad_wr.req_addr),
+    .wr_req_wdata        (spad_wr.req_wdata),
+    .wr_req_wmask        (spad_wr.req_wmask),
+    .rd1_req_valid       (spad_rd1.req_valid),
+    .rd1_req_ready       (spad_rd1.req_ready),
+    .rd1_req_write       (spad_rd1.req_write),
+    .rd1_req_addr        (spad_rd1.req_addr),
+    .rd1_rsp_valid       (spad_rd1.rsp_valid),
+    .rd1_rsp_expected    (u_read.arrives[1]),
+    .wr1_req_valid       (spad_wr1.req_valid),
+    .wr1_req_ready       (spad_wr1.req_ready),
+    .wr1_req_write       (spad_wr1.req_write),
+    .wr1_req_addr        (spad_wr1.req_addr),
+    .wr1_req_wdata       (spad_wr1.req_wdata),
+    .wr1_req_wmask       (spad_wr1.req_wmask),
+    .take                (take),
+    .lookup_hit          (lookup_hit),
+    .table_loaded        (table_loaded),
+    .param_response      (u_param.rsp_valid),
+    .fetch_busy          (u_param.fetch_busy),
+    .fetch_issued        (u_param.fetch_issued),
+    .fetch_received      (u_param.fetch_received),
+    .act_reserved        (u_eltwise.u_act.reserved),
+    .act_response        (u_eltwise.u_act.rsp_valid),
+    .act_response_slot   (u_eltwise.u_act.rsp_slot),
+    .act_slot_full       (u_eltwise.u_act.slot_full),
+    .second_reserved     (u_eltwise.u_second.reserved),
+    .second_response     (u_eltwise.u_second.rsp_valid),
+    .second_response_slot(u_eltwise.u_second.rsp_slot),
+    .second_slot_full    (u_eltwise.u_second.slot_full),
+    .chunk_take          (u_eltwise.take),
+    .act_chunk_ready     (u_eltwise.act_chunk_ready),
+    .second_chunk_ready  (u_eltwise.second_chunk_ready),
+    .pool_take           (u_pool.take),
+    .pool_c0             (u_pool.in_position.c0[2:0]),
+    .pool_sweep          (u_pool.sweep_active),
+    .pool_step_valid     (u_pool.step_valid),
+    .pool_update         (u_pool.step[1].update),
+    .pool_py             (u_pool.step[1].py),
+    .pool_px             (u_pool.step[1].px),
+    .pool_group          (u_pool.step[1].group),
+    .pooled_h            (u_pool.pooled_h),
+    .pooled_w            (u_pool.pooled_w),
+    .pool_groups         (u_pool.groups),
+    .pool_merge          (u_pool.step_valid[5] && u_pool.step[5].update),
+    .pool_halves         (u_pool.step[5].halves),
+    .pool_count          (u_pool.merged.count),
+    .pool_window_pixels  (u_pool.window_pixels)
 );

@@ -1,4 +1,4 @@
-// Vector post-processor: requantization, activation, elementwise add and output write-back.
+// Vector post-processor: requantization, activation, pooling, elementwise add and output write-back.
 module jnp_vpu
   import jnp_pkg::*;
   import jnp_vpu_pkg::*;
@@ -9,7 +9,9 @@ module jnp_vpu
           jnp_out_if.vpu     in,
           jnp_bias_if.vpu    bias,
           jnp_spad_if.client spad_rd,
-          jnp_spad_if.client spad_wr
+          jnp_spad_if.client spad_rd1,
+          jnp_spad_if.client spad_wr,
+          jnp_spad_if.client spad_wr1
 );
 
   typedef enum logic [1:0] {
@@ -82,6 +84,14 @@ module jnp_vpu
   logic  [SPAD_WADDR_W-1:0] table_base;
   logic  [  WINDOW_IDX_W:0] windows;
   logic  [             6:0] last_window_channels;
+  logic                     pool_en;
+  logic                     pool_max;
+  logic  [             1:0] pool_size;
+  logic  [             1:0] pool_stride;
+  logic  [       DIM_W-1:0] pooled_h;
+  logic  [       DIM_W-1:0] pooled_w;
+  logic  [ POOL_ADDR_W-1:0] pool_groups;
+  logic  [ POOL_ADDR_W-1:0] pool_row_entries;
 
   always_ff @(posedge clk) begin
     eltwise              <= ctl.cfg.layer_type == LAYER_ELTWISE;
@@ -105,83 +115,68 @@ module jnp_vpu
     table_base           <= ctl.cfg.table_base[SPAD_ADDR_W-1:4];
     windows              <= (WINDOW_IDX_W + 1)'(({1'b0, ctl.cfg.out_c} + 17'd63) >> 6);
     last_window_channels <= ctl.cfg.out_c[5:0] == '0 ? 7'd64 : {1'b0, ctl.cfg.out_c[5:0]};
+    pool_en              <= ctl.cfg.pool_mode != POOL_NONE;
+    pool_max             <= ctl.cfg.pool_mode == POOL_MAX;
+    pool_size            <= ctl.cfg.pool_size;
+    pool_stride          <= ctl.cfg.pool_stride;
+    pooled_h             <= ((ctl.cfg.out_h - DIM_W'(ctl.cfg.pool_size)) >> (ctl.cfg.pool_stride == 2'd2)) + 1'b1;
+    pooled_w             <= ((ctl.cfg.out_w - DIM_W'(ctl.cfg.pool_size)) >> (ctl.cfg.pool_stride == 2'd2)) + 1'b1;
+    pool_groups          <= POOL_ADDR_W'(({1'b0, ctl.cfg.out_c} + 17'd15) >> 4);
+    pool_row_entries     <= POOL_ADDR_W'(pooled_w * pool_groups);
   end
 
-  // READ PORT
-  // Parameter reads go first. The port stays with a source whose request waits for
-  // req_ready, so the request holds until it is accepted.
-  logic                          param_req_valid;
-  logic       [SPAD_WADDR_W-1:0] param_req_addr;
-  logic                          elt_req_valid;
-  logic       [SPAD_WADDR_W-1:0] elt_req_addr;
-  logic                          elt_req_second;
-  logic                          rd_held;
-  logic                          rd_held_eltwise;
-  logic                          rd_pick_eltwise;
-  logic                          rd_accept;
-  read_dest_e                    rd_dest;
-
-  // FLUSHED READ
-  // A flush never withdraws a read that waits for req_ready. The request is offered again
-  // from its registered copy until it is accepted, and its data is dropped.
-  logic                          rd_flushed;
-  logic       [SPAD_WADDR_W-1:0] rd_offer_addr;
-
-  assign rd_flushed = ctl.flush && rd_held;
-
-  always_ff @(posedge clk) begin
-    rd_offer_addr <= spad_rd.req_addr;
-  end
-
-  assign rd_pick_eltwise = rd_held ? rd_held_eltwise : !param_req_valid;
-
-  assign spad_rd.req_valid = rst_n &&
-      (rd_flushed || (!ctl.flush && (rd_pick_eltwise ? elt_req_valid : param_req_valid)));
-  assign spad_rd.req_write = 1'b0;
-  assign spad_rd.req_addr = rd_flushed ? rd_offer_addr :
-      rd_pick_eltwise ? elt_req_addr : param_req_addr;
-  assign spad_rd.req_wdata = '0;
-  assign spad_rd.req_wmask = '0;
-  assign rd_accept = spad_rd.req_valid && spad_rd.req_ready;
-
-  always_comb begin
-    if (!rd_pick_eltwise) rd_dest = READ_PARAM;
-    else if (elt_req_second) rd_dest = READ_SECOND;
-    else rd_dest = READ_ACT;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_held         <= 1'b0;
-      rd_held_eltwise <= 1'b0;
-    end else begin
-      rd_held         <= spad_rd.req_valid && !spad_rd.req_ready;
-      rd_held_eltwise <= rd_pick_eltwise;
-    end
-  end
-
-  // READ RESPONSES
-  // Responses return in order a fixed time after acceptance, so the destination of each
-  // read travels down a matching delay line. Clearing the line drops late responses.
-  logic       [SPAD_RD_LATENCY-1:0] rsp_pending;
-  read_dest_e                       rsp_dest    [SPAD_RD_LATENCY];
-  logic                             layer_clear;
-  logic                             rsp_arrives;
+  // READ PORTS
+  logic                                      param_req_valid;
+  logic [SPAD_WADDR_W-1:0]                   param_req_addr;
+  logic                                      param_take;
+  logic                                      param_rsp_valid;
+  logic [  READ_PORTS-1:0]                   act_req_valid;
+  logic [  READ_PORTS-1:0][SPAD_WADDR_W-1:0] act_req_addr;
+  logic [  READ_PORTS-1:0][  SLOT_IDX_W-1:0] act_req_slot;
+  logic [  READ_PORTS-1:0]                   act_take;
+  logic [  READ_PORTS-1:0]                   act_rsp_valid;
+  logic [  READ_PORTS-1:0]                   second_req_valid;
+  logic [  READ_PORTS-1:0][SPAD_WADDR_W-1:0] second_req_addr;
+  logic [  READ_PORTS-1:0][  SLOT_IDX_W-1:0] second_req_slot;
+  logic [  READ_PORTS-1:0]                   second_take;
+  logic [  READ_PORTS-1:0]                   second_rsp_valid;
+  logic [  READ_PORTS-1:0][  SLOT_IDX_W-1:0] rsp_slot;
+  logic [  READ_PORTS-1:0][ SPAD_WORD_W-1:0] rsp_data;
+  logic                                      layer_clear;
+  logic                                      reads_empty;
+  logic [ WRITE_PORTS-1:0]                   written_valid;
+  logic [ WRITE_PORTS-1:0][ SPAD_BANK_W-1:0] written_bank;
 
   assign layer_clear = ctl.flush || finished;
-  assign read_quiet  = !spad_rd.req_valid && rsp_pending == '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || layer_clear) rsp_pending <= '0;
-    else rsp_pending <= {rsp_pending[SPAD_RD_LATENCY-2:0], rd_accept};
-  end
-
-  always_ff @(posedge clk) begin
-    rsp_dest[0] <= rd_dest;
-    for (int i = 1; i < SPAD_RD_LATENCY; i++) rsp_dest[i] <= rsp_dest[i-1];
-  end
-
-  assign rsp_arrives = rsp_pending[SPAD_RD_LATENCY-1];
+  jnp_vpu_read u_read (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (ctl.flush),
+      .clear           (layer_clear),
+      .written_valid   (written_valid),
+      .written_bank    (written_bank),
+      .param_valid     (param_req_valid),
+      .param_addr      (param_req_addr),
+      .param_take      (param_take),
+      .act_valid       (act_req_valid),
+      .act_addr        (act_req_addr),
+      .act_slot        (act_req_slot),
+      .act_take        (act_take),
+      .second_valid    (second_req_valid),
+      .second_addr     (second_req_addr),
+      .second_slot     (second_req_slot),
+      .second_take     (second_take),
+      .param_rsp_valid (param_rsp_valid),
+      .act_rsp_valid   (act_rsp_valid),
+      .second_rsp_valid(second_rsp_valid),
+      .rsp_slot        (rsp_slot),
+      .rsp_data        (rsp_data),
+      .quiet           (read_quiet),
+      .empty           (reads_empty),
+      .port0           (spad_rd),
+      .port1           (spad_rd1)
+  );
 
   // PARAMETERS AND TABLE
   logic                                    lookup_valid;
@@ -200,7 +195,6 @@ module jnp_vpu
       .clear               (layer_clear),
       .begin_layer         (begin_layer),
       .issue_en            (running && !last_taken),
-      .hold                (rd_held && !rd_held_eltwise),
       .table_en            (table_en),
       .windows             (windows),
       .last_window_channels(last_window_channels),
@@ -217,9 +211,9 @@ module jnp_vpu
       .offsets             (offsets),
       .req_valid           (param_req_valid),
       .req_addr            (param_req_addr),
-      .req_grant           (rd_accept && !rd_pick_eltwise),
-      .rsp_valid           (rsp_arrives && rsp_dest[SPAD_RD_LATENCY-1] == READ_PARAM),
-      .rsp_data            (spad_rd.rsp_rdata),
+      .req_grant           (param_take),
+      .rsp_valid           (param_rsp_valid),
+      .rsp_data            (rsp_data[0]),
       .fwd_valid           (bias.valid),
       .fwd                 (bias.fwd)
   );
@@ -244,13 +238,18 @@ module jnp_vpu
       .in_w                (in_w),
       .windows             (windows),
       .last_window_channels(last_window_channels),
-      .req_valid           (elt_req_valid),
-      .req_addr            (elt_req_addr),
-      .req_second          (elt_req_second),
-      .req_grant           (rd_accept && rd_pick_eltwise),
-      .rsp_act_valid       (rsp_arrives && rsp_dest[SPAD_RD_LATENCY-1] == READ_ACT),
-      .rsp_second_valid    (rsp_arrives && rsp_dest[SPAD_RD_LATENCY-1] == READ_SECOND),
-      .rsp_data            (spad_rd.rsp_rdata),
+      .act_req_valid       (act_req_valid),
+      .act_req_addr        (act_req_addr),
+      .act_req_slot        (act_req_slot),
+      .act_req_take        (act_take),
+      .act_rsp_valid       (act_rsp_valid),
+      .second_req_valid    (second_req_valid),
+      .second_req_addr     (second_req_addr),
+      .second_req_slot     (second_req_slot),
+      .second_req_take     (second_take),
+      .second_rsp_valid    (second_rsp_valid),
+      .rsp_slot            (rsp_slot),
+      .rsp_data            (rsp_data),
       .beat_valid          (elt_beat_valid),
       .beat                (elt_beat),
       .beat_ready          (take),
@@ -258,29 +257,35 @@ module jnp_vpu
   );
 
   // BEAT INTAKE
+  // Pooled layers hold the lanes while a beat walks its windows.
   logic beat_valid;
   logic beat_ok;
+  logic pool_ready;
+  logic front_advance;
+
+  assign front_advance = advance && (!pool_en || pool_ready);
 
   assign beat_valid   = eltwise ? elt_beat_valid : in.valid;
   assign beat         = eltwise ? elt_beat : in.beat;
   assign lookup_valid = running && beat_valid;
   assign lookup_c0    = beat.c0;
-  assign beat_ok      = running && advance && table_loaded && lookup_hit;
+  assign beat_ok      = running && front_advance && table_loaded && lookup_hit;
   assign take         = beat_valid && beat_ok;
   assign in.ready     = rst_n && beat_ok && !eltwise;
 
   // LANES
-  logic                                        res_valid;
-  logic       [LANES_OUT-1:0][OUT_VALUE_W-1:0] res_value;
-  pack_meta_t                                  res_meta;
-  logic                                        datapath_busy;
-  logic                                        write_busy;
+  logic                                            res_valid;
+  logic           [LANES_OUT-1:0][OUT_VALUE_W-1:0] res_value;
+  pack_meta_t                                      res_meta;
+  beat_position_t                                  res_position;
+  logic                                            datapath_busy;
+  logic                                            write_busy;
 
   jnp_vpu_datapath u_datapath (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (ctl.flush),
-      .advance    (advance),
+      .advance    (front_advance),
       .bias_en    (bias_en),
       .relu_en    (relu_en),
       .table_en   (table_en),
@@ -298,40 +303,97 @@ module jnp_vpu
       .res_valid  (res_valid),
       .res_value  (res_value),
       .res_meta   (res_meta),
+      .res_position(res_position),
       .busy       (datapath_busy)
   );
 
-  // WRITE-BACK
-  logic write_req_valid;
+  // POOLING
+  logic                                        pool_valid;
+  logic       [LANES_OUT-1:0][OUT_VALUE_W-1:0] pool_value;
+  pack_meta_t                                  pool_meta;
+  logic                                        pool_busy;
+  logic                                        write_valid_in;
+  logic       [LANES_OUT-1:0][OUT_VALUE_W-1:0] write_value_in;
+  pack_meta_t                                  write_meta_in;
 
-  jnp_vpu_write u_write (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (ctl.flush),
-      .flush     (ctl.flush),
-      .out_prec  (out_prec),
-      .res_valid (res_valid),
-      .res_value (res_value),
-      .res_meta  (res_meta),
-      .advance   (advance),
-      .req_valid (write_req_valid),
-      .req_addr  (spad_wr.req_addr),
-      .req_wdata (spad_wr.req_wdata),
-      .req_wmask (spad_wr.req_wmask),
-      .req_ready (spad_wr.req_ready),
-      .layer_done(layer_done),
-      .busy      (write_busy)
+  jnp_vpu_pool u_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctl.flush),
+      .begin_layer(begin_layer),
+      .advance    (advance),
+      .pool_en    (pool_en),
+      .pool_max   (pool_max),
+      .pool_size  (pool_size),
+      .pool_stride(pool_stride),
+      .pooled_h   (pooled_h),
+      .pooled_w   (pooled_w),
+      .groups     (pool_groups),
+      .row_entries(pool_row_entries),
+      .elem_log2  (elems_log2(out_prec)),
+      .out_words  (out_words),
+      .out_base   (out_base),
+      .in_valid   (pool_en && res_valid),
+      .in_value   (res_value),
+      .in_meta    (res_meta),
+      .in_position(res_position),
+      .in_ready   (pool_ready),
+      .out_valid  (pool_valid),
+      .out_value  (pool_value),
+      .out_meta   (pool_meta),
+      .busy       (pool_busy)
   );
 
-  assign spad_wr.req_valid = rst_n && write_req_valid;
-  assign spad_wr.req_write = 1'b1;
+  assign write_valid_in = pool_en ? pool_valid : res_valid;
+  assign write_value_in = pool_en ? pool_value : res_value;
+  assign write_meta_in  = pool_en ? pool_meta : res_meta;
+
+  // WRITE-BACK
+  logic [WRITE_PORTS-1:0]                      write_valid;
+  logic [WRITE_PORTS-1:0][   SPAD_WADDR_W-1:0] write_addr;
+  logic [WRITE_PORTS-1:0][    SPAD_WORD_W-1:0] write_data;
+  logic [WRITE_PORTS-1:0][SPAD_WORD_BYTES-1:0] write_mask;
+
+  jnp_vpu_write u_write (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctl.flush),
+      .flush        (ctl.flush),
+      .out_prec     (out_prec),
+      .res_valid    (write_valid_in),
+      .res_value    (write_value_in),
+      .res_meta     (write_meta_in),
+      .advance      (advance),
+      .read_valid   ({spad_rd1.req_valid, spad_rd.req_valid}),
+      .read_addr    ({spad_rd1.req_addr, spad_rd.req_addr}),
+      .req_valid    (write_valid),
+      .req_addr     (write_addr),
+      .req_wdata    (write_data),
+      .req_wmask    (write_mask),
+      .req_ready    ({spad_wr1.req_ready, spad_wr.req_ready}),
+      .written_valid(written_valid),
+      .written_bank (written_bank),
+      .layer_done   (layer_done),
+      .busy         (write_busy)
+  );
+
+  assign spad_wr.req_valid  = write_valid[0];
+  assign spad_wr.req_write  = 1'b1;
+  assign spad_wr.req_addr   = write_addr[0];
+  assign spad_wr.req_wdata  = write_data[0];
+  assign spad_wr.req_wmask  = write_mask[0];
+  assign spad_wr1.req_valid = write_valid[1];
+  assign spad_wr1.req_write = 1'b1;
+  assign spad_wr1.req_addr  = write_addr[1];
+  assign spad_wr1.req_wdata = write_data[1];
+  assign spad_wr1.req_wmask = write_mask[1];
 
   // IDLE
   always_ff @(posedge clk) begin
     if (!rst_n) ctl.vpu_idle <= 1'b1;
     else
       ctl.vpu_idle <= state == STATE_IDLE && !ctl.start && !datapath_busy && !write_busy &&
-        !elt_busy && !(rd_flushed && !spad_rd.req_ready);
+        !pool_busy && !elt_busy && reads_empty;
   end
 
 endmodule

@@ -33,6 +33,7 @@ module jnp_vpu_datapath
     output logic                                        res_valid,
     output logic       [LANES_OUT-1:0][OUT_VALUE_W-1:0] res_value,
     output pack_meta_t                                  res_meta,
+    output beat_position_t                              res_position,
     output logic                                        busy
 );
 
@@ -128,6 +129,7 @@ module jnp_vpu_datapath
   pack_meta_t                    meta_s2;
   pack_meta_t                    meta_s3;
   pack_meta_t                    meta_chain       [LANE_STAGES:4];
+  beat_position_t                position_chain   [LANE_STAGES:1];
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -153,9 +155,13 @@ module jnp_vpu_datapath
       meta_chain[4]          <= meta_s3;
       meta_chain[4].addr     <= out_base + pixel_words_s3 + word_in_pixel_s3;
       for (int s = 5; s <= LANE_STAGES; s++) meta_chain[s] <= meta_chain[s-1];
+
+      position_chain[1] <= '{y: y_s0, x: DIM_W'(x_s0), c0: c0_s0};
+      for (int s = 2; s <= LANE_STAGES; s++) position_chain[s] <= position_chain[s-1];
     end
   end
 
-  assign res_meta = meta_chain[LANE_STAGES];
+  assign res_meta     = meta_chain[LANE_STAGES];
+  assign res_position = position_chain[LANE_STAGES];
 
 endmodule

@@ -21,13 +21,18 @@ module jnp_vpu_eltwise
     input logic  [             6:0] last_window_channels,
 
     // SCRATCHPAD READS
-    output logic                    req_valid,
-    output logic [SPAD_WADDR_W-1:0] req_addr,
-    output logic                    req_second,        // request of the second operand
-    input  logic                    req_grant,
-    input  logic                    rsp_act_valid,
-    input  logic                    rsp_second_valid,
-    input  logic [ SPAD_WORD_W-1:0] rsp_data,
+    output logic [READ_PORTS-1:0]                   act_req_valid,
+    output logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] act_req_addr,
+    output logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] act_req_slot,
+    input  logic [READ_PORTS-1:0]                   act_req_take,
+    input  logic [READ_PORTS-1:0]                   act_rsp_valid,
+    output logic [READ_PORTS-1:0]                   second_req_valid,
+    output logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] second_req_addr,
+    output logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] second_req_slot,
+    input  logic [READ_PORTS-1:0]                   second_req_take,
+    input  logic [READ_PORTS-1:0]                   second_rsp_valid,
+    input  logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] rsp_slot,
+    input  logic [READ_PORTS-1:0][ SPAD_WORD_W-1:0] rsp_data,
 
     // BEATS OUT
     output logic      beat_valid,
@@ -37,19 +42,14 @@ module jnp_vpu_eltwise
 );
 
   // OPERANDS
-  logic                                     act_req_valid;
-  logic [SPAD_WADDR_W-1:0]                  act_req_addr;
-  logic                                     act_chunk_ready;
-  logic [   LANES_OUT-1:0][OUT_VALUE_W-1:0] act_elements;
-  logic                                     second_req_valid;
-  logic [SPAD_WADDR_W-1:0]                  second_req_addr;
-  logic                                     second_chunk_ready;
-  logic [   LANES_OUT-1:0][OUT_VALUE_W-1:0] second_elements;
-  logic [             1:0]                  chunk;
-  logic                                     chunk_last;
-  logic                                     last_window;
-  logic                                     take;
-  logic                                     pick_second;
+  logic                                  act_chunk_ready;
+  logic [LANES_OUT-1:0][OUT_VALUE_W-1:0] act_elements;
+  logic                                  second_chunk_ready;
+  logic [LANES_OUT-1:0][OUT_VALUE_W-1:0] second_elements;
+  logic [          1:0]                  chunk;
+  logic                                  chunk_last;
+  logic                                  last_window;
+  logic                                  take;
 
   jnp_vpu_operand u_act (
       .clk                 (clk),
@@ -65,8 +65,10 @@ module jnp_vpu_eltwise
       .last_window_channels(last_window_channels),
       .req_valid           (act_req_valid),
       .req_addr            (act_req_addr),
-      .req_grant           (req_grant && !pick_second),
-      .rsp_valid           (rsp_act_valid),
+      .req_slot            (act_req_slot),
+      .req_take            (act_req_take),
+      .rsp_valid           (act_rsp_valid),
+      .rsp_slot            (rsp_slot),
       .rsp_data            (rsp_data),
       .chunk               (chunk),
       .chunk_last          (chunk_last),
@@ -90,8 +92,10 @@ module jnp_vpu_eltwise
       .last_window_channels(last_window_channels),
       .req_valid           (second_req_valid),
       .req_addr            (second_req_addr),
-      .req_grant           (req_grant && pick_second),
-      .rsp_valid           (rsp_second_valid),
+      .req_slot            (second_req_slot),
+      .req_take            (second_req_take),
+      .rsp_valid           (second_rsp_valid),
+      .rsp_slot            (rsp_slot),
       .rsp_data            (rsp_data),
       .chunk               (chunk),
       .chunk_last          (chunk_last),
@@ -100,34 +104,6 @@ module jnp_vpu_eltwise
       .chunk_take          (take),
       .elements            (second_elements)
   );
-
-  // READ ARBITER
-  // Operands alternate, and a request that waits for its grant keeps its operand.
-  logic held;
-  logic held_second;
-  logic last_second;
-
-  always_comb begin
-    if (held) pick_second = held_second;
-    else if (act_req_valid && second_req_valid) pick_second = !last_second;
-    else pick_second = second_req_valid;
-  end
-
-  assign req_valid  = pick_second ? second_req_valid : act_req_valid;
-  assign req_addr   = pick_second ? second_req_addr : act_req_addr;
-  assign req_second = pick_second;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      held        <= 1'b0;
-      held_second <= 1'b0;
-      last_second <= 1'b1;
-    end else begin
-      held        <= req_valid && !req_grant;
-      held_second <= pick_second;
-      if (req_valid && req_grant) last_second <= pick_second;
-    end
-  end
 
   // CHUNK WALK
   // Same order as the reads: windows, pixels, chunks of 16 channels.

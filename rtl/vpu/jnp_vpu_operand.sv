@@ -17,12 +17,16 @@ module jnp_vpu_operand
     input logic  [  WINDOW_IDX_W:0] windows,
     input logic  [             6:0] last_window_channels,
 
-    // SCRATCHPAD READS
-    output logic                    req_valid,
-    output logic [SPAD_WADDR_W-1:0] req_addr,
-    input  logic                    req_grant,
-    input  logic                    rsp_valid,
-    input  logic [ SPAD_WORD_W-1:0] rsp_data,
+    // SCRATCHPAD READS, THE TWO OLDEST FIRST
+    output logic [READ_PORTS-1:0]                   req_valid,
+    output logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] req_addr,
+    output logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] req_slot,
+    input  logic [READ_PORTS-1:0]                   req_take,   // the second only with the first
+
+    // RESPONSES, ONE A READ PORT
+    input logic [READ_PORTS-1:0]                  rsp_valid,
+    input logic [READ_PORTS-1:0][ SLOT_IDX_W-1:0] rsp_slot,
+    input logic [READ_PORTS-1:0][SPAD_WORD_W-1:0] rsp_data,
 
     // ELEMENTS OF ONE CHUNK OF 16 CHANNELS
     input  logic [          1:0]                  chunk,        // chunk within the window
@@ -33,8 +37,9 @@ module jnp_vpu_operand
     output logic [LANES_OUT-1:0][OUT_VALUE_W-1:0] elements
 );
 
-  localparam int FIFO_IDX_W = $clog2(OPERAND_FIFO_DEPTH);
-  localparam int FIFO_COUNT_W = FIFO_IDX_W + 1;
+  localparam int RESERVED_W = SLOT_IDX_W + 1;
+  localparam int QUEUE_IDX_W = $clog2(ADDR_QUEUE_DEPTH);
+  localparam int QUEUE_COUNT_W = QUEUE_IDX_W + 1;
 
   // WORDS PER WINDOW
   logic [2:0] elem_log2;
@@ -47,27 +52,27 @@ module jnp_vpu_operand
 
   // READ WALK
   // Windows of 64 channels outermost, then pixels, then the words of the window.
-  logic                    walking;
-  logic [  WINDOW_IDX_W:0] walk_window;
-  logic [       DIM_W-1:0] walk_y;
-  logic [       DIM_W-1:0] walk_x;
-  logic [             3:0] walk_word;
-  logic [             3:0] walk_words;
-  logic [SPAD_WADDR_W-1:0] walk_addr;
-  logic [SPAD_WADDR_W-1:0] segment_addr;
-  logic [SPAD_WADDR_W-1:0] window_addr;
-  logic [SPAD_WADDR_W-1:0] next_segment_addr;
-  logic [SPAD_WADDR_W-1:0] next_window_addr;
-  logic [FIFO_COUNT_W-1:0] reserved;
-  logic [             1:0] pop_count;
-  logic                    granted;
+  logic                     walking;
+  logic [   WINDOW_IDX_W:0] walk_window;
+  logic [        DIM_W-1:0] walk_y;
+  logic [        DIM_W-1:0] walk_x;
+  logic [              3:0] walk_word;
+  logic [              3:0] walk_words;
+  logic [ SPAD_WADDR_W-1:0] walk_addr;
+  logic [ SPAD_WADDR_W-1:0] segment_addr;
+  logic [ SPAD_WADDR_W-1:0] window_addr;
+  logic [ SPAD_WADDR_W-1:0] next_segment_addr;
+  logic [ SPAD_WADDR_W-1:0] next_window_addr;
+  logic [   RESERVED_W-1:0] reserved;
+  logic [              1:0] pop_count;
+  logic                     granted;  // the walk hands one address to the queue
+  logic [QUEUE_COUNT_W-1:0] queue_count;
 
-  assign walk_words        = walk_window + 1'b1 == windows ? last_words : full_words;
+  assign walk_words = walk_window + 1'b1 == windows ? last_words : full_words;
   assign next_segment_addr = segment_addr + pixel_words;
-  assign next_window_addr  = window_addr + SPAD_WADDR_W'(full_words);
-  assign req_valid         = walking && reserved != FIFO_COUNT_W'(OPERAND_FIFO_DEPTH);
-  assign req_addr          = walk_addr;
-  assign granted           = req_valid && req_grant;
+  assign next_window_addr = window_addr + SPAD_WADDR_W'(full_words);
+  assign granted = walking && reserved != RESERVED_W'(OPERAND_SLOTS) &&
+      queue_count != QUEUE_COUNT_W'(ADDR_QUEUE_DEPTH);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -116,32 +121,83 @@ module jnp_vpu_operand
     end
   end
 
-  // Words are reserved when requested, so a response always finds room.
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) reserved <= '0;
-    else reserved <= reserved + FIFO_COUNT_W'(granted) - FIFO_COUNT_W'(pop_count);
-  end
-
-  // WORD BUFFER
-  logic [ SPAD_WORD_W-1:0] fifo_mem  [OPERAND_FIFO_DEPTH];
-  logic [  FIFO_IDX_W-1:0] write_ptr;
-  logic [  FIFO_IDX_W-1:0] read_ptr;
-  logic [FIFO_COUNT_W-1:0] count;
+  // A slot is reserved when the walk makes its address, so a response always finds it free.
+  logic [SLOT_IDX_W-1:0] alloc_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      count     <= '0;
+      reserved   <= '0;
+      alloc_slot <= '0;
     end else begin
-      if (rsp_valid) write_ptr <= write_ptr + 1'b1;
-      read_ptr <= read_ptr + FIFO_IDX_W'(pop_count);
-      count    <= count + FIFO_COUNT_W'(rsp_valid) - FIFO_COUNT_W'(pop_count);
+      reserved <= reserved + RESERVED_W'(granted) - RESERVED_W'(pop_count);
+      if (granted) alloc_slot <= alloc_slot + 1'b1;
+    end
+  end
+
+  // ADDRESS QUEUE
+  // The read ports take up to two addresses a cycle, so an operand that lost a bank
+  // conflict can catch up while the other operand waits for its words.
+  logic [SPAD_WADDR_W-1:0] queue_addr [ADDR_QUEUE_DEPTH];
+  logic [  SLOT_IDX_W-1:0] queue_slot [ADDR_QUEUE_DEPTH];
+  logic [ QUEUE_IDX_W-1:0] queue_head;
+  logic [ QUEUE_IDX_W-1:0] queue_tail;
+  logic [             1:0] take_count;
+
+  assign take_count = 2'(req_take[0]) + 2'(req_take[1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (granted) queue_tail <= queue_tail + 1'b1;
+      queue_head  <= queue_head + QUEUE_IDX_W'(take_count);
+      queue_count <= queue_count + QUEUE_COUNT_W'(granted) - QUEUE_COUNT_W'(take_count);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_valid) fifo_mem[write_ptr] <= rsp_data;
+    if (granted) begin
+      queue_addr[queue_tail] <= walk_addr;
+      queue_slot[queue_tail] <= alloc_slot;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < READ_PORTS; i++) begin
+      req_valid[i] = queue_count > QUEUE_COUNT_W'(i);
+      req_addr[i]  = queue_addr[queue_head+QUEUE_IDX_W'(i)];
+      req_slot[i]  = queue_slot[queue_head+QUEUE_IDX_W'(i)];
+    end
+  end
+
+  // WORD SLOTS
+  logic [SPAD_WORD_W-1:0] slot_word[OPERAND_SLOTS];
+  logic [OPERAND_SLOTS-1:0] slot_full;
+  logic [SLOT_IDX_W-1:0] read_slot;
+  logic [SLOT_IDX_W-1:0] next_slot;
+
+  assign next_slot = read_slot + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_slot <= '0;
+      slot_full <= '0;
+    end else begin
+      read_slot <= read_slot + SLOT_IDX_W'(pop_count);
+      for (int p = 0; p < READ_PORTS; p++) begin
+        if (rsp_valid[p]) slot_full[rsp_slot[p]] <= 1'b1;
+      end
+      if (pop_count != '0) slot_full[read_slot] <= 1'b0;
+      if (pop_count == 2'd2) slot_full[next_slot] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      if (rsp_valid[p]) slot_word[rsp_slot[p]] <= rsp_data[p];
+    end
   end
 
   // CHUNK WORDS
@@ -155,7 +211,7 @@ module jnp_vpu_operand
   assign window_words = last_window ? last_words : full_words;
   assign chunk_words  = prec == PREC_INT16 && 4'({chunk, 1'b1}) < window_words ? 2'd2 : 2'd1;
 
-  assign chunk_ready  = count >= FIFO_COUNT_W'(chunk_words);
+  assign chunk_ready  = slot_full[read_slot] && (chunk_words == 2'd1 || slot_full[next_slot]);
 
   always_comb begin
     pop_count = '0;
@@ -165,8 +221,8 @@ module jnp_vpu_operand
     end
   end
 
-  assign head      = fifo_mem[read_ptr];
-  assign head_next = fifo_mem[read_ptr+1'b1];
+  assign head      = slot_word[read_slot];
+  assign head_next = slot_word[next_slot];
 
   // ELEMENT UNPACKING
   always_comb begin

@@ -8,7 +8,6 @@ module jnp_vpu_param
     input logic clear,
     input logic begin_layer,
     input logic issue_en,     // new reads may start
-    input logic hold,         // the last request waits for its grant
 
     // LAYER
     input logic                    table_en,
@@ -193,9 +192,8 @@ module jnp_vpu_param
     else if (req_valid && req_grant) fetch_addr <= fetch_addr + 1'b1;
   end
 
-  assign req_valid = (table_requesting || (fetch_busy && fetch_issued != fetch_count)) &&
-      (issue_en || hold);
-  assign req_addr = fetch_addr;
+  assign req_valid = (table_requesting || (fetch_busy && fetch_issued != fetch_count)) && issue_en;
+  assign req_addr  = fetch_addr;
 
   // PARAMETER STORE
   // One RAM a lane, each row one group of 16 channels of one slot.

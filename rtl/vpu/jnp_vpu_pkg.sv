@@ -25,10 +25,42 @@ package jnp_vpu_pkg;
   localparam int PACK_W = PACK_WORDS * SPAD_WORD_W;
   localparam int PACK_NIBBLES = PACK_W / 4;
   localparam int PACK_BYTES = PACK_W / 8;
-  localparam int WRITE_FIFO_DEPTH = 4;
+  localparam int WRITE_PORTS = 2;
+  localparam int WORD_QUEUE_DEPTH = 16;
 
   // ELEMENTWISE OPERANDS
-  localparam int OPERAND_FIFO_DEPTH = 8;
+  localparam int READ_PORTS = 2;
+  localparam int OPERAND_SLOTS = 16;  // words in flight or buffered, per operand
+  localparam int SLOT_IDX_W = $clog2(OPERAND_SLOTS);
+  localparam int ADDR_QUEUE_DEPTH = 4;
+
+  // POOLING
+  localparam int POOL_ENTRIES = 640;  // partial windows of 16 channels
+  localparam int POOL_ADDR_W = $clog2(POOL_ENTRIES);
+  localparam int POOL_SUM_W = 20;  // nine INT16 values
+  localparam int POOL_COUNT_W = 4;
+  localparam int POOL_HALVES = 2;  // INT16 weights give beats of 8 channels
+  localparam int HALF_LANES = LANES_OUT / POOL_HALVES;
+  localparam int POOL_MAG_W = POOL_SUM_W - 1;
+  localparam int POOL_SLOT_W = 4;  // pooled-row slot, at most 10
+  localparam int NINTH_SHIFT = 22;
+  localparam logic [POOL_MAG_W-1:0] NINTH_MULTIPLIER = 19'd466034;  // ceil(2^22 / 9)
+  localparam int NINTH_PRODUCT_W = POOL_MAG_W + POOL_MAG_W;
+
+  // partial window of one channel group
+  typedef struct packed {
+    logic [POOL_HALVES-1:0][POOL_COUNT_W-1:0] count;  // pixels seen per half, 0 when free
+    logic [LANES_OUT-1:0][POOL_SUM_W-1:0]     sums;   // running sum or maximum
+  } pool_entry_t;
+
+  localparam int POOL_ENTRY_W = $bits(pool_entry_t);
+
+  // pixel and first channel of a result beat
+  typedef struct packed {
+    logic [DIM_W-1:0] y;
+    logic [DIM_W-1:0] x;
+    logic [DIM_W-1:0] c0;
+  } beat_position_t;
 
   // requantization entry of one channel
   typedef struct packed {

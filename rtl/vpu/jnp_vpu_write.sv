@@ -15,12 +15,18 @@ module jnp_vpu_write
     input  pack_meta_t                                  res_meta,
     output logic                                        advance,
 
+    // READS OFFERED THIS CYCLE
+    input logic [READ_PORTS-1:0]                   read_valid,
+    input logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] read_addr,
+
     // SCRATCHPAD WRITES
-    output logic                       req_valid,
-    output logic [   SPAD_WADDR_W-1:0] req_addr,
-    output logic [    SPAD_WORD_W-1:0] req_wdata,
-    output logic [SPAD_WORD_BYTES-1:0] req_wmask,
-    input  logic                       req_ready,
+    output logic [WRITE_PORTS-1:0]                      req_valid,
+    output logic [WRITE_PORTS-1:0][   SPAD_WADDR_W-1:0] req_addr,
+    output logic [WRITE_PORTS-1:0][    SPAD_WORD_W-1:0] req_wdata,
+    output logic [WRITE_PORTS-1:0][SPAD_WORD_BYTES-1:0] req_wmask,
+    input  logic [WRITE_PORTS-1:0]                      req_ready,
+    output logic [WRITE_PORTS-1:0]                      written_valid,  // two cycles ago
+    output logic [WRITE_PORTS-1:0][    SPAD_BANK_W-1:0] written_bank,
 
     output logic layer_done,
     output logic busy
@@ -96,76 +102,199 @@ module jnp_vpu_write
     end
   end
 
-  // WRITE FIFO
-  // The lanes advance only while the FIFO has room for the beat in the pack register.
-  // A flush empties the FIFO only once no write waits for req_ready, because an offered
-  // write is never withdrawn.
-  write_entry_t head;
-  logic         head_valid;
-  logic         push;
-  logic         pop;
-  logic         held;
-  logic         drop;
+  // WORD QUEUE
+  // A beat becomes one or two words. The ports take up to two words a cycle in order, each
+  // on whichever port is free. A flush empties the queue only once no write waits for its
+  // ready, because an offered write is never withdrawn.
+  localparam int PTR_W = $clog2(WORD_QUEUE_DEPTH);
+  localparam int COUNT_W = PTR_W + 1;
 
-  assign push = advance && pack_valid;
-  assign drop = clear && !held;
+  typedef struct packed {
+    logic [SPAD_WADDR_W-1:0]    addr;
+    logic [SPAD_WORD_W-1:0]     data;
+    logic [SPAD_WORD_BYTES-1:0] mask;
+    logic                       last;
+  } word_t;
 
-  jnp_fifo #(
-      .WIDTH($bits(write_entry_t)),
-      .DEPTH(WRITE_FIFO_DEPTH)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (drop),
-      .in_valid (push),
-      .in_ready (advance),
-      .in_data  (pack_entry),
-      .out_valid(head_valid),
-      .out_ready(pop),
-      .out_data (head),
-      // verilator lint_off PINCONNECTEMPTY
-      .count    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  // WORD WRITER
-  // A beat with no bytes in its first word goes straight to its second word.
-  logic second;
+  logic [PTR_W-1:0] tail;
+  logic [PTR_W-1:0] head;
+  logic [COUNT_W-1:0] count;
+  logic [1:0] push_count;
+  logic [1:0] pop_count;
   logic low_any;
   logic high_any;
-  logic on_second;
-  logic needs_write;
-  logic accepted;
+  word_t low_word;
+  word_t high_word;
+  logic drop;
+  logic [WRITE_PORTS-1:0] held;  // offered last cycle and not accepted
 
-  assign low_any = |head.mask[SPAD_WORD_BYTES-1:0];
-  assign high_any = |head.mask[PACK_BYTES-1:SPAD_WORD_BYTES];
-  assign on_second = second || !low_any;
-  assign needs_write = on_second ? high_any : 1'b1;
+  word_t words[WORD_QUEUE_DEPTH];
 
-  assign req_valid = head_valid && needs_write && (!flush || held);
-  assign req_addr = on_second ? head.addr + 1'b1 : head.addr;
-  assign req_wdata = on_second ? head.data[PACK_W-1:SPAD_WORD_W] : head.data[SPAD_WORD_W-1:0];
-  assign req_wmask = on_second ? head.mask[PACK_BYTES-1:SPAD_WORD_BYTES] :
-      head.mask[SPAD_WORD_BYTES-1:0];
-  assign accepted = req_valid && req_ready;
-  assign pop = head_valid && !flush && (needs_write ? accepted && (on_second || !high_any) : 1'b1);
+  assign low_any = |pack_entry.mask[SPAD_WORD_BYTES-1:0];
+  assign high_any = |pack_entry.mask[PACK_BYTES-1:SPAD_WORD_BYTES];
+  assign low_word = '{
+          addr: pack_entry.addr,
+          data: pack_entry.data[SPAD_WORD_W-1:0],
+          mask: pack_entry.mask[SPAD_WORD_BYTES-1:0],
+          last: pack_entry.last && !high_any
+      };
+  assign high_word = '{
+          addr: pack_entry.addr + 1'b1,
+          data: pack_entry.data[PACK_W-1:SPAD_WORD_W],
+          mask: pack_entry.mask[PACK_BYTES-1:SPAD_WORD_BYTES],
+          last: pack_entry.last
+      };
+
+  // A beat without bytes still pushes its first word, so that the last beat of a layer is
+  // always seen.
+  always_comb begin
+    push_count = '0;
+    if (advance && pack_valid) push_count = low_any && high_any ? 2'd2 : 2'd1;
+  end
+
+  assign drop    = clear && held == '0;
+  assign advance = rst_n && !flush && count <= COUNT_W'(WORD_QUEUE_DEPTH - 2);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) held <= 1'b0;
-    else held <= req_valid && !req_ready;
+    if (push_count == 2'd2) begin
+      words[tail]      <= low_word;
+      words[tail+1'b1] <= high_word;
+    end else if (push_count == 2'd1) begin
+      words[tail] <= high_any ? high_word : low_word;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || drop) begin
-      second     <= 1'b0;
-      layer_done <= 1'b0;
+      tail  <= '0;
+      head  <= '0;
+      count <= '0;
     end else begin
-      if (pop) second <= 1'b0;
-      else if (accepted) second <= 1'b1;
-      layer_done <= pop && head.last;
+      tail  <= tail + PTR_W'(push_count);
+      head  <= head + PTR_W'(pop_count);
+      count <= count + COUNT_W'(push_count) - COUNT_W'(pop_count);
     end
   end
 
-  assign busy = pack_valid || head_valid;
+  // PORT REGISTERS
+  // A word is registered before it is offered. A new word whose bank is read in the same
+  // cycle waits while the queue has room to spare, because the reads of an elementwise add
+  // have no spare port to make up a lost cycle and the writes do.
+  logic [WRITE_PORTS-1:0] port_valid;
+  logic [WRITE_PORTS-1:0] accept;
+  logic [WRITE_PORTS-1:0] free;
+  logic [WRITE_PORTS-1:0] load;
+  logic [WRITE_PORTS-1:0] yield;
+  logic [WRITE_PORTS-1:0] last_load;
+  logic slack;
+
+  word_t port_word[WRITE_PORTS];
+
+  assign slack = count < COUNT_W'(WORD_QUEUE_DEPTH / 2);
+
+  always_comb begin
+    for (int p = 0; p < WRITE_PORTS; p++) begin
+      yield[p] = 1'b0;
+      for (int r = 0; r < READ_PORTS; r++) begin
+        if (read_valid[r] && spad_bank(read_addr[r]) == spad_bank(port_word[p].addr)) begin
+          yield[p] = slack && !held[p];
+        end
+      end
+      req_valid[p] = rst_n && port_valid[p] && (held[p] || (!flush && !yield[p]));
+      req_addr[p]  = port_word[p].addr;
+      req_wdata[p] = port_word[p].data;
+      req_wmask[p] = port_word[p].mask;
+      accept[p]    = req_valid[p] && req_ready[p];
+      free[p]      = !flush && (!port_valid[p] || accept[p]);
+    end
+  end
+
+  always_comb begin
+    load = '0;
+    pop_count = '0;
+    if (free[0] && count != '0) begin
+      load[0]   = 1'b1;
+      pop_count = 2'd1;
+    end
+    if (free[1] && count > COUNT_W'(pop_count)) begin
+      load[1]   = 1'b1;
+      pop_count = pop_count + 1'b1;
+    end
+  end
+
+  // A word without bytes is never offered.
+  logic [WRITE_PORTS-1:0][PTR_W-1:0] load_ptr;
+
+  always_comb begin
+    for (int p = 0; p < WRITE_PORTS; p++) begin
+      load_ptr[p]  = head + PTR_W'(p == 1 && load[0]);
+      last_load[p] = load[p] && words[load_ptr[p]].last && words[load_ptr[p]].mask == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_valid <= '0;
+      held       <= '0;
+    end else begin
+      for (int p = 0; p < WRITE_PORTS; p++) begin
+        if (load[p]) port_valid[p] <= words[load_ptr[p]].mask != '0;
+        else if (accept[p] || (flush && !held[p])) port_valid[p] <= 1'b0;
+      end
+      held <= req_valid & ~req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < WRITE_PORTS; p++) begin
+      if (load[p]) port_word[p] <= words[load_ptr[p]];
+    end
+  end
+
+  // WRITE HISTORY
+  logic [WRITE_PORTS-1:0]                  accepted_valid;
+  logic [WRITE_PORTS-1:0][SPAD_BANK_W-1:0] accepted_bank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_valid <= '0;
+      written_valid  <= '0;
+    end else begin
+      accepted_valid <= accept;
+      written_valid  <= accepted_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < WRITE_PORTS; p++) accepted_bank[p] <= spad_bank(port_word[p].addr);
+    written_bank <= accepted_bank;
+  end
+
+  // LAYER END
+  // The layer is done once its last word is written and no earlier word is still offered.
+  logic last_written;
+  logic last_next;
+  logic ports_clear;
+
+  always_comb begin
+    last_next = last_written || last_load != '0;
+    for (int p = 0; p < WRITE_PORTS; p++) begin
+      if (accept[p] && port_word[p].last) last_next = 1'b1;
+    end
+  end
+
+  assign ports_clear = (port_valid & ~accept) == '0 && load == '0 && count == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop) begin
+      last_written <= 1'b0;
+      layer_done   <= 1'b0;
+    end else begin
+      layer_done   <= last_next && ports_clear;
+      last_written <= last_next && !ports_clear;
+    end
+  end
+
+  assign busy = pack_valid || count != '0 || port_valid != '0;
 
 endmodule

@@ -23,23 +23,29 @@ module tb_vpu;
   jnp_out_if out_if ();
   jnp_bias_if bias_if ();
   jnp_spad_if rd_if ();
+  jnp_spad_if rd1_if ();
   jnp_spad_if wr_if ();
+  jnp_spad_if wr1_if ();
 
   jnp_vpu u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .ctl    (ctl_if.vpu),
-      .in     (out_if.vpu),
-      .bias   (bias_if.vpu),
-      .spad_rd(rd_if.client),
-      .spad_wr(wr_if.client)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctl     (ctl_if.vpu),
+      .in      (out_if.vpu),
+      .bias    (bias_if.vpu),
+      .spad_rd (rd_if.client),
+      .spad_rd1(rd1_if.client),
+      .spad_wr (wr_if.client),
+      .spad_wr1(wr1_if.client)
   );
 
   vpu_spad_model u_spad (
       .clk  (clk),
       .rst_n(rst_n),
       .rd   (rd_if.spad),
-      .wr   (wr_if.spad)
+      .rd1  (rd1_if.spad),
+      .wr   (wr_if.spad),
+      .wr1  (wr1_if.spad)
   );
 
   // WATCHDOG
@@ -143,8 +149,12 @@ module tb_vpu;
   int flush_writes = 0;
 
   always @(posedge clk) begin
-    if (rst_n && ctl_if.flush && rd_if.req_valid) flush_reads <= flush_reads + 1;
-    if (rst_n && ctl_if.flush && wr_if.req_valid) flush_writes <= flush_writes + 1;
+    if (rst_n && ctl_if.flush && (rd_if.req_valid || rd1_if.req_valid)) begin
+      flush_reads <= flush_reads + 1;
+    end
+    if (rst_n && ctl_if.flush && (wr_if.req_valid || wr1_if.req_valid)) begin
+      flush_writes <= flush_writes + 1;
+    end
   end
 
   // DONE MONITOR
@@ -436,6 +446,50 @@ module tb_vpu;
     u_spad.write_hi = OUT_WORD + pixels * out_words;
   endtask
 
+  // POOLED EXPECTED OUTPUT
+  task automatic build_expected_pooled();
+    int out_words;
+    int size;
+    int stride;
+    int pooled_h;
+    int pooled_w;
+    int q[];
+    out_words = words_of(cfg.out_c, cfg.out_prec);
+    size = int'(cfg.pool_size);
+    stride = int'(cfg.pool_stride);
+    pooled_h = (int'(cfg.out_h) - size) / stride + 1;
+    pooled_w = (int'(cfg.out_w) - size) / stride + 1;
+    q = new[acc_values.size()];
+    foreach (acc_values[i]) begin
+      q[i] = post_process(acc_values[i], quant[i%cfg.out_c], act_table, options);
+      tally(acc_values[i], quant[i%cfg.out_c]);
+    end
+    expected.delete();
+    for (int p = 0; p < pooled_h * pooled_w; p++) begin
+      for (int w = 0; w < out_words; w++) expected[OUT_WORD+p*out_words+w] = '0;
+      for (int c = 0; c < int'(cfg.out_c); c++) begin
+        int           window[$];
+        logic [127:0] word;
+        for (int dy = 0; dy < size; dy++) begin
+          for (int dx = 0; dx < size; dx++) begin
+            int y;
+            int x;
+            y = (p / pooled_w) * stride + dy;
+            x = (p % pooled_w) * stride + dx;
+            window.push_back(q[(y*cfg.out_w+x)*cfg.out_c+c]);
+          end
+        end
+        word = expected[OUT_WORD+p*out_words+c/elems_of(cfg.out_prec)];
+        set_element(word, cfg.out_prec, c % elems_of(cfg.out_prec),
+                    pool_value(window, cfg.pool_mode == POOL_MAX));
+        expected[OUT_WORD+p*out_words+c/elems_of(cfg.out_prec)] = word;
+      end
+    end
+    foreach (expected[w]) u_spad.mem[w] = {$urandom, $urandom, $urandom, $urandom};
+    u_spad.write_lo = OUT_WORD;
+    u_spad.write_hi = OUT_WORD + pooled_h * pooled_w * out_words;
+  endtask
+
   // TILE ORDER
   int tile_width_log2 = -1;  // random tile shapes when negative
 
@@ -592,13 +646,40 @@ module tb_vpu;
     finish_layer(name);
   endtask
 
+  // Pooled layers take 8x8 blocks in raster order, with the beats of a tile shuffled.
+  task automatic setup_pool(input int height, input int width, input int channels,
+                            input pool_mode_e mode, input int size, input int stride);
+    setup_layer(LAYER_CONV, height, width, channels);
+    cfg.pool_mode = mode;
+    cfg.pool_size = 2'(size);
+    cfg.pool_stride = 2'(stride);
+    prepare_parameters();
+    acc_values = new[height * width * channels];
+    for (int p = 0; p < height * width; p++) begin
+      for (int c = 0; c < channels; c++) acc_values[p*channels+c] = rand_acc(c);
+    end
+    build_expected_pooled();
+  endtask
+
+  task automatic run_pool(input string name, input int height, input int width, input int channels,
+                          input int group, input pool_mode_e mode, input int size, input int stride);
+    setup_pool(height, width, channels, mode, size, stride);
+    start_layer();
+    tile_width_log2 = 3;
+    build_beats(group, ORDER_BLOCKS_OUTER);
+    tile_width_log2 = -1;
+    finish_layer(name);
+  endtask
+
   task automatic run_eltwise(input string name, input int height, input int width,
-                             input int channels, input prec_e act_prec, input prec_e second_prec);
+                             input int channels, input prec_e act_prec, input prec_e second_prec,
+                             input int out_prec = -1);
     int act_words;
     int second_words;
     setup_layer(LAYER_ELTWISE, height, width, channels);
     cfg.act_prec = act_prec;
     cfg.wgt_prec = second_prec;
+    if (out_prec >= 0) cfg.out_prec = prec_e'(out_prec);
     prepare_parameters();
     act_words = words_of(channels, act_prec);
     second_words = words_of(channels, second_prec);
@@ -663,6 +744,27 @@ module tb_vpu;
              u_spad.writes - writes_before, delay, cycle - start_cycle);
   endtask
 
+  // RESET IN MID-LAYER
+  // Reset comes after the given number of words were written, and the next layer starts in
+  // the first cycle after it ends.
+  task automatic reset_layer(input string name, input int words);
+    int start_cycle;
+    int writes_before;
+    writes_before = u_spad.writes;
+    start_cycle   = cycle;
+    while (u_spad.writes < writes_before + words) begin
+      @(posedge clk);
+      if (cycle - start_cycle > LAYER_CYCLES) $fatal(1, "%s: too few writes to reset after", name);
+    end
+    driver_stop <= 1'b1;
+    rst_n <= 1'b0;
+    beat_queue.delete();
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    driver_stop <= 1'b0;
+    rst_n <= 1'b1;
+    $display("%s: reset after %0d words", name, u_spad.writes - writes_before);
+  endtask
+
   // THROUGHPUT
   task automatic check_rate(input string name, input real floor);
     real rate;
@@ -687,6 +789,7 @@ module tb_vpu;
     // full rate with a ready scratchpad, prefetch across four windows
     u_spad.read_ready_pct = 100;
     u_spad.write_ready_pct = 100;
+    u_spad.write_back_slots = 1'b0;
     gap_pct = 0;
     tile_width_log2 = 3;
     run_conv("rate_int8", 8, 8, 256, 16, ORDER_BLOCKS_OUTER, PREC_INT8);
@@ -694,10 +797,13 @@ module tb_vpu;
     run_conv("rate_ranges", 8, 16, 192, 32, ORDER_RANGES_OUTER, PREC_INT4);
     check_rate("rate_ranges", 0.95);
     run_conv("rate_int16", 8, 8, 64, 16, ORDER_BLOCKS_OUTER, PREC_INT16);
-    check_rate("rate_int16", 0.48);
+    check_rate("rate_int16", 0.95);
     run_eltwise("rate_eltwise", 8, 8, 64, PREC_INT8, PREC_INT8);
-    check_rate("rate_eltwise", 0.45);
+    check_rate("rate_eltwise", 0.95);
+    run_eltwise("rate_eltwise_int16", 8, 8, 64, PREC_INT8, PREC_INT8, PREC_INT16);
+    check_rate("rate_eltwise_int16", 0.95);
     tile_width_log2 = -1;
+    u_spad.write_back_slots = 1'b1;
 
     // window edges
     u_spad.read_ready_pct = 70;
@@ -764,6 +870,80 @@ module tb_vpu;
         flush_layer($sformatf("flush_eltwise_%0d", i), delay, words);
         run_eltwise($sformatf("after_flush_%0d", i), 3, 3, 70, PREC_INT8, PREC_INT4);
       end
+    end
+
+    // resets in mid-layer, each followed at once by a clean layer
+    for (int i = 0; i < 4; i++) begin
+      u_spad.read_ready_pct  = rand_range(40, 100);
+      u_spad.write_ready_pct = rand_range(40, 100);
+      if (i % 2 == 0) begin
+        setup_layer(LAYER_CONV, 8, 8, 48);
+        prepare_parameters();
+        acc_values = new[64 * 48];
+        foreach (acc_values[j]) acc_values[j] = int'($urandom);
+        build_expected();
+        start_layer();
+        build_beats(16, ORDER_BLOCKS_OUTER);
+      end else begin
+        setup_layer(LAYER_ELTWISE, 4, 4, 100);
+        prepare_parameters();
+        acc_values = new[16 * 100];
+        build_expected();
+        start_layer();
+      end
+      reset_layer($sformatf("reset_%0d", i), rand_range(1, 30));
+      setup_layer(LAYER_CONV, 3, 5, 20);
+      prepare_parameters();
+      acc_values = new[15 * 20];
+      foreach (acc_values[j]) acc_values[j] = rand_acc(j % 20);
+      build_expected();
+      ctl_if.cfg   <= cfg;
+      ctl_if.start <= 1'b1;
+      @(posedge clk);
+      ctl_if.start <= 1'b0;
+      fwd_seen.delete();
+      build_beats(16, ORDER_SHUFFLED);
+      finish_layer($sformatf("after_reset_%0d", i));
+      run_eltwise($sformatf("after_reset_add_%0d", i), 2, 3, 40, PREC_INT8, PREC_INT16);
+    end
+
+    // RECIPROCAL OF NINE
+    // Every rounded magnitude of a sum of nine INT16 values.
+    for (int n = 0; n <= 9 * 32768 + 4; n++) begin
+      longint product;
+      product = longint'(n) * longint'(jnp_vpu_pkg::NINTH_MULTIPLIER);
+      if ((product >> jnp_vpu_pkg::NINTH_SHIFT) != longint'(n / 9)) begin
+        $error("reciprocal of nine wrong at %0d", n);
+        errors++;
+        break;
+      end
+    end
+
+    // POOLING
+    // Every mode, size and stride, beats of 8, 16 and 32 channels, and a flushed pooled layer
+    // followed by a clean one, so that open windows left in the buffer show.
+    for (int i = 0; i < 24; i++) begin
+      int size;
+      int stride;
+      int channels;
+      int width;
+      size = 2 + i % 2;
+      stride = 1 + (i / 2) % 2;
+      channels = rand_range(1, 40);
+      width = rand_range(size, 17);
+      u_spad.read_ready_pct = rand_range(40, 100);
+      u_spad.write_ready_pct = rand_range(40, 100);
+      run_pool($sformatf("pool_%0d", i), rand_range(size, 19), width, channels, 8 << (i % 3),
+               (i / 4) % 2 ? POOL_AVG : POOL_MAX, size, stride);
+    end
+    for (int i = 0; i < 2; i++) begin
+      setup_pool(16, 16, 32, POOL_AVG, 3, 1);
+      start_layer();
+      tile_width_log2 = 3;
+      build_beats(16, ORDER_BLOCKS_OUTER);
+      tile_width_log2 = -1;
+      flush_layer($sformatf("flush_pool_%0d", i), rand_range(0, 3), rand_range(1, 20));
+      run_pool($sformatf("after_flush_pool_%0d", i), 9, 10, 20, 16, POOL_AVG, 2, 1);
     end
 
     repeat (20) @(posedge clk);

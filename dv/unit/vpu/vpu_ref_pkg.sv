@@ -91,4 +91,21 @@ package vpu_ref_pkg;
     for (int i = 0; i < bits; i++) word[e*bits+i] = value[i];
   endfunction
 
+  // pooled value of one window, average rounded to nearest with ties away from zero
+  function automatic int pool_value(input int values[$], input bit maximum);
+    int     best;
+    longint sum;
+    longint count;
+    best = values[0];
+    sum = 0;
+    foreach (values[i]) begin
+      if (values[i] > best) best = values[i];
+      sum += values[i];
+    end
+    if (maximum) return best;
+    count = values.size();
+    if (sum < 0) return -int'((-sum + count / 2) / count);
+    return int'((sum + count / 2) / count);
+  endfunction
+
 endpackage

@@ -1,0 +1,294 @@
+// Both scratchpad read ports of the post-processor, shared by the parameters and the two operands.
+module jnp_vpu_read
+  import jnp_pkg::*;
+  import jnp_vpu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic clear,  // drops responses still on their way
+
+    // PARAMETER READS, PORT 0 ONLY
+    input  logic                    param_valid,
+    input  logic [SPAD_WADDR_W-1:0] param_addr,
+    output logic                    param_take,
+
+    // OPERAND READS, THE TWO OLDEST OF EACH
+    input  logic [READ_PORTS-1:0]                   act_valid,
+    input  logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] act_addr,
+    input  logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] act_slot,
+    output logic [READ_PORTS-1:0]                   act_take,
+    input  logic [READ_PORTS-1:0]                   second_valid,
+    input  logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] second_addr,
+    input  logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] second_slot,
+    output logic [READ_PORTS-1:0]                   second_take,
+
+    // RESPONSES
+    output logic                                   param_rsp_valid,
+    output logic [READ_PORTS-1:0]                  act_rsp_valid,
+    output logic [READ_PORTS-1:0]                  second_rsp_valid,
+    output logic [READ_PORTS-1:0][ SLOT_IDX_W-1:0] rsp_slot,
+    output logic [READ_PORTS-1:0][SPAD_WORD_W-1:0] rsp_data,
+
+    // WRITES ACCEPTED TWO CYCLES AGO
+    input logic [WRITE_PORTS-1:0]                  written_valid,
+    input logic [WRITE_PORTS-1:0][SPAD_BANK_W-1:0] written_bank,
+
+    output logic quiet,  // no request held or in flight
+    output logic empty,  // no request held
+
+    jnp_spad_if.client port0,
+    jnp_spad_if.client port1
+);
+
+  typedef struct packed {
+    read_dest_e              dest;
+    logic [SLOT_IDX_W-1:0]   slot;
+    logic [SPAD_WADDR_W-1:0] addr;
+  } read_req_t;
+
+  localparam int CANDIDATES = 2 * READ_PORTS;
+  localparam int CAND_IDX_W = $clog2(CANDIDATES);
+
+  // PORT REGISTERS
+  // A request is registered before it is offered and stays until it is accepted. One that
+  // was registered but never offered is dropped by a flush.
+  logic [READ_PORTS-1:0] held_valid;
+  logic [READ_PORTS-1:0] offered;  // offered last cycle and not accepted
+  logic [READ_PORTS-1:0] req_valid;
+  logic [READ_PORTS-1:0] req_ready;
+  logic [READ_PORTS-1:0] accept;
+  logic [READ_PORTS-1:0] free;
+
+  read_req_t held[READ_PORTS];
+
+  assign req_ready = {port1.req_ready, port0.req_ready};
+
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      req_valid[p] = rst_n && held_valid[p] && (!flush || offered[p]);
+      accept[p]    = req_valid[p] && req_ready[p];
+      free[p]      = !flush && (!held_valid[p] || accept[p]);
+    end
+  end
+
+  assign port0.req_valid = req_valid[0];
+  assign port0.req_write = 1'b0;
+  assign port0.req_addr  = held[0].addr;
+  assign port0.req_wdata = '0;
+  assign port0.req_wmask = '0;
+  assign port1.req_valid = req_valid[1];
+  assign port1.req_write = 1'b0;
+  assign port1.req_addr  = held[1].addr;
+  assign port1.req_wdata = '0;
+  assign port1.req_wmask = '0;
+
+  // OPERAND CANDIDATES
+  // The oldest words of both operands come first, in an order that alternates, so either
+  // port can serve either operand.
+  logic [CANDIDATES-1:0] cand_valid;
+  logic [CANDIDATES-1:0] cand_second;  // of the second operand
+  logic [CANDIDATES-1:0] cand_index;  // oldest or next
+  logic [CANDIDATES-1:0][SPAD_BANK_W-1:0] cand_bank;
+  logic act_first;
+
+  read_req_t cand[CANDIDATES];
+  read_req_t act_req[READ_PORTS];
+  read_req_t second_req[READ_PORTS];
+
+  always_comb begin
+    for (int i = 0; i < READ_PORTS; i++) begin
+      act_req[i]         = '{dest: READ_ACT, slot: act_slot[i], addr: act_addr[i]};
+      second_req[i]      = '{dest: READ_SECOND, slot: second_slot[i], addr: second_addr[i]};
+      cand[2*i]          = act_first ? act_req[i] : second_req[i];
+      cand[2*i+1]        = act_first ? second_req[i] : act_req[i];
+      cand_valid[2*i]    = act_first ? act_valid[i] : second_valid[i];
+      cand_valid[2*i+1]  = act_first ? second_valid[i] : act_valid[i];
+      cand_second[2*i]   = !act_first;
+      cand_second[2*i+1] = act_first;
+      cand_index[2*i]    = 1'(i);
+      cand_index[2*i+1]  = 1'(i);
+    end
+    for (int c = 0; c < CANDIDATES; c++) cand_bank[c] = spad_bank(cand[c].addr);
+  end
+
+  // PICKS
+  // Port 0 goes to a parameter read when one waits, else to the first candidate. Port 1
+  // goes to the next candidate in another bank than the first, because two reads in one
+  // bank cost a cycle that a port saturated by the operands never gets back. The next word
+  // of an operand can be picked only together with its oldest.
+  logic                                  pick_param;
+  logic [READ_PORTS-1:0]                 pick_valid;
+  logic [READ_PORTS-1:0][CAND_IDX_W-1:0] pick_cand;
+  logic [CAND_IDX_W-1:0]                 first;
+  logic                                  first_found;
+  logic [CAND_IDX_W-1:0]                 next;
+  logic                                  next_found;
+
+  // A bank cannot start a read three cycles after it accepted a write, because that RAM
+  // cycle belongs to the write-back. A read offered next cycle therefore avoids the banks
+  // written two cycles ago, as far as the candidates allow.
+  logic [CANDIDATES-1:0]                 cand_clear;
+
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      cand_clear[c] = 1'b1;
+      for (int w = 0; w < WRITE_PORTS; w++) begin
+        if (written_valid[w] && written_bank[w] == cand_bank[c]) cand_clear[c] = 1'b0;
+      end
+    end
+  end
+
+  // The first pick is an oldest word, clear of the written banks and of a read still held
+  // on port 1 when one is.
+  logic                   other_held;
+  logic [SPAD_BANK_W-1:0] other_bank;
+  logic [ READ_PORTS-1:0] first_ok;
+
+  assign other_held = held_valid[1] && !accept[1];
+  assign other_bank = spad_bank(held[1].addr);
+
+  always_comb begin
+    first = '0;
+    first_found = 1'b0;
+    for (int c = READ_PORTS - 1; c >= 0; c--) begin
+      first_ok[c] = cand_valid[c] && cand_clear[c] && !(other_held && cand_bank[c] == other_bank);
+      if (cand_valid[c]) begin
+        first = CAND_IDX_W'(c);
+        first_found = 1'b1;
+      end
+    end
+    for (int c = READ_PORTS - 1; c >= 0; c--) begin
+      if (first_ok[c]) first = CAND_IDX_W'(c);
+    end
+  end
+
+  // The next pick avoids the bank of the first pick or of a read still held on port 0.
+  logic                   busy_valid;
+  logic [SPAD_BANK_W-1:0] busy_bank;
+  logic [ CANDIDATES-1:0] cand_next_ok;
+
+  always_comb begin
+    busy_valid = 1'b0;
+    busy_bank  = '0;
+    if (free[0] && !param_valid && first_found) begin
+      busy_valid = 1'b1;
+      busy_bank  = cand_bank[first];
+    end else if (free[0] && param_valid) begin
+      busy_valid = 1'b1;
+      busy_bank  = spad_bank(param_addr);
+    end else if (held_valid[0] && !accept[0]) begin
+      busy_valid = 1'b1;
+      busy_bank  = spad_bank(held[0].addr);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      cand_next_ok[c] = cand_valid[c] && !(busy_valid && cand_bank[c] == busy_bank) &&
+          (cand_index[c] == 1'b0 || (cand_second[c] == cand_second[first] &&
+          cand_index[first] == 1'b0 && free[0] && !param_valid));
+    end
+    if (free[0] && !param_valid) cand_next_ok[first] = 1'b0;
+    next = '0;
+    next_found = 1'b0;
+    for (int c = CANDIDATES - 1; c >= 0; c--) begin
+      if (cand_next_ok[c]) begin
+        next = CAND_IDX_W'(c);
+        next_found = 1'b1;
+      end
+    end
+    for (int c = CANDIDATES - 1; c >= 0; c--) begin
+      if (cand_next_ok[c] && cand_clear[c]) next = CAND_IDX_W'(c);
+    end
+  end
+
+  assign pick_param = free[0] && param_valid;
+
+  always_comb begin
+    pick_valid = '0;
+    pick_cand  = '0;
+    if (free[0] && !param_valid && first_found) begin
+      pick_valid[0] = 1'b1;
+      pick_cand[0]  = first;
+    end
+    if (free[1]) begin
+      pick_valid[1] = next_found;
+      pick_cand[1]  = next;
+    end
+  end
+
+  assign param_take = pick_param;
+
+  always_comb begin
+    act_take    = '0;
+    second_take = '0;
+    for (int p = 0; p < READ_PORTS; p++) begin
+      if (pick_valid[p]) begin
+        if (cand_second[pick_cand[p]]) second_take[cand_index[pick_cand[p]]] = 1'b1;
+        else act_take[cand_index[pick_cand[p]]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= '0;
+      offered    <= '0;
+      act_first  <= 1'b1;
+    end else begin
+      for (int p = 0; p < READ_PORTS; p++) begin
+        if (pick_valid[p] || (p == 0 && pick_param)) held_valid[p] <= 1'b1;
+        else if (accept[p] || (flush && !offered[p])) held_valid[p] <= 1'b0;
+      end
+      offered <= req_valid & ~req_ready;
+      if (pick_valid != '0) act_first <= !act_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_param) held[0] <= '{dest: READ_PARAM, slot: '0, addr: param_addr};
+    else if (pick_valid[0]) held[0] <= cand[pick_cand[0]];
+    if (pick_valid[1]) held[1] <= cand[pick_cand[1]];
+  end
+
+  // RESPONSES
+  // Each port returns in order a fixed time after acceptance, so the destination of each
+  // read travels down a delay line of its port.
+  logic      [READ_PORTS-1:0][SPAD_RD_LATENCY-1:0] pending;
+  read_req_t                                       flight  [READ_PORTS] [SPAD_RD_LATENCY];
+  logic      [READ_PORTS-1:0]                      arrives;
+  read_req_t                                       arrival [READ_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      if (!rst_n || clear) pending[p] <= '0;
+      else pending[p] <= {pending[p][SPAD_RD_LATENCY-2:0], accept[p]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      flight[p][0] <= held[p];
+      for (int i = 1; i < SPAD_RD_LATENCY; i++) flight[p][i] <= flight[p][i-1];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      arrives[p]          = pending[p][SPAD_RD_LATENCY-1];
+      arrival[p]          = flight[p][SPAD_RD_LATENCY-1];
+      act_rsp_valid[p]    = arrives[p] && arrival[p].dest == READ_ACT;
+      second_rsp_valid[p] = arrives[p] && arrival[p].dest == READ_SECOND;
+      rsp_slot[p]         = arrival[p].slot;
+    end
+  end
+
+  assign param_rsp_valid = arrives[0] && arrival[0].dest == READ_PARAM;
+  assign rsp_data[0]     = port0.rsp_rdata;
+  assign rsp_data[1]     = port1.rsp_rdata;
+
+  assign empty           = held_valid == '0;
+  assign quiet           = empty && pending[0] == '0 && pending[1] == '0;
+
+endmodule
