@@ -218,6 +218,10 @@ package jnp_pkg;
     logic                     operand;     // 0: activations, 1: weights
     logic                     first;       // first word of a tile step
     logic                     last;        // last word of a tile step
+    logic                     high_first;  // the word belongs to a high-first pass
+    logic [1:0]               position;    // slice position of that pass
+    logic                     pass_end;    // last word of the pass
+    logic                     super_end;   // last word of the super-tile on this stream
     logic [7:0]               tag;         // opaque to the recoder
   } word_meta_t;
 
@@ -271,6 +275,7 @@ package jnp_pkg;
     logic [1:0]                             lane_res;    // residue lane of the PE, on pe_last
     logic [1:0]                             wrap_res;    // wrap correction mod 3, on pe_last
     logic                                   res_fault;   // a skipped slice carried a nonzero residue, on pe_last
+    logic                                   top_pass;    // top-pass partial sums of a high-first group
     logic                                   tile_last;   // last beat of the tile
   } drain_beat_t;
 

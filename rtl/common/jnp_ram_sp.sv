@@ -115,15 +115,13 @@ module jnp_ram_sp #(
     end
 
 `ifndef SYNTHESIS
-`ifndef VERILATOR
-    function automatic logic [WIDTH-1:0] peek(input int row);
+    function automatic logic [WIDTH-1:0] peek(input logic [$clog2(DEPTH)-1:0] row);
       return mem[row];
     endfunction
 
-    function automatic void poke(input int row, input logic [WIDTH-1:0] data);
+    function automatic void poke(input logic [$clog2(DEPTH)-1:0] row, input logic [WIDTH-1:0] data);
       mem[row] = data;
     endfunction
-`endif
 `endif
 
   end else begin : g_map
@@ -225,46 +223,31 @@ module jnp_ram_sp #(
       end
 
 `ifndef SYNTHESIS
-`ifndef VERILATOR
       // Backdoor accesses walk the tiles as a chain, because a generate block cannot be
-      // indexed by a variable.
-      if (t == 0) begin : g_link
-        function automatic logic [WIDE_W-1:0] gather_lower(input int tile_row, input int macro_row);
-          return '0;
-        endfunction
-
-        function automatic void scatter_lower(input int tile_row, input int macro_row,
-                                              input logic [WIDE_W-1:0] word);
-        endfunction
-      end else begin : g_link
-        function automatic logic [WIDE_W-1:0] gather_lower(input int tile_row, input int macro_row);
-          return g_tile[t-1].gather(tile_row, macro_row);
-        endfunction
-
-        function automatic void scatter_lower(input int tile_row, input int macro_row,
-                                              input logic [WIDE_W-1:0] word);
-          g_tile[t-1].scatter(tile_row, macro_row, word);
-        endfunction
-      end
+      // indexed by a variable. Tile 0 names itself as the lower tile and never calls it. Paths
+      // start at g_map, because Verilator 5.052 crashes on a shorter one from a function in a
+      // generate block.
+      localparam int LOWER_TILE = t > 0 ? t - 1 : 0;
 
       function automatic logic [WIDE_W-1:0] gather(input int tile_row, input int macro_row);
         logic [WIDE_W-1:0] word;
-        word = g_link.gather_lower(tile_row, macro_row);
+        word = '0;
+        if (t > 0) word = g_map.g_tile[LOWER_TILE].gather(tile_row, macro_row);
         if (tile_row == TILE_ROW) begin
           word[TILE_COL*MACRO_BITS+:MACRO_BITS] =
-              g_macro.u_macro.u_array.peek(MACRO_AW'(macro_row));
+              g_map.g_tile[t].g_macro.u_macro.u_array.peek(MACRO_AW'(macro_row));
         end
         return word;
       endfunction
 
       function automatic void scatter(input int tile_row, input int macro_row,
                                       input logic [WIDE_W-1:0] word);
-        g_link.scatter_lower(tile_row, macro_row, word);
+        if (t > 0) g_map.g_tile[LOWER_TILE].scatter(tile_row, macro_row, word);
         if (tile_row == TILE_ROW) begin
-          g_macro.u_macro.u_array.poke(MACRO_AW'(macro_row), word[TILE_COL*MACRO_BITS+:MACRO_BITS]);
+          g_map.g_tile[t].g_macro.u_macro.u_array.poke(MACRO_AW'(macro_row),
+                                                       word[TILE_COL*MACRO_BITS+:MACRO_BITS]);
         end
       endfunction
-`endif
 `endif
     end
 
@@ -290,60 +273,21 @@ module jnp_ram_sp #(
     assign rdata = read_q ? read_data : hold_q;
 
 `ifndef SYNTHESIS
-`ifndef VERILATOR
-    function automatic logic [WIDTH-1:0] peek(input int row_index);
-      logic [WIDE_W-1:0] word;
-      word = g_tile[TILES-1].gather(row_index >> MACRO_AW, row_index & (MACRO_WORDS - 1));
-      return word[WIDTH-1:0];
+    function automatic logic [WIDTH-1:0] peek(input logic [$clog2(DEPTH)-1:0] row_index);
+      return WIDTH'(g_map.g_tile[TILES-1].gather(int'(row_index) >> MACRO_AW,
+                                                 int'(row_index) & (MACRO_WORDS - 1)));
     endfunction
 
-    function automatic void poke(input int row_index, input logic [WIDTH-1:0] data);
-      g_tile[TILES-1].scatter(row_index >> MACRO_AW, row_index & (MACRO_WORDS - 1), WIDE_W'(data));
+    function automatic void poke(input logic [$clog2(DEPTH)-1:0] row_index,
+                                 input logic [WIDTH-1:0] data);
+      g_map.g_tile[TILES-1].scatter(int'(row_index) >> MACRO_AW,
+                                    int'(row_index) & (MACRO_WORDS - 1), WIDE_W'(data));
     endfunction
-`endif
 `endif
 
   end
 
   // BACKDOOR
-  // In Verilator builds the tasks stop the run, because Verilator 5.052 crashes on calls into
-  // generate branches that share a name.
-`ifndef SYNTHESIS
-`ifndef VERILATOR
-  task automatic backdoor_read(input logic [$clog2(DEPTH)-1:0] ram_row,
-                               output logic [WIDTH-1:0] ram_word);
-    ram_word = g_map.peek(int'(ram_row));
-  endtask
-
-  task automatic backdoor_write(input logic [$clog2(DEPTH)-1:0] ram_row,
-                                input logic [WIDTH-1:0] ram_word);
-    g_map.poke(int'(ram_row), ram_word);
-  endtask
-
-  task automatic backdoor_flip(input logic [$clog2(DEPTH)-1:0] ram_row, input int ram_bit);
-    logic [WIDTH-1:0] ram_word;
-    ram_word = g_map.peek(int'(ram_row));
-    ram_word[ram_bit] = ~ram_word[ram_bit];
-    g_map.poke(int'(ram_row), ram_word);
-  endtask
-`else
-  task automatic backdoor_read(input logic [$clog2(DEPTH)-1:0] ram_row,
-                               output logic [WIDTH-1:0] ram_word);
-    ram_word = 'x;
-    $fatal(1, "backdoor_read of row %0d is not available in Verilator builds", ram_row);
-  endtask
-
-  task automatic backdoor_write(input logic [$clog2(DEPTH)-1:0] ram_row,
-                                input logic [WIDTH-1:0] ram_word);
-    $fatal(1, "backdoor_write of %h to row %0d is not available in Verilator builds", ram_word,
-           ram_row);
-  endtask
-
-  task automatic backdoor_flip(input logic [$clog2(DEPTH)-1:0] ram_row, input int ram_bit);
-    $fatal(1, "backdoor_flip of bit %0d in row %0d is not available in Verilator builds", ram_bit,
-           ram_row);
-  endtask
-`endif
-`endif
+  `include "jnp_ram_backdoor.svh"
 
 endmodule

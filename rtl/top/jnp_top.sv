@@ -80,10 +80,13 @@ module jnp_top
   jnp_spad_if  spad_dma_wr0_if ();
   jnp_spad_if  spad_dma_wr1_if ();
   jnp_spad_if  spad_dma_rd_if ();
+  jnp_spad_if  spad_dma_rd1_if ();
   jnp_spad_if  spad_row_if ();
   jnp_spad_if  spad_word_if ();
   jnp_spad_if  spad_vpu_rd_if ();
   jnp_spad_if  spad_vpu_wr_if ();
+  jnp_spad_if  spad_vpu_rd1_if ();
+  jnp_spad_if  spad_vpu_wr1_if ();
   jnp_word_if  row_word_if ();
   jnp_word_if  stream_word_if ();
   jnp_slice_if row_slice_if ();
@@ -186,6 +189,7 @@ module jnp_top
       .spad_wr0     (spad_dma_wr0_if.client),
       .spad_wr1     (spad_dma_wr1_if.client),
       .spad_rd      (spad_dma_rd_if.client),
+      .spad_rd1     (spad_dma_rd1_if.client),
       .err          (err_dma_if.src)
   );
 
@@ -199,14 +203,21 @@ module jnp_top
       .dma_wr0   (spad_dma_wr0_if.spad),
       .dma_wr1   (spad_dma_wr1_if.spad),
       .dma_rd    (spad_dma_rd_if.spad),
+      .dma_rd1   (spad_dma_rd1_if.spad),
       .fetch_row (spad_row_if.spad),
       .fetch_word(spad_word_if.spad),
       .vpu_rd    (spad_vpu_rd_if.spad),
-      .vpu_wr    (spad_vpu_wr_if.spad)
+      .vpu_rd1   (spad_vpu_rd1_if.spad),
+      .vpu_wr    (spad_vpu_wr_if.spad),
+      .vpu_wr1   (spad_vpu_wr1_if.spad)
   );
 
   // LOOP SEQUENCER
-  jnp_seq u_seq (
+  // Held patches stay off until the monitor closes its super-tiles on super_end instead of
+  // counting tile ends.
+  jnp_seq #(
+      .HOLD_PATCH(1'b0)
+  ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
       .ctl      (ctl_if.seq),
@@ -235,7 +246,12 @@ module jnp_top
   );
 
   // SPARSITY MONITOR
-  jnp_monitor u_monitor (
+  // Mode W and high-first order stay off until the sequencer and the distribution network
+  // build their tiles.
+  jnp_monitor #(
+      .MODE_W_BUILT    (1'b0),
+      .HIGH_FIRST_BUILT(1'b0)
+  ) u_monitor (
       .clk     (clk),
       .rst_n   (rst_n),
       .ctl     (ctl_if.monitor),
@@ -247,7 +263,9 @@ module jnp_top
   );
 
   // DISTRIBUTION NETWORK
-  jnp_dist u_dist (
+  jnp_dist #(
+      .HOLD_PATCH(1'b0)
+  ) u_dist (
       .clk    (clk),
       .rst_n  (rst_n),
       .ctl    (ctl_if.net),
@@ -285,13 +303,15 @@ module jnp_top
 
   // VECTOR POST-PROCESSOR
   jnp_vpu u_vpu (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .ctl    (ctl_if.vpu),
-      .in     (out_if.vpu),
-      .bias   (bias_if.vpu),
-      .spad_rd(spad_vpu_rd_if.client),
-      .spad_wr(spad_vpu_wr_if.client)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctl     (ctl_if.vpu),
+      .in      (out_if.vpu),
+      .bias    (bias_if.vpu),
+      .spad_rd (spad_vpu_rd_if.client),
+      .spad_rd1(spad_vpu_rd1_if.client),
+      .spad_wr (spad_vpu_wr_if.client),
+      .spad_wr1(spad_vpu_wr1_if.client)
   );
 
 endmodule
