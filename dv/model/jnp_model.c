@@ -3,8 +3,22 @@
 #include <stdlib.h>
 #include <string.h>
 
-/* The pooling stage is not in this release, so validation refuses every pooled layer. */
+/* The pooling stage is not in this release, so validation refuses every pooled layer. Tests of pooling itself
+ * turn the refusal off at run time with jnp_set_pooling_built(). */
 #define JNP_POOLING_BUILT 0
+#define JNP_POOL_BUFFER_ENTRIES 640ul
+
+static int pooling_built = JNP_POOLING_BUILT;
+
+void jnp_set_pooling_built(int built)
+{
+    pooling_built = built != 0;
+}
+
+int jnp_pooling_built(void)
+{
+    return pooling_built;
+}
 
 /* FIELD HELPERS */
 static unsigned field(uint32_t word, unsigned lsb, unsigned width)
@@ -89,6 +103,21 @@ void jnp_desc_decode(const uint32_t *words, jnp_desc_t *desc)
             xfer->spad_stride[dim] = field(xw[9 + dim], 0, 19);
         }
     }
+}
+
+/* Partial windows the post-processor keeps for a pooled layer: a slot per pooled row of one band of
+ * eight output rows, plus the rows that reach the next band twice, times the pooled width and the
+ * channel groups of 16. */
+static unsigned long pool_entries(const jnp_desc_t *desc)
+{
+    unsigned long slots;
+    unsigned long pooled_w = (desc->out_w - desc->pool_size) / desc->pool_stride + 1u;
+
+    if (desc->pool_stride == 2)
+        slots = desc->pool_size == 3 ? 5u : 4u;
+    else
+        slots = desc->pool_size == 3 ? 10u : 9u;
+    return slots * pooled_w * ((desc->out_c + 15u) / 16u);
 }
 
 unsigned jnp_pooled_h(const jnp_desc_t *desc)
@@ -221,7 +250,9 @@ int jnp_desc_check(const uint32_t *words)
         ((d.pool_size != 2 && d.pool_size != 3) || (d.pool_stride != 1 && d.pool_stride != 2) ||
          d.out_h < d.pool_size || d.out_w < d.pool_size))
         return JNP_SUB_POOL;
-    if (d.pool_mode != 0 && !JNP_POOLING_BUILT)
+    if (d.pool_mode != 0 && !pooling_built)
+        return JNP_SUB_POOL;
+    if (d.pool_mode != 0 && pool_entries(&d) > JNP_POOL_BUFFER_ENTRIES)
         return JNP_SUB_POOL;
     if (d.skip_mode == 3 || d.slice_order == 3)
         return JNP_SUB_OPTION;

@@ -4,6 +4,10 @@ cd "$(git rev-parse --show-toplevel)"
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+proofs=${MUTANT_PROOFS:-dv/mutants/proofs.tsv}
+eqy=${EQY:-eqy}
+proof_timeout=${MUTANT_PROOF_TIMEOUT:-600}
+proof_jobs=${MUTANT_PROOF_JOBS:-2}
 work=${MUTANT_DIR:-build/mutants}
 parallel=$(nproc)
 [ "${MUTANT_JOBS:-$parallel}" -lt "$parallel" ] && parallel=$MUTANT_JOBS
@@ -29,6 +33,18 @@ if [ -f "$waivers" ]; then
   done <"$waivers"
 fi
 [ "${#waived[@]}" -le "$max_waivers" ] || fail "${#waived[@]} waivers, at most $max_waivers are allowed"
+
+# PROOFS
+declare -A proof=()
+if [ -f "$proofs" ]; then
+  while IFS=$'\t' read -r id job; do
+    [[ -z $id || $id == '#'* ]] && continue
+    [ -n "$job" ] || fail "proof $id has no eqy job"
+    printf '%s\n' "${rows[@]}" | cut -f1 | grep -qx "$id" || fail "proof $id names no row of $table"
+    [ -z "${waived[$id]:-}" ] || fail "$id is both waived and proved"
+    proof[$id]=$job
+  done <"$proofs"
+fi
 
 # SELECTION
 selected=()
@@ -108,6 +124,35 @@ run_tests() {
     T="$2" TEST_DIR=build/test NPROC="$3" >>"$1/make.log" 2>&1
 }
 
+# PROVE ONE ROW
+# The gold design is the unmutated copy and the gate is the row's own copy. A proof counts only
+# when eqy exits 0 with its PASS status, so a failed, undecided or timed-out run is no proof.
+# A job that does not read the mutated file on the gate side would pass without looking at the
+# fault, so it is refused.
+prove() {
+  local copy=$1 job=$2 file=$3 folder=$1/build/eqy status start seconds
+  [ -f "$job" ] || { echo "no eqy job $job"; return 1; }
+  grep -qF "@GATE@/$file" "$job" || { echo "eqy job $job does not read $file"; return 1; }
+  mkdir -p "$folder"
+  sed -e "s|@GOLD@|$root/base|g" -e "s|@GATE@|$root/${copy##*/}|g" "$job" >"$folder/job.eqy"
+
+  start=$SECONDS
+  timeout "$proof_timeout" "$eqy" -f -j "$proof_jobs" -d "$folder/work" "$folder/job.eqy" \
+    >"$folder/eqy.log" 2>&1
+  status=$?
+  seconds=$((SECONDS - start))
+  if [ "$status" = 0 ] && [ -f "$folder/work/PASS" ] &&
+    grep -q 'Successfully proved designs equivalent' "$folder/eqy.log"; then
+    echo "eqy ${seconds}s"
+    return 0
+  fi
+  case $status in
+    124 | 137) echo "eqy time-out after ${seconds}s" ;;
+    *) echo "eqy exit $status after ${seconds}s" ;;
+  esac
+  return 1
+}
+
 # RUN ONE ROW
 run_row() {
   local id class unit file line old new tests copy text found result verdict note test
@@ -164,6 +209,13 @@ run_row() {
     esac
   done
 
+  # EQUIVALENCE
+  if [ "$verdict" = survived ] && [ -n "${proof[$id]:-}" ]; then
+    if note=$(prove "$copy" "${proof[$id]}" "$file"); then
+      verdict=proved
+    fi
+  fi
+
   [ "$verdict" = survived ] && [ -n "${waived[$id]:-}" ] && verdict=waived
   printf '%s\t%s\t%s\t%s:%s\n' "$id" "$verdict" "$note" "$file" "$line" >"$copy/verdict"
 }
@@ -172,10 +224,17 @@ run_row() {
 # Every test of the selection must pass on the unmutated tree, or its failures would count as kills.
 [ "${#selected[@]}" -gt 0 ] || fail "no row selected"
 baseline=$(printf '%s\n' "${selected[@]}" | cut -f8 | tr ',' '\n' | grep -v '^$' | sort -u | tr '\n' ' ')
+for row in "${selected[@]}"; do
+  if [ -n "${proof[$(cut -f1 <<<"$row")]:-}" ]; then
+    command -v "$eqy" >/dev/null || fail "$eqy is not on PATH"
+    break
+  fi
+done
 for test in $baseline; do
   awk -v name="$test" '$1 == name { found = 1 } END { exit !found }' dv/tests.list || fail "no test $test in dv/tests.list"
 done
 mkdir -p "$work"
+root=$(realpath "$work")
 copy_tree "$work/base"
 run_tests "$work/base" "$baseline" "$parallel"
 for test in $baseline; do
@@ -215,9 +274,12 @@ for row in "${selected[@]}"; do
   if [ -n "${waived[$id]:-}" ] && [ "$verdict" != waived ]; then
     echo "note: $id is waived but was $verdict"
   fi
+  if [ -n "${proof[$id]:-}" ] && [ "$verdict" != proved ]; then
+    echo "note: $id has a proof but was $verdict"
+  fi
 done
 
-echo "mutants: ${count[killed]:-0} killed, ${count[survived]:-0} survived, ${count[waived]:-0} waived, ${count[no build]:-0} no build"
+echo "mutants: ${count[killed]:-0} killed, ${count[proved]:-0} proved, ${count[survived]:-0} survived, ${count[waived]:-0} waived, ${count[no build]:-0} no build"
 echo "mutants: ${count[line gone]:-0} line gone, ${count[no verdict]:-0} no verdict, ${#selected[@]} rows"
 
 # A row that does not build or whose line is gone must leave the table, so it fails the run as well.

@@ -13,8 +13,8 @@ BUILD_DIR = os.path.join(REPO, "build", "verif", "python")
 SPAD_BYTES = 524288
 
 CONV, DEPTHWISE, MATMUL, ADD = range(4)
-# Validation refuses pooled layers in this release; the arithmetic is still checked without validation.
-POOL_REFUSED = 8
+POOL_SUB_CODE = 8
+POOLED = -1  # a valid pooled layer, refused with POOL_SUB_CODE while pooling is not built
 TYPE_NAMES = ["conv", "depthwise", "matmul", "add"]
 BITS = {0: 4, 1: 8, 2: 16}
 
@@ -32,6 +32,10 @@ def load_model():
     lib.jnp_layer_compute_words.restype = ctypes.c_int
     lib.jnp_desc_check.argtypes = [ctypes.c_void_p]
     lib.jnp_desc_check.restype = ctypes.c_int
+    lib.jnp_set_pooling_built.argtypes = [ctypes.c_int]
+    lib.jnp_set_pooling_built.restype = None
+    lib.jnp_pooling_built.argtypes = []
+    lib.jnp_pooling_built.restype = ctypes.c_int
     return lib
 
 
@@ -134,6 +138,8 @@ def random_values(rng, bits, shape, style):
         return np.full(shape, low, dtype=np.int64)
     if style == "max":
         return np.full(shape, high, dtype=np.int64)
+    if style == "small":
+        return rng.integers(-3, 4, size=shape, dtype=np.int64)
     if style == "extreme":
         return rng.choice(np.array([low, high, 0, -1, 1], dtype=np.int64), size=shape)
     return rng.integers(low, high + 1, size=shape, dtype=np.int64)
@@ -190,18 +196,22 @@ def numpy_post(layer, acc, quant, table):
             r = round_half_away(y * slope, 256) + offset
         out[index] = min(max(r, low), high)
     if layer.pool_mode:
-        p, s = layer.pool_size, layer.pool_stride
-        pooled_h, pooled_w = layer.pooled()
-        pooled = np.zeros((pooled_h, pooled_w, acc.shape[2]), dtype=np.int64)
-        for py in range(pooled_h):
-            for px in range(pooled_w):
-                window = out[py * s:py * s + p, px * s:px * s + p].reshape(-1, acc.shape[2])
-                if layer.pool_mode == 1:
-                    pooled[py, px] = window.max(axis=0)
-                else:
-                    pooled[py, px] = [round_half_away(int(t), p * p) for t in window.sum(axis=0)]
-        out = pooled
+        out = numpy_pool(layer, out)
     return out
+
+
+def numpy_pool(layer, q):
+    """Pools q[out_h][out_w][c] with strided sliding windows, in whole-array operations."""
+    p, s = layer.pool_size, layer.pool_stride
+    pooled_h, pooled_w = layer.pooled()
+    windows = np.lib.stride_tricks.sliding_window_view(q, (p, p), axis=(0, 1))
+    windows = windows[:s * (pooled_h - 1) + 1:s, :s * (pooled_w - 1) + 1:s]
+    if layer.pool_mode == 1:
+        return windows.max(axis=(3, 4))
+    total = windows.sum(axis=(3, 4))
+    area = p * p
+    magnitude = (2 * np.abs(total) + area) // (2 * area)
+    return np.where(total < 0, -magnitude, magnitude)
 
 
 # ONNXRUNTIME REFERENCE
@@ -344,10 +354,13 @@ def check_layer(lib, results, name, layer, rng, act_style, wgt_style, quant_styl
     spad[layer.out_base:layer.out_base + out_bytes] = 0xA5
 
     # C model
+    # Pooled layers are checked as the specification defines them, whether or not this release builds pooling.
     words = layer.words()
+    built = lib.jnp_pooling_built()
+    lib.jnp_set_pooling_built(1)
     sub_code = lib.jnp_desc_check(words.ctypes.data)
-    expected_sub_code = POOL_REFUSED if layer.pool_mode else 0
-    if sub_code != expected_sub_code:
+    lib.jnp_set_pooling_built(built)
+    if sub_code != 0:
         results.record(name, False, f"descriptor rejected with sub-code {sub_code}")
         return
     acc = np.zeros(layer.out_h * layer.out_w * layer.out_c + 1, dtype=np.int32)
@@ -361,7 +374,7 @@ def check_layer(lib, results, name, layer, rng, act_style, wgt_style, quant_styl
     if not ok:
         bad = np.argwhere(model_acc != expected_acc)
         if len(bad):
-            index = tuple(bad[0])
+            index = tuple(int(i) for i in bad[0])
             detail = f"acc{list(index)} model {model_acc[index]} numpy {expected_acc[index]}"
     results.record(f"{name} numpy-acc", ok, detail)
 
@@ -374,7 +387,7 @@ def check_layer(lib, results, name, layer, rng, act_style, wgt_style, quant_styl
     if not ok:
         bad = np.argwhere(model_out != expected_out)
         if len(bad):
-            index = tuple(bad[0])
+            index = tuple(int(i) for i in bad[0])
             detail = f"out{list(index)} model {model_out[index]} numpy {expected_out[index]}"
         elif not padding_zero:
             detail = "padding elements not zero"
@@ -392,7 +405,7 @@ def check_layer(lib, results, name, layer, rng, act_style, wgt_style, quant_styl
     ok = np.array_equal(model_acc, ort_result)
     detail = ""
     if not ok:
-        index = tuple(np.argwhere(model_acc != ort_result)[0])
+        index = tuple(int(i) for i in np.argwhere(model_acc != ort_result)[0])
         detail = f"acc{list(index)} model {model_acc[index]} onnxruntime {ort_result[index]}"
     results.record(f"{name} onnxruntime-acc", ok, detail)
 
@@ -437,7 +450,18 @@ def validation_cases():
     case("pool size 1", 8, pool_mode=1, pool_size=1)
     case("pool larger than output", 8, pool_mode=2, pool_size=3, in_h=2, pad_top=0, pad_bottom=0, kernel_h=1,
          out_h=2)
-    case("valid pooling in this release", POOL_REFUSED, pool_mode=1, pool_size=2, pool_stride=2)
+    case("pool stride 3", 8, pool_mode=1, pool_size=2, pool_stride=3)
+    case("pool width below size", 8, pool_mode=1, pool_size=3, pool_stride=1, in_w=2, kernel_w=1, pad_left=0,
+         pad_right=0, out_w=2)
+    case("pool off with size 0", 0, pool_mode=0, pool_size=0, pool_stride=0)
+    case("valid max pooling", POOLED, pool_mode=1, pool_size=2, pool_stride=2)
+    case("valid average pooling at the output size", POOLED, pool_mode=2, pool_size=3, pool_stride=1, in_h=3,
+         in_w=3)
+    case("valid depthwise pooling", POOLED, type=DEPTHWISE, pool_mode=2, pool_size=2, pool_stride=1)
+    case("valid matmul pooling", POOLED, type=MATMUL, kernel_h=1, kernel_w=1, pad_top=0, pad_bottom=0, pad_left=0,
+         pad_right=0, pool_mode=1, pool_size=3, pool_stride=2)
+    case("pooled output past end", (11, POOL_SUB_CODE), pool_mode=1, pool_size=2, pool_stride=1, out_base=524288 - 16 * 48)
+    case("pooled output at end", POOLED, pool_mode=1, pool_size=2, pool_stride=1, out_base=524288 - 16 * 49)
     case("skip mode 3", 9, poke(1, 3))
     case("slice order 3", 9, poke(1, 3 << 2))
     case("act base unaligned", 10, act_base=8)
@@ -512,6 +536,33 @@ def main():
     layer = Layer(type=CONV, act_prec=0, wgt_prec=0, out_prec=2, in_h=8, in_w=8, in_c=1, out_c=4, table=1)
     run_layer(lib, results, "post table breakpoints", layer, rng, quant_style="unit")
 
+    # pooling: every mode, size and stride in every output precision, on odd shapes that span several tiles
+    for out_prec in range(3):
+        for mode in (1, 2):
+            for size in (2, 3):
+                for stride in (1, 2):
+                    layer = Layer(type=CONV, act_prec=1, wgt_prec=(out_prec + mode) % 3, out_prec=out_prec, in_h=23,
+                                  in_w=20, in_c=20, out_c=37, kernel_h=3, kernel_w=2, pad_top=1, pad_bottom=1,
+                                  pad_left=1, pool_mode=mode, pool_size=size, pool_stride=stride,
+                                  relu=int(stride == 2 and size == 3), bias=int(size == 2))
+                    run_layer(lib, results, f"pool mode{mode} p{size} s{stride} o{BITS[out_prec]}", layer, rng)
+    pooled_types = [
+        ("depthwise", dict(type=DEPTHWISE, in_h=9, in_w=11, in_c=40, out_c=40, kernel_h=3, kernel_w=3, stride=2,
+                           pad_top=1, pad_left=1, pad_right=1, pool_mode=2, pool_size=2, pool_stride=1)),
+        ("matmul", dict(type=MATMUL, in_h=7, in_w=9, in_c=33, out_c=19, pool_mode=1, pool_size=3, pool_stride=2)),
+        ("table", dict(type=CONV, in_h=6, in_w=8, in_c=16, out_c=18, kernel_h=3, kernel_w=3, pad_top=1,
+                       pad_bottom=1, pad_left=1, pad_right=1, table=1, pool_mode=2, pool_size=3, pool_stride=1)),
+    ]
+    for name, fields in pooled_types:
+        for out_prec in range(3):
+            layer = Layer(act_prec=out_prec, wgt_prec=1, out_prec=out_prec, **fields)
+            run_layer(lib, results, f"pool {name} o{BITS[out_prec]}", layer, rng)
+    # Unit requantization of small operands gives many average windows whose sum is a tie, of either sign.
+    for out_prec in range(3):
+        layer = Layer(type=CONV, act_prec=0, wgt_prec=0, out_prec=out_prec, in_h=9, in_w=7, in_c=2, out_c=3,
+                      pool_mode=2, pool_size=2, pool_stride=1)
+        run_layer(lib, results, f"pool average ties o{BITS[out_prec]}", layer, rng, "small", "small", "unit")
+
     # corner values
     corners = [
         ("int16 min x min", 2, "min", "min"), ("int16 max x max", 2, "max", "max"),
@@ -526,13 +577,23 @@ def main():
     layer = Layer(type=ADD, act_prec=2, wgt_prec=2, out_prec=2, in_h=2, in_w=2, in_c=16, out_c=16)
     run_layer(lib, results, "corner add int16 min", layer, rng, "min", "min")
 
-    # descriptor validation
-    for name, expected, layer, patch in validation_cases():
-        words = layer.words()
-        if patch:
-            patch(words)
-        sub_code = lib.jnp_desc_check(words.ctypes.data)
-        results.record(f"validate {name}", sub_code == expected, f"sub-code {sub_code}, expected {expected}")
+    # descriptor validation, as built and with the other pooling setting
+    release = lib.jnp_pooling_built()
+    for built in (release, 1 - release):
+        lib.jnp_set_pooling_built(built)
+        setting = "pooling built" if built else "pooling refused"
+        for name, expected, layer, patch in validation_cases():
+            words = layer.words()
+            if patch:
+                patch(words)
+            if expected == POOLED:
+                expected = 0 if built else POOL_SUB_CODE
+            elif isinstance(expected, tuple):
+                expected = expected[0] if built else expected[1]
+            sub_code = lib.jnp_desc_check(words.ctypes.data)
+            results.record(f"validate {name} ({setting})", sub_code == expected,
+                           f"sub-code {sub_code}, expected {expected}")
+    lib.jnp_set_pooling_built(release)
 
     print(f"onnxruntime compared {results.ort_runs} layers and skipped {results.ort_skips} with INT16 operands")
     print(f"{results.passed} passed, {results.failed} failed")

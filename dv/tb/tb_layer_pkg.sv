@@ -4,6 +4,19 @@ package tb_layer_pkg;
   import tb_pkg::*;
   import tb_mem_pkg::*;
 
+  // Turned on together with the design's validation and the model's JNP_POOLING_BUILT.
+  localparam bit POOLING_BUILT = 1'b0;
+  localparam int POOL_BUFFER_ENTRIES = 640;
+
+  // Pooled layers must keep their partial windows within the post-processor buffer.
+  function automatic bit pool_buffer_fits(layer_t layer);
+    int slots;
+
+    if (layer.pool_stride == 2) slots = layer.pool_size == 3 ? 5 : 4;
+    else slots = layer.pool_size == 3 ? 10 : 9;
+    return slots * pooled_w(layer) * ((int'(layer.out_c) + 15) / 16) <= POOL_BUFFER_ENTRIES;
+  endfunction
+
   typedef struct packed {
     style_e act_style;
     style_e wgt_style;

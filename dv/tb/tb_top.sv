@@ -238,11 +238,21 @@ module tb_top;
   `include "test_jobs.svh"
   `include "test_errors.svh"
   `include "test_perf.svh"
+  `include "test_recovery.svh"
+  `include "test_modes.svh"
+  `include "test_pooling.svh"
+  `include "test_random_ring.svh"
+  `include "test_vpu_perf.svh"
+  `include "test_data_path.svh"
+  `include "test_feed_perf.svh"
 
   // REGISTER AND JOB SERVERS
   for (genvar i = 0; i < INSTANCES; i++) begin : g_server
     initial reg_server(i);
     initial job_server(i);
+`ifdef VERILATOR
+    initial backdoor_server(i);
+`endif
   end
 
   initial begin
@@ -260,7 +270,12 @@ module tb_top;
     void'($urandom(seed));
     jnp_dpi_init();
     $display("TEST START %s", test_name);
-    run_test(test_name);
+    if (pooling_test(test_name)) run_pooling_test(test_name);
+    else if (ring_test(test_name)) run_ring_test(test_name);
+    else if (vpu_perf_test(test_name)) run_vpu_perf_test(test_name);
+    else if (data_path_test(test_name)) run_data_path_test(test_name);
+    else if (feed_perf_test(test_name)) run_feed_perf_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 

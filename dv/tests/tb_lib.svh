@@ -1,3 +1,11 @@
+  // SKIP MODE AND SLICE ORDER CODES
+  localparam int SKIP_MODE_AUTO = 0;
+  localparam int SKIP_MODE_A = 1;
+  localparam int SKIP_MODE_W = 2;
+  localparam int ORDER_AUTO = 0;
+  localparam int ORDER_MERGED = 1;
+  localparam int ORDER_HIGH_FIRST = 2;
+
   // TEST STATE
   longint unsigned ring_base[INSTANCES];
   int ring_size[INSTANCES];
@@ -100,6 +108,92 @@
   endtask
 
   // BACKDOOR
+`ifdef VERILATOR
+  // A Verilator build inlines every task at each of its call sites, and one scratchpad backdoor
+  // call expands to thousands of lines. There the backdoor is served by one process per instance,
+  // a few delta cycles after the call but in the same time step.
+  typedef enum int {
+    SPAD_WRITE,
+    SPAD_READ,
+    SPAD_FLIP,
+    ACC_FLIP
+  } backdoor_kind_t;
+
+  typedef struct {
+    backdoor_kind_t kind;
+    int             index;
+    int             bit_index;
+    logic [127:0]   data;
+  } backdoor_request_t;
+
+  backdoor_request_t backdoor_requests[INSTANCES][$];
+  logic [127:0]      backdoor_result[INSTANCES];
+  int                backdoor_issued[INSTANCES] = '{default: 0};
+  int                backdoor_served[INSTANCES] = '{default: 0};
+
+  task automatic backdoor_call(int inst, backdoor_kind_t kind, int index, int bit_index,
+                               inout logic [127:0] data);
+    int ticket = backdoor_issued[inst];
+
+    backdoor_requests[inst].push_back('{kind, index, bit_index, data});
+    backdoor_issued[inst] = ticket + 1;
+    wait (backdoor_served[inst] > ticket);
+    data = backdoor_result[inst];
+  endtask
+
+  task automatic backdoor_server(int inst);
+    forever begin
+      backdoor_request_t request;
+      logic [127:0] data;
+
+      wait (backdoor_served[inst] != backdoor_issued[inst]);
+      request = backdoor_requests[inst].pop_front();
+      data = request.data;
+      case (request.kind)
+        SPAD_WRITE: begin
+          if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_write(request.index, data);
+          else g_inst[1].u_dut.u_spad.backdoor_write(request.index, data);
+        end
+        SPAD_READ: begin
+          if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_read(request.index, data);
+          else g_inst[1].u_dut.u_spad.backdoor_read(request.index, data);
+        end
+        SPAD_FLIP: begin
+          if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_flip(request.index, request.bit_index);
+          else g_inst[1].u_dut.u_spad.backdoor_flip(request.index, request.bit_index);
+        end
+        default: begin
+          // The accumulator leaves its backdoor out of Verilator builds.
+          $fatal(1, "acc_backdoor_flip of bit %0d in word %0d of instance %0d: no accumulator backdoor in Verilator builds",
+                 request.bit_index, request.index, inst);
+        end
+      endcase
+      backdoor_result[inst] = data;
+      backdoor_served[inst]++;
+    end
+  endtask
+
+  task automatic spad_backdoor_write(int inst, int waddr, logic [127:0] data);
+    backdoor_call(inst, SPAD_WRITE, waddr, 0, data);
+  endtask
+
+  task automatic spad_backdoor_read(int inst, int waddr, output logic [127:0] data);
+    data = '0;
+    backdoor_call(inst, SPAD_READ, waddr, 0, data);
+  endtask
+
+  task automatic spad_backdoor_flip(int inst, int waddr, int bit_index);
+    logic [127:0] data = '0;
+
+    backdoor_call(inst, SPAD_FLIP, waddr, bit_index, data);
+  endtask
+
+  task automatic acc_backdoor_flip(int inst, int word_index, int bit_index);
+    logic [127:0] data = '0;
+
+    backdoor_call(inst, ACC_FLIP, word_index, bit_index, data);
+  endtask
+`else
   task automatic spad_backdoor_write(int inst, int waddr, logic [127:0] data);
     if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_write(waddr, data);
     else g_inst[1].u_dut.u_spad.backdoor_write(waddr, data);
@@ -119,6 +213,7 @@
     if (inst == 0) g_inst[0].u_dut.u_acc.backdoor_flip(word_index, bit_index);
     else g_inst[1].u_dut.u_acc.backdoor_flip(word_index, bit_index);
   endtask
+`endif
 
   // RESET
   task automatic reset_instance(int inst, int cycles = 8);
@@ -212,6 +307,9 @@
     bit              check_addr;
     longint          detect_cycle; // cycle the error became visible at the ports, or -1
     int              timeout;
+    int              later;        // ERR_CODE.LATER, or -1 for no check
+    int              other_code;   // a second code the job may fail with first, or 0
+    bit              own_counters; // the test checks the skip and tile counters itself
   } expect_t;
 
   typedef struct packed {
@@ -236,6 +334,9 @@
     expected.check_addr = 1'b0;
     expected.detect_cycle = -1;
     expected.timeout = 200_000;
+    expected.later = -1;
+    expected.other_code = 0;
+    expected.own_counters = 1'b0;
     return expected;
   endfunction
 
@@ -355,8 +456,89 @@
     end
   endtask
 
+  // UNITS AND REGISTERS AFTER A JOB
+  localparam int QUIET_CYCLES = 256;
+  localparam string UNIT_NAMES[7] = '{"vpu", "acc", "pe_array", "dist", "monitor", "seq", "dma"};
+
+  // The specification has no idle flag per unit, so the testbench reads the idle outputs on the top's interfaces.
+  function automatic logic [6:0] unit_idle(int inst);
+    if (inst == 0)
+      return {g_inst[0].u_dut.dma_if.idle, g_inst[0].u_dut.ctl_if.seq_idle, g_inst[0].u_dut.ctl_if.monitor_idle,
+              g_inst[0].u_dut.ctl_if.dist_idle, g_inst[0].u_dut.ctl_if.pe_idle, g_inst[0].u_dut.ctl_if.acc_idle,
+              g_inst[0].u_dut.ctl_if.vpu_idle};
+    return {g_inst[1].u_dut.dma_if.idle, g_inst[1].u_dut.ctl_if.seq_idle, g_inst[1].u_dut.ctl_if.monitor_idle,
+            g_inst[1].u_dut.ctl_if.dist_idle, g_inst[1].u_dut.ctl_if.pe_idle, g_inst[1].u_dut.ctl_if.acc_idle,
+            g_inst[1].u_dut.ctl_if.vpu_idle};
+  endfunction
+
+  function automatic void check_units_idle(int inst, logic [6:0] idle, string what);
+    for (int unit = 0; unit < 7; unit++)
+      if (idle[unit] !== 1'b1) fail($sformatf("instance %0d %s: %s not idle", inst + 1, what, UNIT_NAMES[unit]));
+  endfunction
+
+  // Compares irq and fault with the registers they are defined by, when the registers hold still.
+  task automatic check_output_pins(int inst, string what);
+    logic [31:0] enable;
+    logic [31:0] status;
+    logic [31:0] status_again;
+    logic [31:0] faults;
+    logic [31:0] faults_again;
+    logic irq_seen;
+    logic fault_seen;
+
+    reg_read(inst, REG_IRQ_ENABLE, enable);
+    reg_read(inst, REG_IRQ_STATUS, status);
+    reg_read(inst, REG_FAULT_STATUS, faults);
+    irq_seen = irq[inst];
+    fault_seen = fault[inst];
+    reg_read(inst, REG_IRQ_STATUS, status_again);
+    reg_read(inst, REG_FAULT_STATUS, faults_again);
+    if (status == status_again && irq_seen !== |(status & enable))
+      fail($sformatf("instance %0d %s: irq %b with IRQ_STATUS 0x%0h and IRQ_ENABLE 0x%0h", inst + 1, what, irq_seen,
+                     status, enable));
+    if (faults == faults_again && fault_seen !== |faults)
+      fail($sformatf("instance %0d %s: fault %b with FAULT_STATUS 0x%0h", inst + 1, what, fault_seen, faults));
+  endtask
+
+  // After a failure the block must stay still: no unit busy, no AXI request, no counter or monitor register moving.
+  task automatic check_failed_quiet(int inst, outcome_t outcome, logic [6:0] idle_at_end, string what);
+    logic [11:0] watched[$] = '{REG_STATUS, REG_ERR_CODE, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_RING_HEAD,
+                                 REG_JOB_CYCLES_LO, REG_SKIP_ACT_LO, REG_SKIP_WGT_LO, REG_TILES_MODE_A,
+                                 REG_TILES_MODE_W, REG_TILES_MERGED, REG_TILES_HIGH_FIRST, REG_GROUPS_DROPPED,
+                                 REG_MONITOR_ZEROS_ACT, REG_MONITOR_ZEROS_WGT, REG_MONITOR_ESTIMATE_A,
+                                 REG_MONITOR_ESTIMATE_W, REG_MONITOR_SUPER_TILE};
+    logic [31:0] first[$];
+    logic [31:0] value;
+    port_state st = port(inst);
+
+    check_units_idle(inst, idle_at_end, {what, ", at the interrupt"});
+    reg_expect(inst, REG_IRQ_STATUS, 0, IRQ_DONE);
+    check_output_pins(inst, {what, ", after the failure"});
+    foreach (watched[i]) begin
+      reg_read(inst, watched[i], value);
+      first.push_back(value);
+    end
+    repeat (QUIET_CYCLES) @(posedge clk);
+    foreach (watched[i]) begin
+      reg_read(inst, watched[i], value);
+      if (value !== first[i])
+        fail($sformatf("instance %0d %s: register 0x%03h moved from 0x%0h to 0x%0h after the failure", inst + 1, what,
+                       watched[i], first[i], value));
+    end
+    check_units_idle(inst, unit_idle(inst), {what, ", after the failure"});
+    if (st.last_ar_cycle >= outcome.end_cycle)
+      fail($sformatf("instance %0d %s: AR at cycle %0d after the failure at %0d", inst + 1, what, st.last_ar_cycle,
+                     outcome.end_cycle));
+    if (st.last_aw_cycle >= outcome.end_cycle)
+      fail($sformatf("instance %0d %s: AW at cycle %0d after the failure at %0d", inst + 1, what, st.last_aw_cycle,
+                     outcome.end_cycle));
+    if (st.outstanding != 0)
+      fail($sformatf("instance %0d %s: %0d bursts outstanding after the failure", inst + 1, what, st.outstanding));
+  endtask
+
   task automatic check_job_end(int inst, expect_t expected, output outcome_t outcome, input string what);
     logic [31:0] value;
+    logic [6:0] idle_at_end;
     longint unsigned cycles;
     int expected_code = expected.code != 0 ? expected.code : model_code[inst];
     int expected_state = expected_code != 0 ? STATE_FAILED : STATE_DONE;
@@ -376,6 +558,7 @@
       end
     end
     outcome.end_cycle = irq_rise_cycle[inst];
+    idle_at_end = unit_idle(inst);
 
     // outcome registers
     reg_read(inst, REG_STATUS, value);
@@ -386,6 +569,10 @@
     outcome.code = value[3:0];
     outcome.sub_code = value[15:8];
     outcome.later = value[31:16];
+    if (expected.other_code != 0 && outcome.code == expected.other_code) begin
+      expected_code = expected.other_code;
+      expected.check_addr = 1'b0;
+    end
     reg_read(inst, REG_ERR_ADDR_LO, value);
     outcome.err_addr[31:0] = value;
     reg_read(inst, REG_ERR_ADDR_HI, value);
@@ -399,6 +586,13 @@
     if (outcome.code != expected_code)
       fail($sformatf("instance %0d %s: ERR_CODE code %0d sub-code %0d address 0x%0h, expected code %0d", inst + 1,
                      what, outcome.code, outcome.sub_code, outcome.err_addr, expected_code));
+    if (expected.later >= 0)
+      check_value($sformatf("instance %0d %s: ERR_CODE.LATER", inst + 1, what), outcome.later, expected.later);
+    else if (expected_code == 0 || ((expected_code == ERR_DESC_INVALID || expected_code == ERR_WATCHDOG ||
+                                     expected_code == ERR_ABORTED) && st.first_error_cycle < 0 &&
+                                    fault_rise_cycle[inst] <= doorbell_cycle[inst]))
+      check_value($sformatf("instance %0d %s: ERR_CODE.LATER without a second error", inst + 1, what), outcome.later,
+                  0);
     if (expected_code == ERR_DESC_INVALID)
       check_value($sformatf("instance %0d %s: ERR_CODE.SUB_CODE", inst + 1, what), outcome.sub_code,
                   expected.code != 0 ? expected.sub_code : model_sub_code[inst]);
@@ -449,6 +643,7 @@
         if (drain > DRAIN_LIMIT || drain < 0)
           fail($sformatf("instance %0d %s: %0d cycles from detection to FAILED", inst + 1, what, drain));
       end
+      check_failed_quiet(inst, outcome, idle_at_end, what);
     end
     check_ring_fetches(inst, ring_head[inst], job_tail[inst]);
     ring_head[inst] = outcome.head;
@@ -459,21 +654,26 @@
       longint expected_skipped = jnp_dpi_skip_act(inst);
 
       compare_memory(inst, what);
-      read_counter64(inst, REG_SKIP_ACT_LO, skipped);
-      if (expected_skipped >= 0) check_value($sformatf("instance %0d %s: SKIP_ACT", inst + 1, what), skipped,
-                                             expected_skipped);
-      reg_expect(inst, REG_TILES_MODE_W, 0);
-      reg_expect(inst, REG_TILES_HIGH_FIRST, 0);
-      reg_expect(inst, REG_GROUPS_DROPPED, 0);
-      begin
-        logic [31:0] mode_a;
-        reg_read(inst, REG_TILES_MODE_A, mode_a);
-        reg_expect(inst, REG_TILES_MERGED, mode_a);
+      if (!expected.own_counters) begin
+        read_counter64(inst, REG_SKIP_ACT_LO, skipped);
+        if (expected_skipped >= 0) check_value($sformatf("instance %0d %s: SKIP_ACT", inst + 1, what), skipped,
+                                               expected_skipped);
+        read_counter64(inst, REG_SKIP_WGT_LO, skipped);
+        check_value($sformatf("instance %0d %s: SKIP_WGT without mode W tiles", inst + 1, what), skipped, 0);
+        reg_expect(inst, REG_TILES_MODE_W, 0);
+        reg_expect(inst, REG_TILES_HIGH_FIRST, 0);
+        reg_expect(inst, REG_GROUPS_DROPPED, 0);
+        begin
+          logic [31:0] mode_a;
+          reg_read(inst, REG_TILES_MODE_A, mode_a);
+          reg_expect(inst, REG_TILES_MERGED, mode_a);
+        end
       end
     end else begin
       resync_memory(inst);
     end
     reg_write(inst, REG_IRQ_STATUS, IRQ_DONE | IRQ_FAILED);
+    check_output_pins(inst, {what, ", after the interrupt was cleared"});
   endtask
 
   typedef struct packed {
@@ -578,6 +778,23 @@
       "top_ecc_correct": test_ecc_correct();
       "top_perf_conv": test_perf_conv();
       "top_perf_dma_read": test_perf_dma_read();
+      "top_err_residue": test_err_residue();
+      "top_err_watchdog_acc": test_err_watchdog_acc();
+      "top_err_later": test_err_later();
+      "top_modes_types_a": test_modes_types(SKIP_MODE_A);
+      "top_modes_types_w": test_modes_types(SKIP_MODE_W);
+      "top_modes_types_auto": test_modes_types(SKIP_MODE_AUTO);
+      "top_modes_precision_a": test_modes_precision(SKIP_MODE_A);
+      "top_modes_precision_w": test_modes_precision(SKIP_MODE_W);
+      "top_modes_precision_auto": test_modes_precision(SKIP_MODE_AUTO);
+      "top_modes_zero": test_modes_zero();
+      "top_modes_switch": test_modes_switch();
+      "top_modes_wgt_sparse": test_modes_wgt_sparse();
+      "top_modes_matmul_w": test_modes_matmul_w();
+      "top_modes_int4_sparse": test_modes_int4_sparse();
+      "top_modes_high_first": test_modes_high_first();
+      "top_modes_high_first_errors": test_modes_high_first_errors();
+      "top_modes_monitor": test_modes_monitor();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

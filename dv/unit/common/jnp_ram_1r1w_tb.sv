@@ -16,6 +16,12 @@ module jnp_ram_1r1w_tb;
       '{46, 128, 2, 1}
   };
 
+  // Read the table through a function in parameter overrides. Verilator 5.052 does not take an
+  // element of a 2-D localparam as a constant there.
+  function automatic int shape(int bench, int field);
+    return SHAPE[bench][field];
+  endfunction
+
   logic               clk;
   logic [BENCHES-1:0] done;
   int                 errors[BENCHES];
@@ -28,10 +34,10 @@ module jnp_ram_1r1w_tb;
 
   for (genvar i = 0; i < BENCHES; i++) begin : g_bench
     jnp_ram_1r1w_bench #(
-        .WIDTH (SHAPE[i][0]),
-        .DEPTH (SHAPE[i][1]),
-        .MACRO (SHAPE[i][2]),
-        .TILES (SHAPE[i][3]),
+        .WIDTH (shape(i, 0)),
+        .DEPTH (shape(i, 1)),
+        .MACRO (shape(i, 2)),
+        .TILES (shape(i, 3)),
         .CYCLES(CYCLES)
     ) u_bench (
         .clk   (clk),

@@ -43,10 +43,12 @@ module jnp_ram_sp_bench #(
     end
   end
 
+  // Draw into a padded word and truncate. A part-select past the top of the word leaves stray
+  // bits above WIDTH in Verilator.
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] value;
+    logic [WIDTH+31:0] value;
     for (int i = 0; i < WIDTH; i += 32) value[i+:32] = $urandom();
-    return value;
+    return value[WIDTH-1:0];
   endfunction
 
   function automatic logic [ADDR_W-1:0] random_addr();

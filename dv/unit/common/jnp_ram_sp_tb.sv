@@ -19,6 +19,12 @@ module jnp_ram_sp_tb;
       '{32, 256, 2, 1}
   };
 
+  // Read the table through a function in parameter overrides. Verilator 5.052 does not take an
+  // element of a 2-D localparam as a constant there.
+  function automatic int shape(int bench, int field);
+    return SHAPE[bench][field];
+  endfunction
+
   logic               clk;
   logic [BENCHES-1:0] done;
   int                 errors[BENCHES];
@@ -31,10 +37,10 @@ module jnp_ram_sp_tb;
 
   for (genvar i = 0; i < BENCHES; i++) begin : g_bench
     jnp_ram_sp_bench #(
-        .WIDTH (SHAPE[i][0]),
-        .DEPTH (SHAPE[i][1]),
-        .MACRO (SHAPE[i][2]),
-        .TILES (SHAPE[i][3]),
+        .WIDTH (shape(i, 0)),
+        .DEPTH (shape(i, 1)),
+        .MACRO (shape(i, 2)),
+        .TILES (shape(i, 3)),
         .CYCLES(CYCLES)
     ) u_bench (
         .clk   (clk),
