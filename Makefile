@@ -23,7 +23,7 @@ ALL_TESTS    := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(TESTS_LIST
 T            ?=
 SELECTED     := $(if $(T),$(T),$(ALL_TESTS))
 
-.PHONY: all lint lint-verilator lint-slang lint-tables test test-run model-check elab tools clean FORCE
+.PHONY: all lint lint-verilator lint-slang lint-tables test test-run model-check elab synth tools clean FORCE
 
 all: lint test elab
 
@@ -55,6 +55,11 @@ elab: tools
 	@mkdir -p build/elab
 	$(ELAB) $(ELAB_OPTS) --top $(ELAB_TOP) $(addprefix -f ,$(ELAB_FILES)) 2>&1 | tee build/elab/elab.log
 
+# SYNTHESIS
+# Not run in CI. It fails on negative setup slack as well as on a report it cannot read.
+synth: tools
+	$(SYNTH_RECIPE)
+
 # SIMULATION TESTS
 test: tools $(if $(T),,model-check)
 	@for name in $(SELECTED); do \
@@ -64,7 +69,7 @@ test: tools $(if $(T),,model-check)
 	@rm -f $(foreach name,$(SELECTED),$(TEST_DIR)/$(name).log $(TEST_DIR)/$(name).rc $(TEST_DIR)/$(name).ms)
 	@start=$$(date +%s%N); \
 	$(MAKE) --no-print-directory -j$(NPROC) test-run; \
-	python3 tools/test_summary.py --tests $(TESTS_LIST) --xfail $(XFAIL_LIST) --dir $(TEST_DIR) \
+	python3 tools/test_summary.py --tests $(TESTS_LIST) --xfail $(TEST_XFAIL) --dir $(TEST_DIR) \
 	  --start-ns $$start $(SELECTED)
 
 # The reference model against NumPy and onnxruntime, run with the whole suite.
@@ -76,6 +81,9 @@ model-check:
 test-run: $(foreach name,$(SELECTED),$(TEST_DIR)/$(name).log)
 
 # The recipe never fails, so every test runs. The summary judges the log and the exit code.
+ifneq ($(SIM),$(VERILATOR))
+TEST_XFAIL := $(XFAIL_LIST)
+
 $(TEST_DIR)/%.log: FORCE
 	@set -- $$(awk -v name='$*' '$$1 == name' $(TESTS_LIST)); \
 	list=$$2; top=$$3; shift 3; \
@@ -86,15 +94,81 @@ $(TEST_DIR)/%.log: FORCE
 	  > $@ 2>&1; \
 	echo $$? > $(TEST_DIR)/$*.rc; \
 	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms
+else
+# VERILATOR
+# Each top is built once into VERILATOR_DIR and every test of that top runs on its binary. A
+# failed build is written into the log of each of its tests. Verilator's known failures add to
+# the common ones.
+VERILATOR_DIR ?= build/verilator/sim
+VERILATOR_XFAIL := dv/xfail_verilator.list
+TEST_XFAIL := $(TEST_DIR)/xfail.list
+TEST_TOPS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 ":" $$3 }' $(TESTS_LIST))
+
+$(foreach pair,$(TEST_TOPS),$(eval \
+  $(TEST_DIR)/$(word 1,$(subst :, ,$(pair))).log: $(VERILATOR_DIR)/$(word 2,$(subst :, ,$(pair)))/build.rc))
+
+test-run: $(TEST_XFAIL)
+
+$(TEST_XFAIL): FORCE
+	@cat $(XFAIL_LIST) $(VERILATOR_XFAIL) > $@
+
+$(VERILATOR_DIR)/%/build.rc: FORCE
+	@mkdir -p $(@D)
+	@lists=$$(awk -v top='$*' '!/^[[:space:]]*#/ && $$3 == top { print $$2 }' $(TESTS_LIST) | sort -u); \
+	echo "build $*"; \
+	if [ $$(wc -w <<< "$$lists") -ne 1 ]; then \
+	  echo "error: top $* must have exactly one file list in $(TESTS_LIST)" > $(@D)/build.log; \
+	  echo 1 > $@; \
+	else \
+	  $(VERILATOR) $(VERILATOR_OPTS) $(if $(COVERAGE),$(VERILATOR_COVERAGE_OPTS)) -j $(VERILATOR_JOBS) \
+	    -CFLAGS $(VERILATOR_CFLAGS) -f $$lists --top-module $* -Mdir $(@D) > $(@D)/build.log 2>&1; \
+	  echo $$? > $@; \
+	fi
+
+$(TEST_DIR)/%.log: FORCE
+	@set -- $$(awk -v name='$*' '$$1 == name' $(TESTS_LIST)); \
+	top=$$3; shift 3; \
+	echo "run $*"; \
+	start=$$(date +%s%N); \
+	extra=; case " $$* " in *" +random_init "*) extra="$(VERILATOR_RANDOM_INIT)";; esac; \
+	if [ "$$(cat $(VERILATOR_DIR)/$$top/build.rc)" = 0 ]; then \
+	  timeout $(TEST_TIMEOUT) $(VERILATOR_DIR)/$$top/V$$top +verilator+seed+$(TEST_SEED) $$extra \
+	    $(if $(COVERAGE),+verilator+coverage+file+$(TEST_DIR)/$*.dat) "$$@" > $@ 2>&1; \
+	  echo $$? > $(TEST_DIR)/$*.rc; \
+	else \
+	  echo "error: the build of $$top failed, see $(VERILATOR_DIR)/$$top/build.log" > $@; \
+	  echo 1 > $(TEST_DIR)/$*.rc; \
+	fi; \
+	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms
+endif
 
 FORCE:
 
+# COVERAGE
+# Line and branch coverage of the selected tests under Verilator, not run in CI. A test that
+# fails is named in the test summary, and a test that wrote no coverage data fails the target.
+COVERAGE_DIR := build/verilator/coverage
+
+.PHONY: coverage
+
+coverage: tools
+	@command -v $(VERILATOR_COVERAGE) > /dev/null || { echo "error: $(VERILATOR_COVERAGE) is not on PATH"; exit 1; }
+	@rm -f $(COVERAGE_DIR)/test/*.dat $(COVERAGE_DIR)/merged.dat
+	@$(MAKE) --no-print-directory test SIM=$(VERILATOR) COVERAGE=1 T="$(SELECTED)" \
+	  TEST_DIR=$(COVERAGE_DIR)/test VERILATOR_DIR=$(COVERAGE_DIR); \
+	status=$$?; \
+	dats=$$(ls $(COVERAGE_DIR)/test/*.dat 2> /dev/null); \
+	if [ -n "$$dats" ]; then $(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$dats; fi; \
+	python3 tools/coverage_summary.py --merged $(COVERAGE_DIR)/merged.dat --dir $(COVERAGE_DIR)/test \
+	  --xfail $(XFAIL_LIST) --xfail dv/xfail_verilator.list $(SELECTED) || exit 1; \
+	exit $$status
+
 clean:
-	rm -rf build/test build/lint build/elab
+	rm -rf build/test build/lint build/elab build/verilator
 
 # MUTANTS
 # Runs the rows of the units in MUTANT_UNITS, or every row when it is not set.
 .PHONY: mutants
 
 mutants: tools
-	dv/mutants/run.sh
+	EQY=$(EQY) dv/mutants/run.sh

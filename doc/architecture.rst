@@ -21,7 +21,7 @@ Units
              +----v----+  job, abort   +---------+ transfers +-+---v-+
       irq <--+  regs   +-------------->+   cmd   +---------->+  dma  |
     fault <--+         +<--------------+         | descriptors+--+---+
-             +---------+ status, error +----+----+               | 2 load ports, 1 store port
+             +---------+ status, error +----+----+               | 2 load ports, 2 store ports
                                             | layer config       v
              +---------+  fetch ports  +----v----+  params  +---------+
              |   seq   +-------------->+  spad   +<-------->+   vpu   |
@@ -124,6 +124,193 @@ of the next tile are sent while the current tile computes, so a tile edge costs 
 output-group boundaries: a PE that finishes its group swaps to its second accumulator bank and drains the
 first one to the accumulator unit.
 
+Feed paths
+~~~~~~~~~~
+
+The sequencer has a walker per operand and a fetch port per role. The row port carries the broadcast operand
+into the transposer and the word port carries the streamed operand towards the queues, so in mode W the
+weights take the word port and the activations the row port. Each port serves tiles in issue order. A walker
+is connected to a port only when its current tile is the next tile of that port, which a 2-bit issue count
+in every tile record decides. The operand bit of a word tells the distribution network which mode it
+belongs to.
+
+In mode W a tile is ``E_a`` pixels (32 at INT4, 16 at INT8, 8 at INT16 activations) by the 64 channels of
+its super-tile, and PE ``p`` holds channel ``c0+p``. We cut the 64-pixel block of the super-tile into
+``64/E_a`` tiles in pixel order, so a tile is a run of whole rows of the block when ``E_a`` is at least the
+block width, and part of one row otherwise. The descriptor keeps the block's ``width_log2`` and names the
+tile's own first pixel, so output ``j`` of every PE is the pixel at ``(y0 + j >> width_log2, x0 + j mod
+width)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tile_t`` field
+     - Mode A
+     - Mode W
+   * - ``y0``, ``x0``
+     - first pixel of the 64-pixel block
+     - first pixel of the tile
+   * - ``pixels``
+     - 64
+     - ``E_a``
+   * - ``c0``
+     - first channel of the group
+     - first channel of the super-tile
+   * - ``channels``
+     - ``E_w``
+     - 64
+   * - ``pe_active``
+     - pixel ``p`` lies inside the output
+     - channel ``c0+p`` is below OUT_C
+
+Every tile of a block is issued, even one that lies wholly outside the output, whose rows are then zero.
+
+* Streamed weights. For every weight block (the ``E_w`` channels of one weight word) and tap, each PE gets
+  the word of its own channel. The 64 words come one a cycle from the word port and go straight to their
+  queue, past the patch buffer. Channels at or above OUT_C get zero words without a fetch.
+* Broadcast activations. For every weight block, tap and activation word of the block, the row port sends
+  one word per pixel of the tile, and the transposer turns them into rows of one channel across the pixels.
+  A weight block wider than an activation word takes ``E_w/E_a`` words per tap, and a narrower one takes
+  the rows of its channels out of one word, as mode A does with shared weight words.
+* Zero words. Padded input positions, pixels outside the output and activation words past IN_C become zero
+  words without a fetch.
+
+A super-tile can switch mode at its first tile without draining the array. The rows of the new mode follow
+the old ones into the rings, and a mode W queue word waits only until every word of the earlier mode A tiles
+has left the patch buffer, which keeps each queue in tile order. The magnitude sums follow the broadcast
+operand, one per channel of the super-tile in mode A and one per pixel of the block in mode W.
+
+The sequencer waits for the monitor's choice at the first tile of every super-tile. Depthwise layers run in
+mode A and merged order whatever is offered. In ``make test T=feed_perf`` a choice that waits for the report
+of the previous super-tile costs 0.5% on the dense 3x3 layer (41,837 against 41,618 cycles).
+
+In high-first order the sequencer walks a tile once per slice position of its streamed operand, highest
+first, and both operands are fetched again for every pass. The patch buffer and the direct path repack each
+streamed word for the pass at position ``p``: slice ``i`` holds digit ``p`` of element ``i``, and the slices
+past the last element are marked zero, so the word spans the same rows as in merged order. The last row of
+every pass carries ``pass_last``, and the last row of the last pass also ``group_last``. Magnitude sums are
+taken on the first pass only. An INT4 streamed operand has one position, so its super-tile runs merged.
+Because the broadcast words are fetched once per pass, the row port carries ``k`` times the merged traffic
+for a streamed operand of ``k`` slices. A tile whose weights already take more than ``1/k`` of the port's
+cycles in merged order, for example INT16 activations against INT8 weights, is bound by the port in
+high-first order. Each pass fetches no more than the merged tile and does no more slices of work, so
+high-first order costs at most ``k`` times the merged cycles. The specification states this margin for
+INT16 activations against INT8 weights. The sparser the activations, the closer a port-bound layer comes to it, because merged order
+speeds up and the passes do not. ``make test T=feed_high_first_perf`` measures a 3x3 convolution of
+8x8x32 to 32 channels, INT16 activations and INT8 weights, as the ratio of high-first to merged cycles
+(4 passes in mode A, 2 in mode W):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Zero activations
+     - Mode A merged
+     - Mode A high-first
+     - Mode A ratio
+     - Mode W ratio
+   * - none (dense)
+     - 2,452
+     - 5,125
+     - 2.09
+     - 1.99
+   * - 50%
+     - 1,335
+     - 5,130
+     - 3.84
+     - 1.99
+   * - 80%
+     - 1,339
+     - 5,116
+     - 3.82
+     - 1.99
+   * - 100%
+     - 1,333
+     - 5,113
+     - 3.84
+     - 1.99
+
+We have not brought high-first order closer to merged order, which would need the broadcast words of a
+tile kept across its passes instead of fetched again. The monitor's MONITOR_MARGIN rule compares slice
+counts only and does not model the port limit, so it can choose high-first order for a tile that runs up
+to ``k`` times slower.
+
+Every stream marks the last word of each super-tile with ``super_end``, which lets the monitor close its
+counts in any mode and order without counting tiles.
+
+When the patches of all blocks of a tile fit one half of the patch buffer, the first tile of a mode A
+super-tile in merged order fetches them once, one block after the other, and the other tiles of the
+super-tile send no activation words. The read side issues the held half once per tile and releases it after
+the last. With 8x8 tiles this covers 1x1 convolution and matrix multiply up to 128 input channels at INT8,
+and the 3x3 layer of the budget. The feature is the parameter ``HOLD_PATCH`` of ``jnp_seq`` and
+``jnp_dist``, and it is 0 in ``jnp_top`` because the monitor still counts a patch per array tile and finds
+its super-tile edges by counting tile ends. The figures below were printed by ``make test T="feed_perf
+feed_hold_perf"`` as MAC utilization (24x24 layers, 64 to 64 channels, INT8, dense).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - ``HOLD_PATCH`` 0
+     - ``HOLD_PATCH`` 1
+   * - 1x1 convolution
+     - 46.1%
+     - 93.6%
+   * - 3x3 convolution, mode A, merged order
+     - 99.6%
+     - 98.9%
+   * - 3x3 convolution, high-first order
+     - 90.4%
+     - 90.3%
+   * - 3x3 convolution, mode W
+     - 47.8%
+     - 47.8%
+
+Mode W is bound by fetch. For every weight block and tap, a mode W tile reads one weight word for each of
+its 64 PEs and one activation word for each of its ``E_a`` pixels. At INT8 that is 64 weight words and up
+to 16 activation words (padded positions need no fetch), against 32 PE cycles when the weights are dense
+and 16 when half their slices are zero. The word port carries the weights at one word a cycle, so a
+group takes 64 cycles whatever the sparsity. The monitor's estimate does not model this limit.
+
+Moving part of the weights to the row port is not enough. The two fetch ports deliver at most two words a
+cycle, so the 80 words of a group take at least 40 cycles. That is about 80% of the MAC rate when
+dense, and about 125% of the dense mode A cycle count at any weight sparsity. To meet both mode W
+targets, each weight word must be fetched less than once per array tile:
+
+* Half-zero weights below the dense mode A count need a group in fewer than 32 cycles, so at most 63 of
+  its 80 words may come from the scratchpad. More than a quarter of the weight words must be reused.
+* The four tiles of a super-tile use the same weights, 2,304 words for the 3x3 layer with 64 input
+  channels. That is more than the whole patch buffer (1,024 words), which is otherwise idle in mode W.
+
+Reuse therefore needs a weight buffer, for example the patch buffer holding the first 16 groups of a
+super-tile for its later tiles with the rest split over both ports, or PEs that keep two pixel tiles open
+(one per accumulator bank) so that every queue word serves both. Neither is built. The targets are checked
+by ``make test T=feed_mode_w_perf``, which is a known failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - 3x3 convolution, 24x24x64 to 64 INT8
+     - Cycles
+     - Result
+     - Target
+   * - mode A, dense
+     - 41,618
+     - 99.6% of the MAC rate
+     - none
+   * - mode W, dense weights
+     - 86,725
+     - 47.8% of the MAC rate
+     - at least 85%
+   * - mode W, half the weight slices zero
+     - 86,850
+     - 208.7% of mode A dense
+     - below 100%
+
+The feed unit bench checks every mode, order and precision pairing against direct convolution, with the
+mode and order drawn per super-tile and flushes in mid-layer (``make test T="feed feed_mode_w
+feed_high_first feed_hold feed_hold_mode_w"``). Mode W and high-first order have not run at the top level,
+where the monitor is built with both disabled.
+
 Slice order and speculation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -139,11 +326,29 @@ magnitude plus ``|b|`` is below 2^31, so neither the accumulator nor the bias ad
 conditions the stored top-pass partial produces the same output bits as the full sum, so dropping the rest
 of the group is exact.
 
+In high-first order a queue word holds the slices of one position for up to 32 entries, one slice per ring
+row, and the PE shifts every product by the word's position instead of by the slice index. The PE keeps the
+``pass_last`` flag of every ring row in flops beside the ring, because a pass can end on a row whose slices
+are all zero, and such a row is freed without being read. When the head word ends the top pass, the PE
+closes its accumulator bank as it does at a group end, accumulates the lower passes in its other bank and
+closes that one at the group end. The drain arbiter still takes one drain from every PE per round, so a
+high-first tile reaches the accumulator unit as two rounds, the top-pass partial sums (``top_pass`` set)
+and then the sums of the lower passes, each ending with ``tile_last``. PEs keep skipping at their own pace
+and meet only at these drains.
+
 The sparsity monitor counts zero slices of both operands per super-tile (64 pixels by 64 channels) and
-estimates the merged-order cycles of mode A and mode W from them. The counts and estimates of the last
-super-tile are readable in the MONITOR registers. High-first passes and mode W are not built in this
-release, so the monitor always chooses mode A in merged order, and the descriptor's forcing fields run as
-that choice.
+estimates the merged-order cycles of mode A and mode W from them. Each port's counts close at the word
+marked ``super_end``, and the operand bit of the words tells which port carried the activations, so the
+counts hold in both modes. In high-first order only the first pass is counted. The dense cycle count is
+formed from the layer fields and the super-tile's channels, with B x K multiplied once per layer and T
+applied per super-tile, a bit a cycle. The counts and estimates of the last
+super-tile are readable in the MONITOR registers. For the next super-tile it moves to the other mode when
+that saves at least MONITOR_THRESHOLD cycles, and it takes high-first order when speculation is enabled and
+high-first costs at most MONITOR_MARGIN/64 more than merged order. The decision is a short serial datapath
+(two compares, an 8-step multiply by MARGIN and a compare) that runs once per super-tile. The monitor has a
+parameter for each of mode W and high-first order. Both are 0 in ``jnp_top`` until the sequencer and the PE
+array run those tiles, so the monitor still chooses mode A in merged order, and the descriptor's forcing
+fields run as that choice. The accumulator unit already handles mode W tiles.
 
 Residue check
 ~~~~~~~~~~~~~
@@ -182,11 +387,19 @@ Memories
      - 12 KiB
      - 24 slots x 16 beats x 256 bits
      - ``fakeregfile_*`` chosen by the wrapper
+   * - descriptor buffer
+     - 1 KiB
+     - 4 slots x 8 beats x 256 bits
+     - ``fakeregfile_*`` chosen by the wrapper
 
 The scratchpad bank is the XOR of the word address's nibbles (``jnp_pkg::spad_bank``), so power-of-two
 strides spread over all banks, and the row is the word address divided by 16. Each bank arbitrates per cycle
-among seven client ports and the scrubber: the two fetch ports first, the DMA and VPU ports in rotation with
-an aging counter, the scrubber last. A read returns exactly five cycles after it is accepted, in order on
+among ten client ports and the scrubber: the two fetch ports first, the four DMA ports and four VPU ports in
+rotation, the scrubber last. Every waiting request ages, and once any request of a bank has waited 15
+cycles only the aged ones compete, which bounds the wait of every client (27 cycles at most with all ten
+ports on one bank in ``make test T=spad_traffic``). An aged scrub read goes ahead of every client and, if
+the write-back slot holds it off, blocks new grants in its bank until it is taken, at most three cycles
+later. A read returns exactly five cycles after it is accepted, in order on
 every port. A partial-word write is a read-modify-write inside the bank, and the bank forwards or stalls
 against its writes in flight so that back-to-back partial writes to one word both land. After reset every
 word is written with a valid zero codeword, because random check bits would make the first partial write
@@ -203,19 +416,163 @@ written to the SRAM, which keeps tiles in order until the post-processor takes t
 accesses a cycle, about four outputs, against sixteen on the bypass. Output beats carry one pixel and up to
 sixteen consecutive channels, so the post-processor writes HWC words directly.
 
+A mode W tile drains by channel (PE ``p`` holds channel ``c0+p``, lane ``j`` pixel ``j``) but must leave by
+pixel, so it always goes through the SRAM, which serves as the transpose buffer. We use the SRAM rather than a
+separate buffer because a tile of 64 channels by 32 pixels is 64 Kibit, one SRAM region, and the SRAM already
+has the ordering, SECDED and readout we need. The value of channel ``p`` and pixel ``i`` is placed in bank
+``(i + p) mod 8`` at row ``{region, p, i[4:3]}``:
+
+* A drained half beat (one channel, eight consecutive pixels) writes one row in all eight banks, rotated by
+  ``p mod 8``.
+* A read half beat (one pixel, eight consecutive channels) reads a different row in each bank, and the
+  return is rotated back by ``i mod 8``.
+
+Both directions touch eight banks a cycle, so mode W tiles run at the SRAM rate of about four outputs a
+cycle. Mode A tiles keep rotation 0 and one row for all banks. A mode W tile is read pixel by pixel, with up
+to four beats of sixteen channels each, and pixels outside the output are skipped. Tiles behind a mode W tile
+go through the SRAM as well, which keeps the output order. The residue check works on the drained beats and
+is the same in both modes.
+
+A high-first tile also goes through the SRAM. Its top round is written like any SRAM tile but is not
+committed. Each beat of the lower round is read back, added and written again by a read-modify-write
+(``jnp_acc_combine``) that keeps up to four half beats in flight. Readout of older tiles comes before combine
+reads, and plain writes wait while a combine is in flight, so tiles are committed in order and the tiles
+behind a high-first tile wait in the write buffer and the SRAM. The residue check of a high-first tile sums
+the values, wrap counts and residue lanes of both rounds and compares them at the end of the lower round.
+Every combining add is also checked on its own. The residues of its two operands must equal the residue of
+the stored sum plus its wrap count, and a mismatch is reported as RESIDUE with the tile's address. A
+double-bit error in a stored top-pass word is found by the combine read and reported as ACC_DED, and the
+flush that follows drops the tile together with every combine in flight.
+
+When several banks find an uncorrectable word in one read, the lowest bank's address is reported and the
+other banks are counted in ``err.extra``.
+
+Post-processor
+--------------
+
+The post-processor has sixteen lanes, one per channel of a beat. A lane adds the bias, multiplies by the
+channel's multiplier in four partial products, rounds the shift, applies ReLU and the activation table and
+saturates to OUT_PREC, over 14 stages. The requantization entries of a window of 64 channels are read ahead
+into one of two slots, and a beat waits only when the entries of its window are not loaded yet. Beats are
+taken in any order, so the unit does not depend on the tile shape.
+
+Packing places the lanes of a beat in one word, or two at INT16, and zeroes the padding after the last
+channel of a pixel. The words enter a queue of 16, from which the two write ports take up to two words a
+cycle in order, each word on whichever port is free. INT16 outputs therefore leave at one beat a cycle.
+
+An elementwise add reads both operands itself. The two read ports are shared by the parameter reads, which
+use port 0 only so that they return in order, and by the words of both operands. Every operand word gets one
+of 16 slots of its operand when its address is made, so responses can land in any order and the two ports
+serve either operand. A port that would idle behind a stalled operand takes the next word of the other one,
+which lets an operand that lost a bank conflict catch up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Traffic
+   * - ``spad_rd``
+     - activation table, requantization entries, operand words
+   * - ``spad_rd1``
+     - operand words
+   * - ``spad_wr``, ``spad_wr1``
+     - output words
+
+At one beat a cycle the operand reads of an INT8 add use both read ports every cycle, so a read that waits
+for its bank is a cycle lost for good. The picks are therefore steered away from conflicts we can see. The
+second read of a cycle avoids the bank of the first, a read avoids the bank of a write the post-processor
+made two cycles before (that bank gives its RAM cycle to the write-back when the read would start), and a
+new write waits a cycle when its bank is read in the same cycle and the write queue is less than half full.
+Output writes of an INT8 add have a spare port and make up such a cycle.
+
+An add of two 32x32x64 INT8 tensors runs at 0.99 beats a cycle in ``make test T=top_perf_vpu_add``. With
+INT16 outputs the same add uses all four ports every cycle, and ``make test T=top_perf_vpu_int16`` measures
+0.92 beats a cycle against the 0.95 it asks for. In that test a 1x1 convolution with INT16 outputs holds back
+the accumulator unit on 4.3% of its beats.
+
+Pooling
+~~~~~~~
+
+The pooling stage sits between the lanes and the packing. Beats arrive in tile order, and a window that
+crosses a tile edge needs the partial result of an earlier tile. We keep partial windows in a buffer of 640
+entries behind ``jnp_ram_1r1w`` (macros, 328 bits an entry). An entry holds one window of one group of 16
+channels: a 20-bit running sum or maximum per channel and a pixel count for each half of the group. Halves
+have their own counts because a layer with INT16 weights drains beats of 8 channels, which start at channel
+0 or 8 of a group. Such a beat is turned by 8 lanes on the way in and back on the way out.
+
+A beat walks every window that holds its pixel, one window a cycle, and the lanes wait meanwhile. A window
+update is a read-modify-write with the read three stages ahead of the write. The read misses the three
+updates ahead of it, so the merge takes the youngest of those that has the same entry, and matches are
+found one stage before the merge. A window whose counts reach ``P*P`` is finished. Its entry is written
+back free, and it goes to the output at its pooled position with the meta data of the beat that finished
+it, so padding is zeroed and every output word is written as for an unpooled layer.
+
+Averages are rounded to nearest with ties away from zero. The rounding adds 2 or 4 to the magnitude of the
+sum. A 2x2 window then shifts by 2, and a 3x3 window multiplies by ``ceil(2^22/9)`` = 466,034 and shifts by
+22, which is exact for every sum of nine INT16 values (the unit testbench checks each one).
+
+The entry of window ``(py, px)`` of channel group ``g`` is ``slot(py) * OW * G + px * G + g``, with ``G =
+ceil(OUT_C/16)`` and ``OW`` the pooled width. Windows that start in one band of eight output rows take
+slots ``0`` to ``8/S - 1`` by their row within the band. The last few of them reach into the next band,
+and those use one of two slot sets by the parity of the band. The open windows of one column then never
+share a slot, as long as bands arrive in order. That takes this many slots:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Stride 1
+     - Stride 2
+   * - 2x2
+     - 9
+     - 4
+   * - 3x3
+     - 10
+     - 5
+
+Validation refuses a layer whose ``slots * OW * G`` exceeds 640. The pooled layers of ``top_pool_*``
+(23x19 outputs, 37 channels) need at most 510 entries, the pooled layers of ``make model-check`` (23x20
+outputs, 37 channels) need 540, and a 56x56x64 layer with 2x2 windows at stride 2 needs 448. Before the
+first beat of a pooled layer the stage writes every entry free, which takes 640 cycles and overlaps the first tile, because a flushed layer can leave windows open.
+
+The stage relies on output bands of eight rows arriving in order, and on each pixel of a window arriving
+exactly once. The order of beats inside a band does not matter. Checker assertions catch a window update
+outside the pooled output, a beat that starts inside half a group, and a count past ``P*P``, which is how a
+slot shared by two open windows would show.
+
+A pooled layer takes one window update a cycle, so the post-processor handles a beat every ``n`` cycles
+for a pixel in ``n`` windows. That is 1 for 2x2 windows at stride 2, up to 4 for 2x2 at stride 1 or 3x3
+at stride 2, and up to 9 for 3x3 at stride 1. The stage adds 11 cycles of latency.
+
+Validation still refuses every pooled layer with sub-code POOL (``POOLING_BUILT`` is 0), because the
+top-level pooling tests have not passed yet. The stage itself passes ``make test T=vpu``.
+
 DMA
 ---
 
 Reads take one ID per burst from a free list of 24, so the interconnect may return them in any order. Each
 burst owns a reorder-buffer slot, and beats drain in issue order through a byte realigner into two
-scratchpad write ports, two words a beat. Writes read the scratchpad ahead, realign, and issue up to 16
-bursts with WSTRB marking unaligned ends. On flush the engine issues no new address, accepts every R beat
+scratchpad write ports, two words a beat. Writes read the scratchpad ahead, one 32-byte chunk a cycle on two
+read ports (even words on one, odd words on the other), each with its own request queue, credits and landing
+queue. A small queue of chunk records puts the words back in order before the realigner, and the engine
+issues up to 16 bursts with WSTRB marking unaligned ends. On flush the engine issues no new address, accepts every R beat
 and B response, and sends the W beats of bursts already addressed with WSTRB zero.
+
+Descriptor fetch
+----------------
+
+The command processor fetches up to four entries ahead of validation into a descriptor buffer, and stops
+fetching at the tail or once a LAST descriptor has landed. Validation takes the entries in ring order, one at
+a time (about 32 cycles each), while the layers before them run, so layers longer than that follow each
+other without a fetch gap. A fetch that returned a failing beat is reported only when validation reaches
+it, because entries past the LAST one are fetched speculatively. A job succeeds only once every fetch has
+landed, so the next job never sees a stray descriptor beat.
 
 Errors and recovery
 -------------------
 
-Every unit reports its errors on its own error port. The command processor keeps the first error of the job,
+Every unit reports its errors on its own error port, also while the job drains, and counts further
+detections of the same cycle in ``err.extra``. The command processor keeps the first error of the job,
 counts the others, broadcasts flush and waits until every unit reports idle and no AXI transaction is
 outstanding, then reports the job failed and moves the ring head to the job's tail. The fault flags are set
 by the register file straight from the units' reports, so a double-bit or residue detection sets ``fault``
@@ -236,6 +593,10 @@ DMA reads at 10 GB/s are 0.78 beats a cycle. Behind a 300-cycle latency that nee
 needs bursts of at least 10.1 beats on average. Rows shorter than 320 bytes are slower (256-byte rows give
 about 8 GB/s).
 
+DMA stores read one beat a cycle from the scratchpad (1.0 beats a cycle in ``make test T=dma_bandwidth``).
+Behind a 300-cycle write response the 16 write IDs allow ``256/(16+300)`` = 0.81 beats a cycle, and ``make
+test T=top_perf_dma_store`` measures 10.2 GB/s.
+
 The bypass and the 16-lane post-processor give 16 outputs a cycle, so full MAC rate needs at least 32 MACs
 per output at INT8, 64 at INT8xINT4 and 128 at INT4xINT4. Tiles that pass through the SRAM are capped at
 about 4 outputs a cycle. Depthwise 3x3 has 9 MACs per output and is bounded by queue fill, about a quarter
@@ -246,5 +607,15 @@ Pipelining
 
 No stage holds more than one 32-bit add. The combine tree and the accumulate are separate stages, the
 requantization multiply is split into partial products reduced over several stages, RAM outputs are
-registered before any logic, and the SECDED decode has its own stage. No divide operator is used on signals,
-and average pooling over nine values uses a constant multiply.
+registered before any logic, and the SECDED decode has its own stage. No divide operator is used on signals.
+
+The 16 by 19-bit multiply of descriptor validation is split into two registered partial products, which are
+summed in the next stage. The products whose results feed later ones are issued first, so validation takes
+as many cycles as before. The 64-bit counters of the register file never chain the low add into the high
+word. JOB_CYCLES takes the carry from a flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the
+carry out of the low word in a register that the high word adds a cycle later.
+
+The reset input arrives late in the cycle, so we keep it out of arbitration and accept logic. The scratchpad
+arbiters see only the registered initialization flag, and ``rst_n`` masks the port readies at the output.
+The DMA engine looks up whether a read slot belongs to a descriptor fetch as the R beat lands, so the read
+error that stops AR issue comes straight from flops.

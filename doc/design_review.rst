@@ -19,20 +19,25 @@ named here passes in ``make test``, and a row says plainly what is not covered y
      - high
      - In diagonal lane mode the lane adds, per lane, the slice residue times that lane's element residue.
      - ``pe_depthwise`` and ``pe_fault`` (unit); ``top_layer_depthwise`` (stride 1 and 2, odd padding, INT8,
-       with the residue check on). Other precision pairings of depthwise at the top level are not yet run
+       with the residue check on) and ``top_modes_monitor`` (depthwise in all nine precision pairings, one output
+       pixel)
    * - Matmul with K = 16, N = 64 at INT8: one of the two skip modes had to read 16 words per word without
        a weight transposer.
      - high
      - One layout per tensor; the broadcast operand always passes the transposer and the streamed operand
        goes to the queues as read.
-     - not yet covered: mode W is not built, so forcing it runs mode A
+     - ``top_modes_matmul_w`` (K = 16 and N = 64 in mode W, merged and high-first order, bit-exact). It is a
+       known failure until mode W is built, because the tiles still count in TILES_MODE_A
    * - INT4 x INT4 with 50% zero activation slices ran at the dense cycle count because rings took one row a
        cycle; INT16 activations in high-first order needed 8 queue words a cycle.
      - medium
      - Rings take two rows a cycle in even and odd banks, queue fill of 8 words a cycle, high-first words
        repacked by slice position, and a monitor that compares estimated cycles.
-     - ``pe_rate`` (two rows a cycle into the rings); the INT4 x INT4 sparse and INT16 x INT8 high-first cycle
-       checks are not yet written, and high-first order is not built
+     - ``pe_rate`` (two rows a cycle into the rings), ``top_modes_int4_sparse`` (INT4 x INT4 with half-zero
+       activations below the dense cycle count) and ``top_modes_high_first`` (INT16 x INT8 high-first within
+       MONITOR_MARGIN/64 of merged order), a known failure until high-first order is built. The INT4 layer
+       passes by 3 cycles only (2,705 against 2,708 dense, ``make test T=top_modes_int4_sparse``), so the
+       skipped slices do not yet shorten it
    * - 1x1 conv with K = 64 at INT8 and depthwise 3x3 sent every output through the single-port
        accumulator SRAM, capping them at 50% and 7% of the MAC rate.
      - high
@@ -62,8 +67,9 @@ named here passes in ``make test``, and a row says plainly what is not covered y
      - medium
      - Every double-bit or residue detection sets its fault flag at any time.
      - ``regs`` (fault flags from every error port at any time, whatever the job state), ``top_err_scrub_ded``
-       (scrubber error while idle). The watchdog-then-accumulator case at the top level is not written, and
-       ``top_err_acc_ded`` is a known failure
+       (scrubber error while idle), ``top_err_acc_ded``, and ``top_err_watchdog_acc`` (a double-bit error
+       one cycle after the watchdog drain starts: the job keeps WATCHDOG, FAULT_STATUS.ACC_DED is set and
+       ERR_CODE.LATER counts it)
    * - DMA load of 40-byte rows at a 40-byte pitch: the second partial write to a word read it before the
        first had been written back.
      - medium
@@ -105,11 +111,13 @@ Second review of the plan
      - medium
      - The recoder computes every slice's residue apart from the slice and carries it beside it; a skipped
        slice with a nonzero residue is a fault.
-     - ``pe_fault`` (zero-marked slice with a nonzero residue), ``acc_residue`` (lane mismatch)
+     - ``pe_fault`` (zero-marked slice with a nonzero residue), ``acc_residue`` (lane mismatch),
+       ``top_err_residue`` (a product forced wrong for one cycle in one PE ends the job with RESIDUE and the
+       address of the tile's first output)
    * - The ring head after a failed or aborted job was undefined, so the next doorbell could run the rest of
        the failed job.
      - medium
      - Any failure or abort sets RING_HEAD to the job's tail before FAILED is reported; RING_HEAD is
        readable.
-     - ``cmd`` (head after success and failure), and the top-level error tests, which check RING_HEAD after
-       every failure and run a clean job after it
+     - ``cmd`` (head after success and failure), and the top-level error tests, which check RING_HEAD, the
+       interrupt, the idle units and the registers after every failure and run a clean job after it

@@ -301,9 +301,9 @@ Otherwise no job starts and IRQ_STATUS.DOORBELL_IGNORED is set. A write to RING_
 ignored (RING_TAIL keeps its value) and sets DOORBELL_IGNORED. Writes to RING_BASE and RING_SIZE while busy
 take effect for the next job. Software must not change ring entries from head to tail while a job runs.
 
-Success. When every phase of the LAST layer has finished (the last store's B responses have returned),
-RING_HEAD becomes the entry after the LAST entry (modulo RING_SIZE), STATE becomes DONE and IRQ_STATUS.DONE
-is set.
+Success. When every phase of the LAST layer has finished (the last store's B responses have returned) and
+no descriptor fetch is outstanding, RING_HEAD becomes the entry after the LAST entry (modulo RING_SIZE),
+STATE becomes DONE and IRQ_STATUS.DONE is set.
 
 Failure. When a job fails or is aborted, RING_HEAD becomes the job's RING_TAIL, before STATE becomes FAILED
 and IRQ_STATUS.FAILED is set. The next job therefore starts at the entry after the failed job's doorbell
@@ -312,6 +312,11 @@ and never runs the rest of the failed job.
 Running past the tail. If the entry just before RING_TAIL has been fetched and has no LAST bit, the job fails
 with DESC_INVALID, sub-code PAST_TAIL, with that entry's address. No entry at or beyond RING_TAIL is
 fetched.
+
+Fetch ahead. Up to four entries are fetched ahead of the one being validated, in ring order, and fetching
+stops once a LAST descriptor has arrived. Entries after the LAST entry and before RING_TAIL may therefore be
+read. They are dropped, and a read error on them is never reported. A read error on an entry of the job is
+reported as AXI_READ when validation reaches that entry.
 
 Abort. A write of 1 to ABORT[0] while STATE is BUSY ends the job with code ABORTED unless an error has
 already been recorded, in which case the first error stays. STATUS.ABORTING reads 1 until the job ends.
@@ -493,8 +498,9 @@ descriptor's address in ERR_ADDR. Layers of the job that are still running are a
    * - 8
      - POOL
      - POOL_MODE 3, or pooling with POOL_SIZE not 2 or 3, POOL_STRIDE not 1 or 2, or ``OUT_H`` or ``OUT_W``
-       below POOL_SIZE; in this release also any POOL_MODE other than 0, because the pooling stage is not
-       built
+       below POOL_SIZE, or pooling with ``R * OW * ceil(OUT_C/16)`` above 640, where ``OW`` is the pooled
+       width and ``R`` is 9 for 2x2 and 10 for 3x3 windows at stride 1, 4 for 2x2 and 5 for 3x3 at stride 2;
+       in this release also any POOL_MODE other than 0, because the pooling stage is not built
    * - 9
      - OPTION
      - SKIP_MODE 3 or SLICE_ORDER 3
@@ -597,7 +603,8 @@ zeros; 32767 gives ``d3 = 8, d2 = 0, d1 = 0, d0 = -1``. Recoding is internal and
 an output. A slice is zero when its digit is 0. SKIP_ACT counts the zero slices of every activation word
 delivered to a PE that holds a valid output pixel, in mode A. That includes the zero words of padded input
 positions and the padding channels of a pixel's last word. For depthwise layers with mixed precisions only
-the digits of the stored precision count. SKIP_WGT counts the zero weight slices delivered in mode W.
+the digits of the stored precision count. SKIP_WGT counts the zero slices of every weight word delivered in
+mode W to a PE that holds a channel below OUT_C, including the padding channels of a channel's last word.
 
 Accumulation
 ~~~~~~~~~~~~
@@ -626,18 +633,32 @@ For each output with channel ``o`` and the entry (bias ``b``, multiplier ``m``, 
 6. Pooling when POOL_MODE is not 0, over the saturated outputs ``q`` of one channel: pooled output ``(py,
    px)`` covers rows ``py*S`` to ``py*S+P-1`` and columns ``px*S`` to ``px*S+P-1`` (``P`` POOL_SIZE, ``S``
    POOL_STRIDE) and ``OH = floor((OUT_H - P)/S) + 1``, ``OW`` likewise. Max pooling takes the maximum. Average
-   pooling takes the sum divided by ``P*P``, rounded to nearest with ties away from zero.
+   pooling takes the sum divided by ``P*P``, rounded to nearest with ties away from zero. Outputs that lie
+   in no window are dropped.
 
 Skip mode, slice order and speculation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 SKIP_MODE, SLICE_ORDER and SPEC_EN change only the cycle count and the counters, never an output bit.
+Every array tile counts once in TILES_MODE_A or TILES_MODE_W and once in TILES_MERGED or TILES_HIGH_FIRST.
+A super-tile of ``C`` channels has ``ceil(C/E_w)`` array tiles of 64 pixels in mode A, and ``64/E_a`` array
+tiles of ``E_a`` pixels and all ``C`` channels in mode W, whether or not their pixels lie inside the output.
 Speculation may drop the low-slice work of an output only when ReLU or max pooling provably makes it
 irrelevant, the channel's multiplier is positive, and the worst-case accumulator magnitude plus the
 magnitude of the channel's bias is below 2^31, so that neither the accumulation nor the bias add can wrap.
 In this release the sparsity monitor selects mode A (activations skipped) and merged order for every tile, and
 the forced values 2 of SKIP_MODE and SLICE_ORDER run as mode A and merged order. TILES_MODE_W,
-TILES_HIGH_FIRST and GROUPS_DROPPED therefore stay 0.
+TILES_HIGH_FIRST and GROUPS_DROPPED therefore stay 0. The rule by which the monitor will choose once both
+are enabled is given below.
+
+High-first order fetches both operands again for every slice position of the streamed operand, so it can
+be bound by the fetch ports where merged order is not. The block guarantees that a layer of INT16
+activations and INT8 weights takes at most 4.0 times the cycles of the same layer in merged order, in
+either skip mode (the passes of a streamed operand of ``k`` slices cost at most ``k`` times merged order).
+
+The accumulator unit and the PE array already run high-first tiles, and the accumulator unit runs mode W
+tiles. In high-first order the residue check also covers the add that combines the top pass with the lower
+passes, and a mismatch there is reported as RESIDUE with the tile's ERR_ADDR.
 
 Sparsity monitor
 ~~~~~~~~~~~~~~~~
@@ -659,6 +680,30 @@ depthwise layer, and it streams these words.
 Depthwise words carry ``E`` channels, with the narrower operand sign-extended to the wider precision, and
 all digits of the wider precision are counted. Padding elements of activation words are counted as stored.
 
+The lists above describe a mode A super-tile in merged order. In mode W each of the ``64/E_a`` array tiles
+of a super-tile streams the following words, with ``W = ceil(IN_C/E_w)`` weight words per channel and tap.
+
+* Weights. For every weight word and tap there is one word for each of the 64 channels of the super-tile.
+  Channels at or above OUT_C give all-zero words.
+* Activations. For every weight word and tap there are ``max(1, E_w/E_a)`` activation words, each sent once
+  for every pixel of the tile. A weight word narrower than an activation word uses the activation word that
+  holds its channels, and that word is sent and counted again for every weight word it covers. Pixels
+  outside the output, padded positions and words past IN_C give all-zero words.
+
+A mode W super-tile therefore counts ``64 * W * K * max(1, E_w/E_a)`` activation words and ``64 * W * K *
+64/E_a`` weight words. Each word is counted with its operand whatever port carries it. In high-first order
+both operands are sent once per slice position, and only the words of the first pass are counted. ``c``
+below depends only on the layer and the super-tile's channels, so it is the same in every mode and order.
+
+The sequencer and the distribution network can hold a patch (the parameter ``HOLD_PATCH``, which is 0 in
+this release). A held patch is used by a mode A super-tile in merged order of a layer other than depthwise
+when ``B * P <= 512``, where ``P`` is the patch size in words. With ``R`` rows and ``Q`` columns in the
+patch given above, ``P = R * p`` for STRIDE 1 and ``P = 2 * R * p`` for STRIDE 2, and the pitch ``p`` is
+``ceil(Q/STRIDE)``, raised for tiles narrower than 8 columns by ``(TW - ceil(Q/STRIDE)) mod 8``. The first
+tile of such a super-tile sends the activation words of all blocks once and the other tiles send none, so
+MONITOR_ZEROS_ACT and the activation counts hold the words of one array tile instead of ``T``. The weight
+counts and ``c`` do not change.
+
 For an operand with ``n`` words and ``z`` zero slices, let ``d = 32n`` and ``s = max(0, L - 16)``, where
 ``L`` is the bit length of ``d``. The nonzero fraction is ``q = floor(256 * floor((d - z) / 2^s) /
 floor(d / 2^s))``, and the estimate is ``2 * floor(c * q / 512)``. Here ``c`` is the dense cycle count of the
@@ -666,15 +711,49 @@ super-tile, ``32 * T * B * K`` for convolution and matrix multiply and ``T * K *
 with ``T = ceil(C/G)`` array tiles for the ``C`` output channels of the super-tile and ``K = KERNEL_H *
 KERNEL_W`` taps. MONITOR_ESTIMATE_A uses the activation counts and MONITOR_ESTIMATE_W the weight counts.
 
-A super-tile is reported once both operands have passed its last word and both estimates are done, some 45
+A super-tile is reported once both operands have passed its last word and both estimates are done, some 55
 cycles later. The report updates the five MONITOR_* registers together. Every super-tile of a layer is
 reported, in order, unless the next layer starts before its estimates are done.
+
+The monitor also chooses the skip mode and slice order of every super-tile. A depthwise layer always runs
+in mode A and merged order. In other layers the descriptor fields apply as follows:
+
+* SKIP_MODE 1 gives mode A and 2 gives mode W for every super-tile.
+* SLICE_ORDER 1 gives merged order. SLICE_ORDER 2 gives high-first order whenever the streamed operand
+  (the activations in mode A, the weights in mode W) is INT8 or INT16. An INT4 streamed operand has a single
+  slice position, so it always runs in merged order.
+* SLICE_ORDER 0 gives merged order when SPEC_EN is 0.
+
+The remaining fields are automatic. Super-tile 0 of a layer runs in mode A where SKIP_MODE is 0, and in
+merged order where SLICE_ORDER is 0. Super-tile ``t+1`` is then chosen from the report of super-tile ``t``,
+with ``E_A`` and ``E_W`` its two estimates (MONITOR_ESTIMATE_A and _W), ``c`` its dense cycle count and
+MARGIN and THRESHOLD the MONITOR_MARGIN and MONITOR_THRESHOLD registers:
+
+* Skip mode, when SKIP_MODE is 0. If super-tile ``t`` ran in mode A, mode W is taken when ``E_W < E_A``
+  and ``E_A - E_W >= THRESHOLD``. If it ran in mode W, mode A is taken when ``E_A < E_W`` and ``E_W - E_A
+  >= THRESHOLD``. Otherwise the mode of super-tile ``t`` is kept.
+* Slice order, when SLICE_ORDER is 0 and SPEC_EN is 1. With ``E`` the estimate of the mode just chosen,
+  high-first order is taken when the streamed operand of that mode is INT8 or INT16 and ``floor(c/2) <= E +
+  floor(E * MARGIN / 64)``. Otherwise the order is merged. The term ``floor(c/2)`` is the cost of passing
+  every ring row once per slice position at two rows a cycle, which bounds high-first order from below.
+
+When a field is automatic, the choice for super-tile ``t+1`` is offered about 15 cycles after super-tile
+``t`` is reported, and the sequencer waits for it at the super-tile edge. Otherwise it is offered when the
+sequencer ends super-tile ``t``. MARGIN and THRESHOLD are read when the decision is made.
+
+In this release the monitor is built with mode W and high-first order disabled, so every super-tile runs in
+mode A and merged order whatever the fields, as stated above. The rule is checked by the monitor unit
+tests (``make test T="monitor_choice monitor_auto monitor_flush"``).
 
 Errors and recovery
 -------------------
 
 The first error of a job is recorded in ERR_CODE and ERR_ADDR. Later errors of the job only increment
-ERR_CODE.LATER. The syndrome registers are written when the job ends, in the cycle STATE becomes FAILED, so
+ERR_CODE.LATER. Every detection counts, also while the job drains: each further failing R beat or B
+response, each uncorrectable word read by a client or the scrubber, and each accumulator or residue error.
+When several scratchpad banks find an uncorrectable word in the same cycle, the word whose bank is lowest
+is the one reported and the others count in LATER. The bank of word address ``w`` is the XOR of the four
+nibbles of ``w``. The syndrome registers are written when the job ends, in the cycle STATE becomes FAILED, so
 they read 0 while the job drains.
 
 .. list-table::
@@ -744,7 +823,11 @@ Single-bit errors in the scratchpad or the accumulator SRAM are corrected on eve
 SPAD_CE_COUNT and ACC_CE_COUNT. They never end a job.
 
 Scrubber. When SCRUB_CONTROL.ENABLE is 1 and INIT_DONE is 1, the scrubber reads one scratchpad word every
-SCRUB_INTERVAL cycles, walking every word in turn, at the lowest priority. A single-bit error is corrected in
+SCRUB_INTERVAL cycles, walking every word in turn, at the lowest priority. A scrub read that has waited 15
+cycles for its bank goes ahead of every client, so it is accepted at most 18 cycles after it was issued,
+however busy the clients keep the bank. Scrub reads are issued at most ``max(SCRUB_INTERVAL, 19)`` cycles
+apart, so every word is read at least once in any ``32768 * max(SCRUB_INTERVAL, 19) + 18`` cycles while
+the scrubber runs. A single-bit error is corrected in
 the memory and counted. A double-bit error is reported once (FAULT_STATUS.SPAD_DED, and SPAD_DED for a
 running job) and the word is written back poisoned. A poisoned word is not reported again by the scrubber.
 A client read of a poisoned word fails its job with SPAD_DED, and a full-word write clears the poison.

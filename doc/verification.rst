@@ -20,9 +20,16 @@ arrives after the instance's job was reported failed. A cycle watchdog ends ever
 
 The reference model (``dv/model``, C99 through DPI-C) keeps its own memory and scratchpad images and
 computes each job from its descriptors: validation, transfers, the four layer types, every precision
-pairing and every post-processing step. ``dv/python/check_model.py`` compares its int32 accumulators with
-NumPy, and with onnxruntime's ConvInteger and MatMulInteger where the operands fit 8 bits. It runs first in
-``make test``.
+pairing and every post-processing step, pooling included. ``dv/python/check_model.py`` compares its int32
+accumulators with NumPy, and with onnxruntime's ConvInteger and MatMulInteger where the operands fit 8 bits.
+It also compares the model's output words with a NumPy implementation of the post-processing, whose pooling
+works on sliding-window views rather than loops. It runs first in ``make test`` (``make model-check``).
+
+Pooling is not built in this release, so the model's validation refuses pooled layers as the design does
+(``JNP_POOLING_BUILT`` in ``jnp_model.c``, ``POOLING_BUILT`` in ``tb_layer_pkg.sv``). Both constants go to 1
+in the same change that turns pooling on in the design's validation. The pooling tests and
+``check_model.py`` switch the refusal off in the model at run time, so they check pooled layers against the
+specification either way.
 
 Tests and results
 -----------------
@@ -59,6 +66,27 @@ tests.
      - ``pe_*``, ``acc_*``, ``vpu``
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
        residue and ECC errors, requantization corners, elementwise add
+   * - pooling
+     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``
+     - max and average pooling, 2x2 and 3x3, stride 1 and 2, at each output precision on a 23x19 output of 37
+       channels with padding, pooled depthwise and matrix multiply layers, average windows that tie, and a
+       pooled output read by the next layer of the job, on both instances
+   * - random ring
+     - ``top_random_ring_s1`` to ``_s3``
+     - jobs of one to four random layers on both instances at once, with random memory latency, reordering
+       and backpressure, each checked against the model
+   * - errors and recovery
+     - ``top_err_residue``, ``top_err_watchdog_acc``, ``top_err_later``
+     - a residue mismatch from a product forced wrong for one cycle in PE 0, on one instance while the other
+       runs, a watchdog expiry followed one cycle later by an accumulator double-bit error, and two scrubber
+       findings in one job (ERR_CODE.LATER of 1)
+   * - skip mode, slice order, monitor
+     - ``top_modes_*``
+     - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
+       in each mode, INT16 extremes, streamed operands of zero slices only, a change of mode inside a layer,
+       mode W on a weight-sparse layer and on a matrix multiply with K = 16 and N = 64, cycle counts of sparse
+       INT4 and of high-first INT16 x INT8 layers, an abort and a double-bit error in a high-first tile, and
+       the MONITOR registers against a model of the monitor
    * - top level
      - ``top_*``
      - registers after reset and in the first cycle after it, a run from a random initial state, jobs and
@@ -85,15 +113,132 @@ tests.
      - 459 cycles at most (abort with reads outstanding)
      - ``make test T=top_err_abort`` and the other ``top_err_*`` tests
 
+Random ring test
+~~~~~~~~~~~~~~~~
+
+Each seed (101, 202 and 303) gives each instance a ring of 3 to 12 entries and runs jobs on both instances at
+once until 100,000 cycles have passed. A job holds one to four layers, drawn from everything that validation
+accepts:
+
+- the four layer types, kernels of 1 to 7 on each axis, stride 1 or 2 and any padding below the kernel size,
+- inputs of up to 24x24 pixels (or rows of up to 120 pixels) with 1 to 80 channels, in all 27 precision
+  pairings,
+- bias, ReLU and the table, with scaled, unit or random requantization entries, and pooling once it is built,
+- SKIP_MODE and SLICE_ORDER 0 to 2, SPEC_EN and the three fence bits.
+
+A layer reads fresh operands, the output region of the previous layer, or the previous layer's stored output
+loaded back from memory behind FENCE_LOAD_AFTER_STORE. A layer is drawn again until its estimated compute is
+below 24,000 cycles and its regions take less than 112 KiB. The regions of one job never overlap, so the
+fences that the test sets only add order. The memory port of each instance draws its latency, readiness and
+interleaving again for every job.
+
+After each job every stored beat is compared with the model, and so is SKIP_ACT when every layer of the job
+is a convolution or matrix multiply. A mismatch prints the first output word that differs, with its layer.
+
+A seed simulates 104,000 to 117,000 cycles and runs 50 to 65 layers. Seed 101 took 176 s of wall time while
+the machine was loaded about six times over its 8 cores (``make test T=top_random_ring_s1``). Its time on an
+idle machine has not been measured.
+
+Checks after a failed job
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every failed job of a top-level test goes through the same checks once its interrupt has risen:
+
+- STATE reads FAILED, RING_HEAD is the job's tail and IRQ_STATUS.DONE is clear.
+- ``irq`` equals ``|(IRQ_STATUS & IRQ_ENABLE)`` and ``fault`` equals ``|FAULT_STATUS``, before and after the
+  testbench clears the job's interrupt.
+- Every unit is idle at the interrupt and 256 cycles later. The specification has no idle flag per unit, so
+  the testbench reads the idle outputs of the top's ``ctl_if`` (sequencer, monitor, distribution network,
+  PE array, accumulators, post-processor) and ``dma_if`` instances.
+- In those 256 cycles no AR or AW is issued, no burst is outstanding, and STATUS, ERR_CODE, ERR_ADDR,
+  RING_HEAD, JOB_CYCLES, SKIP_ACT, SKIP_WGT, the TILES registers, GROUPS_DROPPED and the MONITOR registers
+  keep their values.
+- ERR_CODE.LATER is 0 after a job that failed on a descriptor, a watchdog expiry or an abort with no other
+  error, and it is the value the test expects where it sets one.
+
+Mode counters
+~~~~~~~~~~~~~
+
+The ``top_modes_*`` tests check the counters of every layer against the rules of the specification. Every
+tile counts once by mode and once by order. From the index of the last super-tile we get the number of pixel
+blocks, and from it the tile counts of a forced mode: ``ceil(C/E_w)`` tiles per super-tile in mode A and
+``64/E_a`` in mode W. Depthwise layers must run in mode A and merged order, and an INT4 streamed operand in
+merged order. SKIP_ACT must match the model when no tile ran in mode W. SKIP_WGT must be 0 when no tile ran in
+mode W, and in forced mode W it must be the zero slices of every weight word of the channels below OUT_C,
+once for every mode W tile of a block. The MONITOR registers are computed from the model's scratchpad by the
+formulas of the specification, for every tile shape, and must match one of them.
+
 What is not checked yet:
 
-- SKIP_ACT is modelled for convolution and matrix multiply only, and SKIP_WGT, ERR_CODE.LATER and the
-  MONITOR registers are not checked at the top level.
-- RESIDUE cannot be injected at the top level. It is checked in the accumulator and PE unit tests only.
-- After a failed job the testbench checks only that nothing was written after the failure.
+- SKIP_ACT is modelled for convolution and matrix multiply only.
+- The MONITOR values are compared only for layers of one super-tile. For larger layers only the index of the
+  last super-tile is checked, because the tile shape and the issue order are not specified.
+- Elementwise add is run under every SKIP_MODE and SLICE_ORDER, but the specification does not say whether
+  its tiles count in the TILES registers, so only the sums are checked for it.
 - The backdoor tasks do not work in Verilator builds, so the testbench compiles there but the error tests
   that flip RAM bits cannot run. Line and branch coverage, formal proofs, synthesis and layout have not been
   run.
+
+Simulators and coverage
+-----------------------
+
+CI runs every test in the simulator. The testbenches are also kept building under Verilator 5.052,
+because the simulator counts no line or branch coverage. ``make test SIM=verilator`` builds each test top
+once, with timing, assertions and the bound checkers, the macro models and the C reference model through
+DPI-C, and runs all selected tests of that top on the one binary, selected by their plusargs. The pass rule is the
+same. A ``+random_init`` line adds ``+verilator+rand+reset+2``, which draws every variable without an
+initializer at random, the testbench's included, where the simulator draws only the state of ``jnp_top``.
+
+A test that fails under Verilator alone is listed in ``dv/xfail_verilator.list`` with its reason. Verilator
+runs read that list together with ``dv/xfail.list``, so a listed test that starts to pass fails the run
+until its line is removed.
+
+The Verilator build differs from the simulator's in a few points:
+
+- Verilator stops at the first ``$error``, where the simulator counts them and fails at the end. The
+  verdict is the same.
+- Verilator inlines a task at each of its call sites. In Verilator builds the top-level testbench therefore
+  serves its scratchpad and accumulator backdoor calls from one process per instance, a few delta cycles
+  after the call and in the same time step. The simulator keeps the direct calls.
+- The RAM wrappers' backdoor (``rtl/common/jnp_ram_backdoor.svh``) runs in both. Its tile chain names every
+  path from ``g_map`` down, because Verilator 5.052 crashes on a shorter path from a function in a
+  generate block.
+
+``make coverage`` builds the tests with ``--coverage-line --coverage-user`` (no toggle coverage), runs them,
+merges the data with ``verilator_coverage`` and prints line and branch coverage per unit of ``rtl/``. A line
+point is one of Verilator's blocks or case items, and a branch point is one arm of an ``if``. A point is hit
+when any instance hit it. The checkers (``rtl/sva``) and the macro models are left out. A test that fails
+is named in the test summary above the table. A known failure stops before it writes coverage data and is
+named as such, and any other test without coverage data fails the target. ``T`` selects a part of the suite
+as for ``make test``.
+
+Under Verilator we have run a part of the suite so far. ``make test SIM=verilator T="common_secded
+common_queue regs cmd recoder"`` passed ``common_secded``, ``common_queue`` and ``regs``, and ``cmd`` and
+``recoder`` failed as listed in ``dv/xfail_verilator.list``. ``make coverage`` on the tests below (cmd and
+recoder failed and wrote no data) printed:
+
+====== ================= ==================
+Unit   Lines hit         Branches hit
+====== ================= ==================
+common 36 of 60 (60.0%)  48 of 60 (80.0%)
+dma    102 of 102 (100%) 173 of 174 (99.4%)
+regs   70 of 70 (100%)   56 of 56 (100%)
+====== ================= ==================
+
+The command was ``make coverage T="common_secded common_queue regs cmd recoder dma_errors dma_flush
+dma_random"``. The other units were not measured.
+
+Since that run, the RAM wrapper benches and the recoder bench pass under Verilator, with
+``make test SIM=verilator T="common_ram_sp common_ram_1r1w recoder"``. The RAM benches read their shape
+table through a function and draw random words into a padded variable. The recoder bench drives on the
+falling edge and takes handshakes on the rising edge. ``tb_feed`` and ``tb_jnp_cmd`` now pass the Verilator
+front end, and their C++ had not compiled when these notes were written, so their lines in
+``dv/xfail_verilator.list`` stay. ``tb_acc`` does not build for the reason given there.
+
+The top-level testbench is also translated by Verilator now. Its C++ holds one function of about 229,000
+lines, the main test process with every task inlined, and 10 of its 383 objects had compiled after
+34 minutes on a loaded machine. We stopped that build. The scratchpad bench has the same problem, with one
+process of about 300,000 lines that had not compiled after 18 minutes.
 
 Test plan for parts not built
 -----------------------------
@@ -107,14 +252,12 @@ reference model, when its feature lands.
   shift 0, bias -2,147,483,600, ReLU. The full sum plus bias wraps to a large positive value, so the low
   slice must not be dropped and the output is 127.
 - Max pooling where the speculation bound of two outputs of one window ties.
-- The same conv and matmul layers with SKIP_MODE forced to A, forced to W and auto, all bit-exact, and a
-  weight-sparse layer whose forced mode W runs below the dense cycle count.
-- INT4 x INT4 with half the activation slices zero below the dense cycle count, and INT16 x INT8 in
-  high-first order within a stated margin of merged order.
 - Cycle counts of a 1x1 conv with K = 64 at INT8 and of depthwise 3x3 against the budgets.
-- A watchdog expiry followed by an accumulator double-bit error, setting FAULT_STATUS.ACC_DED.
-- A residue mismatch injected at the top level (a forced PE fault), ending the job with RESIDUE.
-- Pooling layers (max and average, 2x2 and 3x3, stride 1 and 2) once the pooling stage exists.
+- Mode W, high-first order and the monitor's choice are covered by the ``top_modes_*`` tests. The outputs
+  already match, and the tests that check the tile counters, SKIP_WGT or the cycle counts of these modes are
+  known failures until the modes are built (``dv/xfail.list``).
+- Pooling layers are covered by the ``top_pool_*`` tests, which are known failures until the pooling stage
+  exists. ``top_layer_pool`` passes today only because the design and the model both refuse its layers.
 
 Mutants
 -------
@@ -214,7 +357,8 @@ in parallel up to the number of cores:
 - the old text is looked up at its line, or else as the line holding it that is nearest to the recorded one,
 - the new text replaces it in the copy,
 - the tests of the row run there one after the other through ``make test``, until one kills
-  the mutant.
+  the mutant,
+- a survivor with a line in ``proofs.tsv`` is checked against the unmutated copy with eqy.
 
 Each row gets one verdict:
 
@@ -223,7 +367,8 @@ Verdict        Meaning                                                Fails the 
 ============== ====================================================== ====================
 killed         it built and ran, and a check, an assertion or the     no
                cycle watchdog failed
-survived       every test passed                                      yes
+survived       every test passed, and no eqy proof passed             yes
+proved         survived, and its eqy proof passed in the same run     no
 waived         survived and is listed in ``waivers.tsv``              no
 no build       compilation or elaboration failed                      yes, remove the row
 line gone      the old text is no longer in the file                  yes, remove the row
@@ -236,7 +381,7 @@ and says ``error:``. A failed check is an ``ERROR:`` or ``FATAL:`` message follo
 simulation time, or a ``TEST FAILED`` line. A wall-clock time-out is never a kill, while the
 expiry of the cycle watchdog is one.
 
-The run ends with the lines ``mutants: K killed, S survived, W waived, N no build`` and
+The run ends with the lines ``mutants: K killed, P proved, S survived, W waived, N no build`` and
 ``mutants: G line gone, V no verdict, R rows``. The verdicts are also written to
 ``build/mutants/verdicts.tsv``, and each copy keeps its test logs under ``build/test/``.
 
@@ -248,27 +393,73 @@ eqy or mcy. At most two survivors may be waived. A waiver is a line of
 ``dv/mutants/waivers.tsv`` with the row id and the reason, separated by a tab. The run fails if
 there are more than two waivers or one has no reason.
 
+A proof is a line of ``dv/mutants/proofs.tsv`` with the row id and an eqy job under
+``dv/mutants/eqy/``, separated by a tab. The job reads the smallest module that holds the line,
+with the packages it imports, through ``read_slang``. Its ``@GOLD@`` and ``@GATE@`` stand for the
+unmutated copy and the row's copy, and the script fills them in. A job that does not read the
+row's file through ``@GATE@`` is refused, because it would pass without seeing the fault. eqy runs in
+``build/mutants/<id>/build/eqy/``. A row becomes ``proved`` only when eqy exits 0 with a PASS
+status within ``MUTANT_PROOF_TIMEOUT``. A failed, undecided or timed-out proof leaves the row a
+survivor, so the run fails. A row cannot be both waived and proved, and the run fails at once if
+eqy is not on the path while a selected row has a proof.
+
+Two jobs cover the current proofs:
+
+- ``jnp_seq_act.eqy`` proves m21 and m24. Only the low 15 bits of the tile address chain reach
+  ``item_addr``, so the chain registers are split into bits and bits 15 to 23 are left unmatched.
+- ``jnp_acc_intake.eqy`` proves m35. ``t1_column_mask`` differs in its top bits and is left
+  unmatched. The tile queue (``jnp_fifo``) is read as a black box on both sides to keep the
+  partition count near 140.
+
+Every job uses the ``sat`` strategy with a depth of 2. We checked each job against a fault that
+does reach the outputs, and eqy failed it as it should.
+
 Settings
 ~~~~~~~~
 
-================= ============================ ==========================================
-Variable          Default                      Use
-================= ============================ ==========================================
-MUTANT_UNITS      every unit                   units to draw or run
-MUTANT_TABLE      ``dv/mutants/mutants.tsv``   table to draw into or run
-MUTANT_WAIVERS    ``dv/mutants/waivers.tsv``   waivers
-MUTANT_DIR        ``build/mutants``            copies, logs and verdicts
-MUTANT_JOBS       number of cores              rows run at once, never above the cores
-MUTANT_SEED       ``jujube``                   key of the shuffle
-CONTROL_COUNT     15                           control rows added by a draw
-DATA_COUNT        15                           data rows added by a draw
-TEST_TIMEOUT      900                          wall-clock limit of a test, in seconds
-================= ============================ ==========================================
+====================== ============================ ==========================================
+Variable               Default                      Use
+====================== ============================ ==========================================
+MUTANT_UNITS           every unit                   units to draw or run
+MUTANT_TABLE           ``dv/mutants/mutants.tsv``   table to draw into or run
+MUTANT_WAIVERS         ``dv/mutants/waivers.tsv``   waivers
+MUTANT_PROOFS          ``dv/mutants/proofs.tsv``    equivalence proofs
+MUTANT_PROOF_TIMEOUT   600                          wall-clock limit of a proof, in seconds
+MUTANT_PROOF_JOBS      2                            partitions eqy checks at once
+EQY                    ``eqy``                      equivalence checker, set in ``tools/tools.mk``
+MUTANT_DIR             ``build/mutants``            copies, logs and verdicts
+MUTANT_JOBS            number of cores              rows run at once, never above the cores
+MUTANT_SEED            ``jujube``                   key of the shuffle
+CONTROL_COUNT          15                           control rows added by a draw
+DATA_COUNT             15                           data rows added by a draw
+TEST_TIMEOUT           900                          wall-clock limit of a test, in seconds
+====================== ============================ ==========================================
 
 Results
 ~~~~~~~
 
-The 30 rows drawn on the current RTL gave 28 killed and 2 waived. The waived rows (m21 and m24) change the
-sign of a term of the sequencer's tile address. They are equivalent by reasoning, because the term's only
-use is the 15-bit word address and the change adds a multiple of 2^16 words, but no equivalence proof was
-run.
+The 30 rows of the first draw gave 28 killed and 2 survivors (m21 and m24). A later draw added
+m31 to m46. Rows m04 and m33 were removed because rewrites of ``jnp_vpu_write.sv`` and ``jnp_monitor.sv``
+took their lines away.
+
+We ran ``dv/mutants/run.sh m21 m24 m35 m45 m46``, the rows that survive their tests:
+
+===== ======== ========================================================================
+Row   Verdict  Reason
+===== ======== ========================================================================
+m21   proved   eqy, ``jnp_seq_act.eqy``
+m24   proved   eqy, ``jnp_seq_act.eqy``
+m35   proved   eqy, ``jnp_acc_intake.eqy``
+m45   waived   the word count is cut to 26 bits, and no super-tile of a valid layer reaches 2^26
+m46   waived   as m45, for the numerator
+===== ======== ========================================================================
+
+A proof took 47 to 67 seconds in the last run and up to 222 seconds in an earlier one, while other
+jobs kept the load average of the 8 cores between 44 and 106. Its time on an idle machine has not
+been measured. The other rows were not run again after the proofs were added.
+
+m45 and m46 differ from the design only for a word count of 2^26 or more, which eqy cannot rule
+out because the count is computed inside ``jnp_monitor``. We ran eqy once on m45, with
+``jnp_monitor`` placed in a scratch wrapper with flat ports, and it reported the ``denominator``
+partition as unknown. That wrapper is not kept, and m46 was not run through eqy. Both rows stay
+waived by reasoning. No assertion checks the 2^26 bound.

@@ -52,42 +52,90 @@ make lint test elab
 
 `make lint` runs Verilator and slang on the shipped build, `make test` runs every unit and top-level test of
 `dv/tests.list`, and `make elab` checks the design as synthesis reads it for latches, loops and undriven or
-multiply driven nets. `make mutants` runs the mutant table. The tools and their versions are listed in
-`tools/README.rst`. `.ci/run` installs what the flow needs and runs the test command.
+multiply driven nets. `make mutants` runs the mutant table, with equivalence proofs for the mutants listed
+in `dv/mutants/proofs.tsv`. `make synth` synthesizes `jnp_top` at the slow corner and reports area and timing.
+`make test SIM=verilator` and `make coverage` run the tests under Verilator and measure line and branch
+coverage. The tools and their versions are listed in `tools/README.rst`. `.ci/run` installs what the flow
+needs and runs the test command and the mutants.
 
 ## Measured results
 
-Each figure is printed by the test named beside it. The targets are the specification's.
+Each figure is printed by the make target named beside it. The targets are the specification's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MAC utilization, dense INT8 3x3 conv 56x56x64 to 64, stride 1, padding 1, data in the scratchpad | at least 85% of 512 a cycle | 99.9% (226,073 cycles) | `make test T=top_perf_conv` |
-| Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 53.7% | `make test T=top_perf_conv` |
+| MAC utilization, dense INT8 3x3 conv 56x56x64 to 64, stride 1, padding 1, data in the scratchpad | at least 85% of 512 a cycle | 99.9% (226,084 cycles) | `make test T=top_perf_conv` |
+| Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 53.8% | `make test T=top_perf_conv` |
+| 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 46.8% | `make test T=top_perf_feed` |
+| Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 46.9% | `make test T=top_perf_feed` |
+| Depthwise 3x3 56x56x64, INT8 | at least 25% (architecture budget) | 16.2% | `make test T=top_perf_feed` |
+| Mode W, dense INT8 3x3 24x24x64 to 64, feed path alone | at least 85% | 47.8% | `make test T=feed_mode_w_perf` |
+| High-first against merged order, INT16 x INT8 3x3 8x8x32, feed path alone | at most 4.0 times | 3.84 times at most | `make test T=feed_high_first_perf` |
 | DMA read, contiguous, 300-cycle memory | at least 10 GB/s | 12.5 GB/s | `make test T=top_perf_dma_read` |
+| DMA store, contiguous, 300-cycle memory | reported only | 10.2 GB/s | `make test T=top_perf_dma_store` |
 | DMA read, 256-byte rows at a 1 KiB pitch | reported only | 7.56 GB/s | `make test T=dma_bandwidth` |
+| Descriptor fetch gap, ring of 24 small 1x1 layers, 300-cycle memory | no gap | 0 cycles | `make test T=top_ring_gap` |
+| Elementwise add, INT8, 32x32x64 | one beat a cycle | 0.99 beats a cycle | `make test T=top_perf_vpu_add` |
+| Same add with INT16 outputs | one beat a cycle | 0.92 beats a cycle | `make test T=top_perf_vpu_int16` |
+| Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Error detection to ready | at most 2,000 cycles | 459 cycles at most | `make test T=top_err_abort` |
-| Mutants (deliberate test bugs in copies of the RTL) | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
+| Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | worst slack -1,455 ps (unbuffered), -12 ps with the layout estimate; 2,464,157 cells, 651,070 um2, 72 fakeram7_2048x39, 646 fakeregfile_32x46, 47 fakeregfile_128x64 | `make synth SYNTH_MEMORY_MAX_BITS=10240` |
+| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | see `make mutants` | `make mutants` |
 
-`make test` ran 67 simulation tests and the model cross-check (284 cases) in about 5 minutes on 8 cores.
-Line and branch coverage, formal proofs, synthesis and place and route have not been run.
+The synthesis figures come from a run on the design before the last timing fixes (the PE ring write
+select, the FIFO head register, the DMA read slot, the descriptor check multiply, the scratchpad reset
+gating and the counter carries). Those fixes were checked by unit synthesis and simulation only.
+Line and branch coverage has been measured for a few units only (`doc/verification.rst`). Place and route,
+hold timing and the fast corner have not been run.
 
 ## Known issues
 
-- Pooling is not built. A descriptor with POOL_MODE other than 0 fails validation with sub-code POOL.
-- Mode W (weights skipped), high-first slice order and speculation are not built. The sparsity monitor
-  computes its estimates (MONITOR registers) but always selects mode A in merged order, and TILES_MODE_W,
-  TILES_HIGH_FIRST and GROUPS_DROPPED stay 0.
-- 1x1 convolution and matrix multiply at INT8 reach only about 50% of the MAC rate, because the
-  activation patch is fetched again for every channel group. Depthwise layers are bounded by queue fill.
-- The post-processor writes INT16 outputs at half rate and runs elementwise add at half a beat a cycle,
-  because it has one write and one read port. DMA stores run at 0.5 beats a cycle for the same reason.
-- Errors found while a job drains are not counted in ERR_CODE.LATER by the DMA, and when several
-  scratchpad or accumulator banks find an uncorrectable word in one cycle only the lowest bank's address
-  is reported (the fault flag is set either way).
-- The command processor fetches the next descriptor only once the prefetched one has entered its load
-  phase, so layers shorter than a fetch and validation (about 30 cycles plus the memory latency) leave gaps.
-- The scrubber has no aging and can wait indefinitely on a bank that clients never leave idle.
-- The RAM backdoor tasks stop the run under Verilator, so the error tests that flip RAM bits run only in
-  the simulator.
-- Two mutants (m21, m24) are waived as equivalent by reasoning, without an equivalence proof.
-- `make coverage`, `make formal`, `make synth` and `make pnr` do not exist yet.
+- Pooling is not built. A descriptor with POOL_MODE other than 0 fails validation with sub-code POOL, so the
+  pooling tests `top_pool_int4`, `top_pool_int8`, `top_pool_int16` and `top_pool_types` are known failures,
+  and `top_layer_pool` checks no pooled output. Windows that cross tile edges need partial results for up
+  to OW x OUT_C outputs, so the stage needs a buffer of partial windows with a validation bound.
+- Mode W and high-first order run in the feed path, the PE array and the accumulator unit, and the monitor
+  applies the choice rule of the specification, but `jnp_top` builds the monitor with mode W and high-first
+  order disabled, so every super-tile runs in mode A and merged order. TILES_MODE_W, TILES_HIGH_FIRST and
+  GROUPS_DROPPED stay 0. The `top_modes_*` tests that check these counters, the monitor's choice or the
+  high-first cycles are known failures, although their outputs match the reference model. The random ring
+  tests and the mode tests still expect the counters of a design without mode W, so they must be updated
+  before the modes are enabled.
+- Mode W fetches every weight word once per array tile and is bound by the fetch ports. A dense INT8 3x3
+  layer runs at 47.8% of the MAC rate (`feed_mode_w_perf`, a known failure), and a weight-sparse layer never
+  runs below the dense mode A cycle count. Weights must be reused across the tiles of a super-tile to meet
+  either target. The monitor's estimates do not model this bound.
+- High-first order fetches both operands again for every slice position, so INT16 x INT8 layers take up to
+  3.84 times the merged cycles (the specification guarantees at most 4.0).
+- Speculation is not built. The post-processor forwards bias and multiplier sign when it loads a parameter
+  window, not before a tile's top pass ends.
+- 1x1 convolution and matrix multiply at INT8 reach 46.8% and 46.9% of the MAC rate, because the activation
+  patch is fetched again for every channel group. The held patch that reaches 93.6% on the feed bench
+  (`make test T=feed_hold_perf`) is off in `jnp_top`, because it changes what MONITOR_ZEROS_ACT counts.
+  Depthwise 3x3 reaches 16.2% against 25%, because every 16-channel tile fetches its input patch through
+  one port.
+- INT4 x INT4 layers gain almost nothing from zero activation slices (2,705 against 2,708 dense cycles,
+  `make test T=top_modes_int4_sparse`).
+- An elementwise add with INT16 outputs runs at 0.92 beats a cycle (`top_perf_vpu_int16`, a known failure
+  against its 0.95 bound), because it keeps all four post-processor scratchpad ports busy and a bank
+  conflict costs a cycle that no port makes up.
+- DMA stores read one beat a cycle from the scratchpad, but the 16 write bursts in flight limit them to
+  about 0.81 beats a cycle (10.2 GB/s) behind a 300-cycle write response.
+- A job whose LAST layer has finished still waits for descriptor fetches past its LAST entry, so a memory
+  that never answers one ends the job with WATCHDOG, or never ends it with the watchdog off.
+- The scratchpad client wait bound of 32 cycles is measured (29 cycles at most), not proven.
+- `make synth` misses 400 MHz (table above). The worst paths are in the PE (queue head to the first
+  multiplier stage, the queue credits to the distribution network, the accumulate), the post-processor
+  multiplies and its reset terms, the monitor's estimate, the accumulator region entry and the reset in
+  shared FIFO and skid ready terms. The design is about ten times the planned size, mostly PE pipeline and
+  accumulator flops, and synthesis needs up to 7.5 GB. `make synth` needs `SYNTH_MEMORY_MAX_BITS=10240`
+  on the design that was measured.
+- The specification has no idle flag per unit, so after every failed job the top-level tests read the idle
+  outputs of the top's internal interfaces. It does not say whether elementwise add layers count in the
+  TILES registers.
+- Under Verilator only part of the suite runs (`dv/xfail_verilator.list`). The top-level testbench is
+  translated, but its C++ holds one process of about 229,000 lines that did not compile within 34 minutes,
+  so no top-level test and no top-level coverage has run under Verilator.
+- Two mutants (m45, m46) are waived as equivalent by reasoning: they change the monitor's estimate only for
+  a super-tile of 2^26 or more words of an operand. No assertion checks that bound, and eqy cannot assume it.
+- `make formal` and `make pnr` do not exist yet.
