@@ -90,10 +90,12 @@ hold timing and the fast corner have not been run.
 
 ## Known issues
 
-- Pooling is not built. A descriptor with POOL_MODE other than 0 fails validation with sub-code POOL, so the
-  pooling tests `top_pool_int4`, `top_pool_int8`, `top_pool_int16` and `top_pool_types` are known failures,
-  and `top_layer_pool` checks no pooled output. Windows that cross tile edges need partial results for up
-  to OW x OUT_C outputs, so the stage needs a buffer of partial windows with a validation bound.
+- Pooled layers are refused. The pooling stage (a buffer of 640 partial windows in the post-processor) is
+  built and passes the post-processor unit test, and `top_pool_int4` passed with validation opened in a
+  copy of the tree, but `top_pool_int8`, `top_pool_int16` and `top_pool_types` had not finished there, so
+  validation still refuses every pooled layer with sub-code POOL. The four `top_pool_*` tests are known
+  failures, and `top_layer_pool` checks no pooled output. Pooling relies on 8-row output bands arriving in
+  order.
 - Mode W and high-first order run in the feed path, the PE array and the accumulator unit, and the monitor
   applies the choice rule of the specification, but `jnp_top` builds the monitor with mode W and high-first
   order disabled, so every super-tile runs in mode A and merged order. TILES_MODE_W, TILES_HIGH_FIRST and
@@ -114,6 +116,11 @@ hold timing and the fast corner have not been run.
   (`make test T=feed_hold_perf`) is off in `jnp_top`, because it changes what MONITOR_ZEROS_ACT counts.
   Depthwise 3x3 reaches 16.2% against 25%, because every 16-channel tile fetches its input patch through
   one port.
+- `top_err_acc_ded` and `top_err_watchdog_acc` are known failures. The post-processor now takes INT16
+  outputs at full rate, so the tiles of their layer never wait in the accumulator SRAM and the backdoor
+  flips find no word in use. Their stimulus must route tiles through the SRAM (for example mode W tiles,
+  once mode W is enabled). Accumulator double-bit errors are still covered by the unit tests (`acc_ecc`,
+  `acc_ecc_banks`, `acc_ded_hf`).
 - INT4 x INT4 layers gain almost nothing from zero activation slices (2,705 against 2,708 dense cycles,
   `make test T=top_modes_int4_sparse`).
 - An elementwise add with INT16 outputs runs at 0.92 beats a cycle (`top_perf_vpu_int16`, a known failure
@@ -128,8 +135,8 @@ hold timing and the fast corner have not been run.
   multiplier stage, the queue credits to the distribution network, the accumulate), the post-processor
   multiplies and its reset terms, the monitor's estimate, the accumulator region entry and the reset in
   shared FIFO and skid ready terms. The design is about ten times the planned size, mostly PE pipeline and
-  accumulator flops, and synthesis needs up to 7.5 GB. `make synth` needs `SYNTH_MEMORY_MAX_BITS=10240`
-  on the design that was measured.
+  accumulator flops, and synthesis needs up to 7.5 GB. The measured design needed
+  `SYNTH_MEMORY_MAX_BITS=10240` for the transposer store, which has since been rewritten as flops.
 - The specification has no idle flag per unit, so after every failed job the top-level tests read the idle
   outputs of the top's internal interfaces. It does not say whether elementwise add layers count in the
   TILES registers.
