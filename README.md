@@ -80,7 +80,11 @@ Each figure is printed by the make target named beside it. The targets are the s
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Error detection to ready | at most 2,000 cycles | 459 cycles at most | `make test T=top_err_abort` |
 | Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | worst slack -1,455 ps (unbuffered), -12 ps with the layout estimate; 2,464,157 cells, 651,070 um2, 72 fakeram7_2048x39, 646 fakeregfile_32x46, 47 fakeregfile_128x64 | `make synth SYNTH_MEMORY_MAX_BITS=10240` |
-| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | see `make mutants` | `make mutants` |
+| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 44 rows: 39 killed, 3 proved equivalent, 2 waived | `make mutants` |
+
+`make test` ran 126 simulation tests (106 passed, 20 known failures) and the model cross-check (432 cases)
+in about 16 minutes on 8 cores, above the ten minutes the flow aims at. The whole of `.ci/run` took about
+18 minutes.
 
 The synthesis figures come from a run on the design before the last timing fixes (the PE ring write
 select, the FIFO head register, the DMA read slot, the descriptor check multiply, the scratchpad reset
