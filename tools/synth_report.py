@@ -89,11 +89,13 @@ def parse_macros(lines):
     return macros
 
 
-def parse_endpoints(lines, name):
+# An empty violation list is printed as one line, and only there.
+def parse_endpoints(lines, name, empty_allowed=False):
     paths = []
-    for number, line in lines:
-        if not line.strip():
-            continue
+    text = [(number, line) for number, line in lines if line.strip()]
+    if empty_allowed and len(text) == 1 and text[0][1].strip() == "no path is found":
+        return paths
+    for number, line in text:
         match = ENDPOINT.match(line)
         if not match:
             raise ReportError(f"line {number}: cannot read the {name} path '{line}'")
@@ -144,7 +146,7 @@ def summarize(args):
     results = parse_results(sections["RESULTS"])
     macros = parse_macros(sections["MACROS"])
     worst = parse_endpoints(sections["WORST"], "worst")
-    violations = parse_endpoints(sections["VIOLATIONS"], "violating")
+    violations = parse_endpoints(sections["VIOLATIONS"], "violating", empty_allowed=True)
     listed = config_macros(args.config)
     period = clock_period(args.period_sdc)
     wns = float(results["wns"])
