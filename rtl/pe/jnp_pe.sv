@@ -37,12 +37,24 @@ module jnp_pe
   localparam int SLICE_IDX_W = $clog2(LANES);
   localparam int CURSOR_W = SLICE_IDX_W + 1;
 
+  // A queue word with its skip map and residue fault, both decoded on the way in.
+  typedef struct packed {
+    queue_word_t      word;
+    logic [LANES-1:0] nonzero;
+    logic             fault;
+  } queue_entry_t;
+
   // QUEUE
-  queue_word_t queue[QUEUE_DEPTH];
-  logic [QUEUE_PTR_W-1:0] queue_head;
+  queue_entry_t queue[QUEUE_DEPTH];
+  logic [QUEUE_PTR_W-1:0] queue_front;
   logic [QUEUE_PTR_W-1:0] queue_tail;
-  logic [QUEUE_PTR_W:0] queue_count;
+  logic [QUEUE_PTR_W:0] queue_count;  // words waiting behind the head
+  queue_entry_t in_entry;
+  queue_entry_t next_entry;  // word the head loads next
+  logic bypass;  // the incoming word goes straight into the head
+  logic head_take;
   queue_word_t head;
+  logic head_fault;
   logic head_valid;
 
   // RING POINTERS
@@ -53,7 +65,7 @@ module jnp_pe
   logic [RING_DEPTH-1:0] pass_ends;  // pass_last of every row in the ring
 
   // SCHEDULER STATE
-  logic [CURSOR_W-1:0] cursor;  // next slice of the head word to look at
+  logic [LANES-1:0] remaining;  // nonzero slices of the head word not yet popped
   logic [CURSOR_W-1:0] word_row;  // rows of the head word already freed
   logic acc_bank;  // bank the open group accumulates into
   logic [1:0] bank_held;  // closed, waiting for the pipeline and the drain
@@ -66,17 +78,16 @@ module jnp_pe
   logic [1:0] row_lg;
   logic [1:0] step_mask;
   logic high_first;
-  logic [LANES-1:0] nonzero;
-  logic [LANES-1:0] remaining;
   logic [LANES-1:0] remaining_after;
   logic [SLICE_IDX_W-1:0] slice_first;
-  logic [SLICE_IDX_W-1:0] slice_second;
-  logic any_first;
-  logic any_second;
-  logic [CURSOR_W-1:0] elem_first;
-  logic [CURSOR_W-1:0] elem_second;
-  logic [CURSOR_W-1:0] elem_next;
-  logic any_next;
+  logic [LANES-1:0] first_row_mask;  // slices of row word_row of the head word
+  logic [LANES-1:0] second_row_mask;
+  logic [LANES-1:0] load_first_mask;  // slices of rows 0 and 1 of the next head word
+  logic [LANES-1:0] load_second_mask;
+  logic in_first;  // a remaining slice lies in the first row of the window
+  logic in_second;
+  logic left_first;  // and is still there after this cycle's pop
+  logic left_second;
   logic can_run;
   logic pop;
   logic pop_ahead;  // popped slice belongs to the second row of the window
@@ -88,7 +99,6 @@ module jnp_pe
   logic pass_end;  // the head word ends a pass over the reduction
   logic close_top;
   logic [RING_IDX_W-1:0] read_index;
-  logic word_fault;
   slice_t [LANES-1:0] operand_next;
   logic [LANES-1:0][1:0] res_next;
 
@@ -118,31 +128,57 @@ module jnp_pe
   ring_row_t odd_rdata;
 
   // QUEUE STORAGE
-  assign head = queue[queue_head];
-  assign head_valid = queue_count != '0;
+  // The head word sits in its own register in front of QUEUE_DEPTH waiting words. A word returns
+  // its credit when it enters the head, so the credits count only the waiting words.
+  assign in_entry = decode_word(q_word);
+  assign next_entry = queue_count != '0 ? queue[queue_front] : in_entry;
+  assign head_take = (!head_valid || word_done) && (queue_count != '0 || q_valid);
+  assign bypass = (!head_valid || word_done) && queue_count == '0;
 
   always_ff @(posedge clk) begin
-    if (q_valid && !flush) queue[queue_tail] <= q_word;
+    if (q_valid && !bypass && !flush) queue[queue_tail] <= in_entry;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      queue_head  <= '0;
+      queue_front <= '0;
       queue_tail  <= '0;
       queue_count <= '0;
     end else begin
-      if (q_valid) queue_tail <= queue_tail + 1'b1;
-      if (word_done) queue_head <= queue_head + 1'b1;
-      queue_count <= queue_count + (QUEUE_PTR_W + 1)'(q_valid) - (QUEUE_PTR_W + 1)'(word_done);
+      if (q_valid && !bypass) queue_tail <= queue_tail + 1'b1;
+      if (head_take && queue_count != '0) queue_front <= queue_front + 1'b1;
+      queue_count <= queue_count + (QUEUE_PTR_W + 1)'(q_valid && !bypass)
+          - (QUEUE_PTR_W + 1)'(head_take && queue_count != '0);
     end
   end
 
-  assign q_pop = word_done;
+  // HEAD REGISTER
+  // The scheduler reads a register rather than a queue mux, and the late word_done only enables
+  // the load. The skip map of the head word is the remaining map further down.
+  always_ff @(posedge clk) begin
+    if (head_take) begin
+      head       <= next_entry.word;
+      head_fault <= next_entry.fault;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) head_valid <= 1'b0;
+    else if (head_take) head_valid <= 1'b1;
+    else if (word_done) head_valid <= 1'b0;
+  end
+
+  // The credit is returned from a register to keep the scheduler off the credit counters of the
+  // distribution network. The head register makes up for the cycle it costs.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) q_pop <= 1'b0;
+    else q_pop <= head_take;
+  end
 
   // RING WRITE
   // Consecutive rows always fall into different banks, so both rows of a cycle are written at once.
   assign write_next = ring_wptr[RING_IDX_W-1:1] + 1'b1;
-  assign row_writes = !rst_n || flush ? 2'd0 : 2'(row_valid[0]) + 2'(row_valid[1]);
+  assign row_writes = 2'(row_valid[0]) + 2'(row_valid[1]);
 
   // Reset and flush gate only the write enables, because a reset term in the data select would
   // fan out to every ring bit.
@@ -166,7 +202,12 @@ module jnp_pe
     end
   end
 
-  assign ring_room = ring_count + COUNT_W'(row_writes) <= COUNT_W'(RING_DEPTH - ROOM_MIN);
+  // The three bounds are compared ahead of this cycle's row_valid.
+  always_comb begin
+    if (row_valid[1]) ring_room = ring_count <= COUNT_W'(RING_DEPTH - ROOM_MIN - 2);
+    else if (row_valid[0]) ring_room = ring_count <= COUNT_W'(RING_DEPTH - ROOM_MIN - 1);
+    else ring_room = ring_count <= COUNT_W'(RING_DEPTH - ROOM_MIN);
+  end
 
   // The pass flags stay in flops beside the ring, because a pass can end on a row that is never
   // read when its slices are all zero.
@@ -215,93 +256,66 @@ module jnp_pe
     end
   end
 
-  // NONZERO MAP
-  // In diagonal mode bit i stands for step i, the digit position i of every channel at once. A
-  // high-first word holds one slice per entry, all of the same position.
+  // HEAD WORD FORMAT
   assign high_first = head.mode.high_first;
-  assign queue_lg   = high_first ? 2'd0 : prec_log(head.mode.queue_prec);
+  assign queue_lg   = queue_log(head.mode.high_first, head.mode.queue_prec);
   assign row_lg     = prec_log(head.mode.row_prec);
   assign step_mask  = {queue_lg == 2'd2, queue_lg != 2'd0};
 
-  always_comb begin
-    logic [LANES-1:0] steps;
-    logic [LANES-1:0] span;
-    steps = '0;
-    for (int s = 0; s < LANES; s++) begin
-      if (!head.zero_map[s]) steps[SLICE_IDX_W'(2'(s)&step_mask)] = 1'b1;
-    end
-    span = '1;
-    if ((32'(head.rows) << queue_lg) < LANES) span = ~(LANES'('1) << (32'(head.rows) << queue_lg));
-    nonzero = head.mode.diagonal ? steps : ~head.zero_map & span;
-  end
-
   // SLICE SELECTION
-  assign remaining = nonzero & (LANES'('1) << cursor);
-  assign remaining_after = remaining & (remaining - 1'b1);
+  // Rows before word_row hold no remaining slice, so the window of two rows is tested with masks
+  // of their slices rather than by comparing slice indices.
+  assign remaining_after = remaining & (prefix_or(remaining) << 1);
+  assign slice_first = first_set(remaining);
 
-  always_comb begin
-    slice_first  = '0;
-    slice_second = '0;
-    for (int s = LANES - 1; s >= 0; s--) begin
-      if (remaining[s]) slice_first = SLICE_IDX_W'(s);
-      if (remaining_after[s]) slice_second = SLICE_IDX_W'(s);
-    end
-  end
-
-  assign any_first = remaining != '0;
-  assign any_second = remaining_after != '0;
-  assign elem_first = CURSOR_W'(slice_first >> queue_lg);
-  assign elem_second = CURSOR_W'(slice_second >> queue_lg);
+  assign in_first = (remaining & first_row_mask) != '0;
+  assign in_second = (remaining & second_row_mask) != '0;
 
   // Rows are freed in order, at most two a cycle, and only after they have arrived.
-  assign can_run = head_valid && !bank_held[acc_bank] && !flush;
-  assign pop_ahead = elem_first != word_row;
-  assign pop = can_run && any_first && (elem_first == word_row ? ring_count >= COUNT_W'(1) :
-      elem_first == word_row + 1'b1 && ring_count >= COUNT_W'(2));
+  // Flush is left out, because it clears every register that a pop or a finished word sets.
+  assign can_run = head_valid && !bank_held[acc_bank];
+  assign pop_ahead = !in_first;
+  assign pop = can_run && (in_first ? ring_count >= COUNT_W'(1) :
+      in_second && ring_count >= COUNT_W'(2));
 
-  assign any_next = pop ? any_second : any_first;
-  assign elem_next = pop ? elem_second : elem_first;
+  assign left_first = pop ? (remaining_after & first_row_mask) != '0 : in_first;
+  assign left_second = pop ? (remaining_after & second_row_mask) != '0 : in_second;
 
   assign free_first = can_run && word_row < CURSOR_W'(head.rows) && ring_count >= COUNT_W'(1) &&
-      (!any_next || elem_next > word_row);
+      !left_first;
   assign free_second = free_first && word_row + 1'b1 < CURSOR_W'(head.rows) &&
-      ring_count >= COUNT_W'(2) && (!any_next || elem_next > word_row + 1'b1);
+      ring_count >= COUNT_W'(2) && !left_second;
   assign rows_freed = 2'(free_first) + 2'(free_second);
 
-  assign word_done = can_run && word_row + CURSOR_W'(rows_freed) == CURSOR_W'(head.rows);
+  // The three possible ends are compared ahead of the late row frees.
+  always_comb begin
+    if (free_second) word_done = can_run && word_row + CURSOR_W'(2) == CURSOR_W'(head.rows);
+    else if (free_first) word_done = can_run && word_row + 1'b1 == CURSOR_W'(head.rows);
+    else word_done = can_run && word_row == CURSOR_W'(head.rows);
+  end
   assign close = word_done && head.group_last;
   assign read_index = ring_rptr + RING_IDX_W'(pop_ahead);
 
   // TOP PASS
   // The end of the top pass closes the bank like a group end, so its partial sums drain while the
   // lower passes accumulate into the other bank.
-  assign pass_end = pass_ends[ring_rptr+RING_IDX_W'(rows_freed)-1'b1];
-  assign close_top = word_done && high_first && top_pass && pass_end && !head.group_last;
-
-  // A zero-marked slice with a nonzero residue was skipped although it may have carried a value.
   always_comb begin
-    word_fault = 1'b0;
-    for (int s = 0; s < LANES; s++) begin
-      if (head.zero_map[s] && head.slice_res[s] != 2'd0) word_fault = 1'b1;
-    end
+    if (free_second) pass_end = pass_ends[ring_rptr+1'b1];
+    else if (free_first) pass_end = pass_ends[ring_rptr];
+    else pass_end = pass_ends[ring_rptr-1'b1];
   end
+  assign close_top = word_done && high_first && top_pass && pass_end && !head.group_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      cursor     <= '0;
       word_row   <= '0;
       acc_bank   <= 1'b0;
       bank_held  <= '0;
       group_open <= 1'b0;
       top_pass   <= 1'b1;
     end else begin
-      if (word_done) begin
-        cursor   <= '0;
-        word_row <= '0;
-      end else begin
-        if (pop) cursor <= CURSOR_W'(slice_first) + 1'b1;
-        word_row <= word_row + CURSOR_W'(rows_freed);
-      end
+      if (word_done) word_row <= '0;
+      else word_row <= word_row + CURSOR_W'(rows_freed);
       if (close || close_top) acc_bank <= ~acc_bank;
       if (word_done) group_open <= !head.group_last;
       if (close) top_pass <= 1'b1;
@@ -310,6 +324,34 @@ module jnp_pe
         if ((close || close_top) && acc_bank == 1'(b)) bank_held[b] <= 1'b1;
         else if (bank_release[b]) bank_held[b] <= 1'b0;
       end
+    end
+  end
+
+  // A popped slice leaves the map. A new head brings its own map.
+  always_ff @(posedge clk) begin
+    if (head_take) remaining <= next_entry.nonzero;
+    else if (pop) remaining <= remaining_after;
+  end
+
+  // ROW MASKS
+  // The masks of the two window rows move with word_row, so no shift by word_row is needed.
+  always_comb begin
+    logic [1:0] next_lg;
+    next_lg = queue_log(next_entry.word.mode.high_first, next_entry.word.mode.queue_prec);
+    load_first_mask = ~(LANES'('1) << (1 << next_lg));
+    load_second_mask = load_first_mask << (1 << next_lg);
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take) begin
+      first_row_mask  <= load_first_mask;
+      second_row_mask <= load_second_mask;
+    end else if (free_second) begin
+      first_row_mask  <= second_row_mask << (1 << queue_lg);
+      second_row_mask <= second_row_mask << (2 << queue_lg);
+    end else if (free_first) begin
+      first_row_mask  <= second_row_mask;
+      second_row_mask <= second_row_mask << (1 << queue_lg);
     end
   end
 
@@ -324,7 +366,7 @@ module jnp_pe
       s1_valid <= pop;
       s1_close <= close || close_top;
       s1_top   <= close_top;
-      s1_fault <= word_done && word_fault;
+      s1_fault <= word_done && head_fault;
     end
   end
 
@@ -386,8 +428,8 @@ module jnp_pe
       .busy           (mac_busy)
   );
 
-  assign idle = queue_count == '0 && ring_count == '0 && !group_open && bank_held == '0 &&
-      !s1_valid && !s1_close && !mac_busy;
+  assign idle = queue_count == '0 && !head_valid && ring_count == '0 && !group_open &&
+      bank_held == '0 && !s1_valid && !s1_close && !mac_busy;
 
   function automatic logic [1:0] prec_log(input prec_e prec);
     case (prec)
@@ -395,6 +437,62 @@ module jnp_pe
       PREC_INT8: return 2'd1;
       default:   return 2'd2;
     endcase
+  endfunction
+
+  // Lowest set bit by a tree of 2:1 steps, because a priority loop maps to a chain.
+  function automatic logic [SLICE_IDX_W-1:0] first_set(input logic [LANES-1:0] bits);
+    logic [LANES-1:0] any_level;
+    logic [LANES-1:0][SLICE_IDX_W-1:0] index_level;
+    any_level   = bits;
+    index_level = '0;
+    for (int level = 0; level < SLICE_IDX_W; level++) begin
+      for (int i = 0; i < (LANES >> (level + 1)); i++) begin
+        index_level[i] = any_level[2*i] ? index_level[2*i] :
+            index_level[2*i+1] | SLICE_IDX_W'(1 << level);
+        any_level[i] = any_level[2*i] || any_level[2*i+1];
+      end
+    end
+    return index_level[0];
+  endfunction
+
+  // Bit i is set when any bit from 0 to i is, in log2(LANES) levels.
+  function automatic logic [LANES-1:0] prefix_or(input logic [LANES-1:0] bits);
+    logic [LANES-1:0] result;
+    result = bits;
+    for (int span = 1; span < LANES; span = span * 2) result = result | (result << span);
+    return result;
+  endfunction
+
+  // A high-first word holds one slice per entry, all of the same position.
+  function automatic logic [1:0] queue_log(input logic word_high_first, input prec_e queue_prec);
+    return word_high_first ? 2'd0 : prec_log(queue_prec);
+  endfunction
+
+  // NONZERO MAP
+  // In diagonal mode bit i stands for step i, the digit position i of every channel at once. A
+  // zero-marked slice with a nonzero residue was skipped although it may have carried a value,
+  // which is the word's residue fault.
+  function automatic queue_entry_t decode_word(input queue_word_t word);
+    logic [1:0] lg;
+    logic [1:0] mask;
+    logic [LANES-1:0] steps;
+    logic [LANES-1:0] span;
+    queue_entry_t entry;
+    lg = queue_log(word.mode.high_first, word.mode.queue_prec);
+    mask = {lg == 2'd2, lg != 2'd0};
+    steps = '0;
+    for (int s = 0; s < LANES; s++) begin
+      if (!word.zero_map[s]) steps[SLICE_IDX_W'(2'(s)&mask)] = 1'b1;
+    end
+    span = '1;
+    if ((32'(word.rows) << lg) < LANES) span = ~(LANES'('1) << (32'(word.rows) << lg));
+    entry.word = word;
+    entry.nonzero = word.mode.diagonal ? steps : ~word.zero_map & span;
+    entry.fault = 1'b0;
+    for (int s = 0; s < LANES; s++) begin
+      if (word.zero_map[s] && word.slice_res[s] != 2'd0) entry.fault = 1'b1;
+    end
+    return entry;
   endfunction
 
 endmodule

@@ -44,6 +44,7 @@ module jnp_pe_mac
   localparam int PAIRS = LANES / 2;
   localparam int QUADS = LANES / 4;
   localparam int RES_PARTS = 8;
+  localparam int BYTES = ACC_W / 8;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
@@ -91,9 +92,9 @@ module jnp_pe_mac
   logic                          s5_close;
   logic                          s5_top;
   logic                          s5_bank;
-  logic     [          1:0]      s5_shift;
+  logic     [    LANES-1:0][BYTES-1:0] s5_lane_bank;  // copies of s5_bank, one per byte
   logic                          s5_wide;
-  term_t    [    LANES-1:0]      s5_term;
+  logic     [    LANES-1:0][ACC_W-1:0] s5_addend;
   logic     [          1:0]      s5_res;
 
   // STAGE 6
@@ -120,6 +121,7 @@ module jnp_pe_mac
   logic     [RES_PARTS-1:0][1:0] res_part;
   pair_t    [    LANES-1:0]      lane;
   term_t    [    LANES-1:0]      term;
+  logic     [    LANES-1:0][ACC_W-1:0] addend;
   logic     [    ACC_W-1:0]      sum          [LANES];
   logic     [    LANES-1:0][1:0] wrap_step;
 
@@ -227,36 +229,37 @@ module jnp_pe_mac
     end
   end
 
-  // COMBINE QUADS
+  // COMBINE QUADS AND SHIFT
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       if (s4_row_lg != 2'd2) term[l] = TERM_W'(s4_lane[l]);
       else if (l < QUADS) term[l] = TERM_W'(s4_lane[2*l]) + (TERM_W'(s4_lane[2*l+1]) <<< 8);
       else term[l] = '0;
+      addend[l] = ACC_W'(term[l]) << (4 * s4_shift);
     end
   end
 
+  // The bank select is copied per accumulator byte, because one flop would drive the read mux of
+  // every accumulator bit in front of the adders.
   always_ff @(posedge clk) begin
     if (s4_valid || s4_close) begin
-      s5_bank  <= s4_bank;
-      s5_shift <= s4_shift;
-      s5_wide  <= s4_row_lg == 2'd0;
-      s5_term  <= term;
-      s5_res   <= s4_res;
+      s5_bank      <= s4_bank;
+      s5_lane_bank <= {(LANES * BYTES) {s4_bank}};
+      s5_wide      <= s4_row_lg == 2'd0;
+      s5_addend    <= addend;
+      s5_res       <= s4_res;
     end
   end
 
-  // SHIFT AND ACCUMULATE
+  // ACCUMULATE
   // Every signed overflow is counted mod 3, because 2^32 = 1 (mod 3) keeps the residue check exact.
   always_comb begin
     for (int g = 0; g < LANES; g++) begin
-      logic [ACC_W-1:0] addend;
       logic [ACC_W-1:0] current;
-      addend  = ACC_W'(s5_term[g]) << (4 * s5_shift);
-      current = acc[s5_bank][g];
-      sum[g]  = current + addend;
-      if (!current[ACC_W-1] && !addend[ACC_W-1] && sum[g][ACC_W-1]) wrap_step[g] = 2'd1;
-      else if (current[ACC_W-1] && addend[ACC_W-1] && !sum[g][ACC_W-1]) wrap_step[g] = 2'd2;
+      for (int k = 0; k < BYTES; k++) current[8*k+:8] = acc[s5_lane_bank[g][k]][g][8*k+:8];
+      sum[g]  = current + s5_addend[g];
+      if (!current[ACC_W-1] && !s5_addend[g][ACC_W-1] && sum[g][ACC_W-1]) wrap_step[g] = 2'd1;
+      else if (current[ACC_W-1] && s5_addend[g][ACC_W-1] && !sum[g][ACC_W-1]) wrap_step[g] = 2'd2;
       else wrap_step[g] = 2'd0;
     end
   end
@@ -265,7 +268,11 @@ module jnp_pe_mac
     for (int b = 0; b < 2; b++) begin
       for (int g = 0; g < LANES; g++) begin
         if (!rst_n || flush || bank_release[b]) acc[b][g] <= '0;
-        else if (s5_valid && s5_bank == 1'(b)) acc[b][g] <= sum[g];
+        else begin
+          for (int k = 0; k < BYTES; k++) begin
+            if (s5_valid && s5_lane_bank[g][k] == 1'(b)) acc[b][g][8*k+:8] <= sum[g][8*k+:8];
+          end
+        end
       end
     end
   end

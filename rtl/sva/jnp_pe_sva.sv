@@ -59,7 +59,7 @@ module jnp_pe_sva
   end
 
   a_queue_no_underflow :
-  assert property (word_done |-> queue_count != '0)
+  assert property (word_done |-> head_valid)
   else begin
     jnp_sva_pkg::failures++;
     $error("queue word finished from an empty queue");
