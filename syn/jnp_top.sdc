@@ -5,12 +5,21 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # PORT DELAYS
 # Both AXI ports face an interconnect register stage, so each side gets 40% of the cycle at most and
-# at least 5% for hold.
+# at least 5% for hold. irq and fault get the same budget, because the interrupt and safety
+# controllers register them, and so does every port of a unit synthesized alone.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max [expr {0.40 * $clock_period}] $data_inputs
 set_input_delay -clock clk -min [expr {0.05 * $clock_period}] $data_inputs
 set_output_delay -clock clk -max [expr {0.40 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
+
+# RESET
+# rst_n is a synchronous reset that the SoC drives from the last flop of its own reset synchronizer,
+# which may sit far from the block. It gets the 40% of an AXI input rather than a flop-to-flop
+# budget, because its net reaches every unit and is buffered only by the layout flow. No false path
+# or multicycle path is set on it, so every reset term is timed.
+set_input_delay -clock clk -max [expr {0.40 * $clock_period}] [get_ports rst_n]
+set_input_delay -clock clk -min [expr {0.05 * $clock_period}] [get_ports rst_n]
 
 # LOADS
 set_load 5 [all_outputs]

@@ -42,8 +42,11 @@ module jnp_monitor
   logic [   DIM_W-1:0] blocks;
   logic [  TAPS_W-1:0] taps;
   logic [  BASE_W-1:0] base;  // B x K
+  logic [  BASE_W-1:0] base_addend;  // B shifted to the tap bit of this step
   logic [         3:0] base_step;
   logic                base_done;
+  logic [         2:0] layer_group_log2;  // registered factors of the estimates
+  logic [         2:0] layer_dense_log2;
 
   always_comb begin
     depthwise  = ctl.cfg.layer_type == LAYER_DWCONV;
@@ -61,6 +64,8 @@ module jnp_monitor
 
   always_ff @(posedge clk) begin
     taps <= TAPS_W'(ctl.cfg.kernel_h) * TAPS_W'(ctl.cfg.kernel_w);
+    layer_group_log2 <= group_log2;
+    layer_dense_log2 <= dense_log2;
   end
 
   always_ff @(posedge clk) begin
@@ -69,10 +74,15 @@ module jnp_monitor
       base_step <= '0;
       base_done <= 1'b0;
     end else if (!base_done) begin
-      if (taps[base_step[2:0]]) base <= base + (BASE_W'(blocks) << base_step[2:0]);
+      if (taps[base_step[2:0]]) base <= base + base_addend;
       base_step <= base_step + 1'b1;
       base_done <= base_step == 4'(TAPS_W - 1);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.start) base_addend <= BASE_W'(blocks);
+    else if (!base_done) base_addend <= base_addend << 1;
   end
 
   // COUNTS PER SUPER-TILE
@@ -159,7 +169,8 @@ module jnp_monitor
 
   assign chunk_left = {1'b0, ctl.cfg.out_c} - {1'b0, chunk};
   assign chunk_channels = chunk_left >= (DIM_W + 1)'(NUM_PE) ? 7'(NUM_PE) : 7'(chunk_left);
-  assign chunk_tiles = (8'(chunk_channels) + (8'(1) << group_log2) - 1'b1) >> group_log2;
+  assign chunk_tiles =
+      (8'(chunk_channels) + (8'(1) << layer_group_log2) - 1'b1) >> layer_group_log2;
 
   // ESTIMATES
   // Each mode's estimate is the dense cycle count scaled by the nonzero fraction of the
@@ -182,6 +193,11 @@ module jnp_monitor
   logic       [DEN_W+FRACTION_W:0] remainder;
   logic       [      FRACTION_W:0] density;
   logic       [               3:0] step;
+  logic       [       COUNT_W-1:0] dense_addend;  // dense cycles of one tile, shifted per step
+  logic       [               7:0] tile_bits;  // chunk_tiles, shifted per step
+  logic       [       COUNT_W-1:0] load_words;  // operand of the next load
+  logic       [       COUNT_W-1:0] load_zeros;
+  logic       [DEN_W+FRACTION_W:0] divisor;  // denominator shifted to the bit of this step
   logic       [           EST_W:0] product;
   logic       [         EST_W-1:0] estimate_act;  // mode A, merged order
   logic       [         EST_W-1:0] estimate_wgt;  // mode W, merged order
@@ -218,20 +234,30 @@ module jnp_monitor
     end
   end
 
+  // The operand of each load is picked a cycle ahead, in the last dense step for the activations
+  // and in the store of the first estimate for the weights.
+  always_ff @(posedge clk) begin
+    load_words <= state == EST_STORE ? wgt_words : act_words;
+    load_zeros <= state == EST_STORE ? wgt_zeros : act_zeros;
+  end
+
   always_ff @(posedge clk) begin
     case (state)
       EST_IDLE: begin
-        dense <= '0;
-        step  <= '0;
+        dense        <= '0;
+        step         <= '0;
+        dense_addend <= base << layer_dense_log2;
+        tile_bits    <= chunk_tiles;
       end
       EST_DENSE: begin
-        if (chunk_tiles[step[2:0]]) dense <= dense + ((base << dense_log2) << step[2:0]);
+        if (tile_bits[0]) dense <= dense + dense_addend;
+        dense_addend <= dense_addend << 1;
+        tile_bits <= tile_bits >> 1;
         step <= step + 1'b1;
       end
       EST_LOAD: begin
-        denominator <= (COUNT_W + 6)'(second ? wgt_words : act_words) << 5;
-        numerator <= ((COUNT_W + 6)'(second ? wgt_words : act_words) << 5)
-            - (COUNT_W + 6)'(second ? wgt_zeros : act_zeros);
+        denominator <= (COUNT_W + 6)'(load_words) << 5;
+        numerator   <= ((COUNT_W + 6)'(load_words) << 5) - (COUNT_W + 6)'(load_zeros);
       end
       EST_NORMALIZE: begin
         if (denominator >= (COUNT_W + 6)'(1 << DEN_W)) begin
@@ -239,17 +265,15 @@ module jnp_monitor
           numerator   <= numerator >> 1;
         end else begin
           remainder <= (DEN_W + FRACTION_W + 1)'(numerator) << FRACTION_W;
+          divisor <= (DEN_W + FRACTION_W + 1)'(denominator) << FRACTION_W;
           density <= '0;
           step <= 4'(FRACTION_W);
         end
       end
       EST_DIVIDE: begin
-        density <= {
-          density[FRACTION_W-1:0], remainder >= (DEN_W + FRACTION_W + 1)'(denominator) << step
-        };
-        if (remainder >= (DEN_W + FRACTION_W + 1)'(denominator) << step) begin
-          remainder <= remainder - ((DEN_W + FRACTION_W + 1)'(denominator) << step);
-        end
+        density <= {density[FRACTION_W-1:0], remainder >= divisor};
+        if (remainder >= divisor) remainder <= remainder - divisor;
+        divisor <= divisor >> 1;
         step <= step - 1'b1;
         if (step == '0) begin
           product <= '0;
