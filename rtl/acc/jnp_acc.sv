@@ -2,7 +2,9 @@
 module jnp_acc
   import jnp_pkg::*;
   import jnp_acc_pkg::*;
-(
+#(
+    parameter bit SPEC_BUILT = 1'b0
+) (
     input logic            clk,
     input logic            rst_n,
           jnp_ctl_if.acc   ctl,
@@ -47,6 +49,7 @@ module jnp_acc
   } read_meta_t;
 
   logic                                                flush;
+  logic                                                spec_hold;  // magnitude sums are late
 
   // TILE QUEUE
   logic                                                rec_valid;
@@ -106,6 +109,7 @@ module jnp_acc
   region_rec_t                                         region_head;
   logic                                                region_pop;
   logic         [               REGION_W:0]            region_count;
+  logic                                                region_push;  // tile started last cycle
   logic         [             REGION_W-1:0]            region_next;
   logic         [               REGION_W:0]            committed;
   logic                                                commit;
@@ -234,18 +238,17 @@ module jnp_acc
       rec.tile.x0,
       rec.tile.width_log2,
       rec.tile.c0,
-      rec.tile.channels,
+      rec.lanes,
       beat.pe,
-      {1'b0, beat.upper},
-      ctl.cfg.out_c
+      {1'b0, beat.upper}
   );
   assign beat_pixels = beat.upper ? rec.pixel_mask[PIXELS_W-1:DRAIN_LANES] :
       rec.pixel_mask[DRAIN_LANES-1:0];
   assign emits = rec.tile.pe_active[beat.pe] &&
       (rec.tile.mode_w ? beat_pixels != '0 : meta.lane_valid != '0);
 
-  assign start_sram = region_count != '0 || rd_active || meta_count != '0 || !out_credit ||
-      rec.tile.mode_w || rec.tile.high_first;
+  assign start_sram = region_count != '0 || region_push || rd_active || meta_count != '0 ||
+      !out_credit || rec.tile.mode_w || rec.tile.high_first;
   assign route_sram = tile_started ? tile_sram : start_sram;
 
   assign out_reserved = CREDIT_W'(out_count) + CREDIT_W'(meta_count) +
@@ -254,11 +257,12 @@ module jnp_acc
 
   always_comb begin
     beat_pop = 1'b0;
-    if (beat_valid && rec_valid && !flush) begin
+    if (beat_valid && rec_valid && !flush && !spec_hold) begin
       if (!route_sram) beat_pop = out_credit || !emits;
       else
         beat_pop = write_count + 2'(p1_valid && p1_sram) < 2'(WRITE_DEPTH) &&
-          (tile_started || region_count < (REGION_W + 1)'(REGIONS));
+          (tile_started ||
+           region_count + (REGION_W + 1)'(region_push) < (REGION_W + 1)'(REGIONS));
     end
   end
 
@@ -310,9 +314,17 @@ module jnp_acc
 
   // REGION RECORDS
   // This queue, the write buffer, the read tags and the output queue are pushed against credits,
-  // so their in_ready is left open.
-  assign region_in.rec    = rec;
-  assign region_in.region = region_next;
+  // so their in_ready is left open. The entry is pushed a cycle after the first beat of its tile
+  // to keep the beat decision off the queue's head register. The pending push counts as taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) region_push <= 1'b0;
+    else region_push <= beat_pop && !tile_started && start_sram;
+  end
+
+  always_ff @(posedge clk) begin
+    region_in.rec    <= rec;
+    region_in.region <= region_next;
+  end
 
   jnp_fifo #(
       .WIDTH($bits(region_rec_t)),
@@ -321,7 +333,7 @@ module jnp_acc
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (beat_pop && !tile_started && start_sram),
+      .in_valid (region_push),
       .in_ready (),
       .in_data  (region_in),
       .out_valid(region_valid),
@@ -425,10 +437,9 @@ module jnp_acc
       region_head.rec.tile.x0,
       region_head.rec.tile.width_log2,
       region_head.rec.tile.c0,
-      region_head.rec.tile.channels,
+      region_head.rec.lanes,
       rd_pe,
-      rd_inner,
-      ctl.cfg.out_c
+      rd_inner
   );
   assign rd_half1 = rd_meta.lane_valid[DRAIN_LANES-1:HALF_LANES] != '0;
   assign rd_beat_last = (rd_mask & ~(NUM_PE'(1) << rd_pe)) == '0 &&
@@ -681,16 +692,46 @@ module jnp_acc
 
   // COUNTERS
   assign stats.acc_ce = ce_count;
-  assign stats.groups_dropped = '0;
 
-  // SPECULATION, not used in merged order
-  assign spec.drop_valid = 1'b0;
-  assign spec.drop = '0;
+  // SPECULATION
+  if (SPEC_BUILT) begin : gen_spec
+    jnp_acc_spec u_spec (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .flush            (flush),
+        .start            (ctl.start),
+        .cfg              (ctl.cfg),
+        .mag_valid        (mag.valid),
+        .mag_value        (mag.mag),
+        .mag_last         (mag.last),
+        .mag_ready        (mag.ready),
+        .fwd_valid        (bias.valid),
+        .fwd_channel      (bias.fwd.channel),
+        .fwd_bias         (bias.fwd.bias),
+        // The forward carries only the sign, so a multiplier of 0 passes as positive here.
+        .fwd_mult_positive(!bias.fwd.mult_negative),
+        .beat_take        (beat_pop),
+        .beat             (beat),
+        .tile             (rec.tile),
+        .pixel_mask       (rec.pixel_mask),
+        .beat_hold        (spec_hold),
+        .drop_valid       (spec.drop_valid),
+        .drop             (spec.drop),
+        .dropped          (stats.groups_dropped)
+    );
+  end else begin : gen_no_spec
+    assign spec_hold = 1'b0;
+    assign mag.ready = 1'b1;
+    assign spec.drop_valid = 1'b0;
+    assign spec.drop = '0;
+    assign stats.groups_dropped = '0;
+  end
 
   // IDLE
   assign ctl.acc_idle = !intake_busy && beat_count == '0 && !tile_started && !p1_valid &&
-      write_count == '0 && region_count == '0 && !rd_active && meta_count == '0 && !sram_busy &&
-      out_count == '0 && !residue_busy && !err.valid && !residue_pending && !combine_busy;
+      write_count == '0 && region_count == '0 && !region_push && !rd_active && meta_count == '0 &&
+      !sram_busy && out_count == '0 && !residue_busy && !err.valid && !residue_pending &&
+      !combine_busy;
 
   // BACKDOOR
 `ifndef SYNTHESIS

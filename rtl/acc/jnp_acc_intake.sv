@@ -32,12 +32,12 @@ module jnp_acc_intake
   // LAYER CONSTANTS
   logic      [         4:0] elem_lg;  // log2 of output elements per word
   logic      [   DIM_W-1:0] out_words;  // words per pixel
+  logic      [   DIM_W-1:0] out_width;
   logic                     wide;  // PEs hold 32 outputs
 
   // PIPELINE
   logic      [  STAGES-1:0] stage_valid;
   tile_t                    t1_tile;
-  logic      [        31:0] t1_row_start;
   logic                     t1_upper_used;
   logic      [ BEATS_W-1:0] t1_beats;
   logic      [     DIM_W:0] t1_rows_left;
@@ -49,10 +49,12 @@ module jnp_acc_intake
   logic      [   DIM_W-1:0] t2_pixel;
   logic      [PIXELS_W-1:0] t2_pixel_mask;
   logic      [         1:0] t2_inner_last;
+  logic      [         6:0] t2_lanes;
   tile_t                    t3_tile;
   logic                     t3_upper_used;
   logic      [PIXELS_W-1:0] t3_pixel_mask;
   logic      [         1:0] t3_inner_last;
+  logic      [         6:0] t3_lanes;
   logic      [ BEATS_W-1:0] t3_beats;
   logic      [        31:0] t3_pixel_words;
   tile_rec_t                t4_rec;
@@ -72,6 +74,7 @@ module jnp_acc_intake
       default:   elem_lg <= 5'd3;
     endcase
     out_words <= DIM_W'(({1'b0, out_c} + ((DIM_W + 1)'(1) << elem_lg) - 1'b1) >> elem_lg);
+    out_width <= out_w;
   end
 
   assign wide = wgt_prec == PREC_INT4;
@@ -90,11 +93,10 @@ module jnp_acc_intake
     else stage_valid <= {stage_valid[STAGES-2:0], accept};
   end
 
-  // ROW START AND BEAT COUNT
+  // BEAT COUNT AND DISTANCES TO THE EDGE
   always_ff @(posedge clk) begin
     if (accept) begin
       t1_tile <= tile;
-      t1_row_start <= 32'(tile.y0) * 32'(out_w);
       t1_upper_used <= wide && tile.channels > 7'(DRAIN_LANES) &&
           {1'b0, tile.c0} + (DIM_W + 1)'(DRAIN_LANES) < {1'b0, out_c};
       t1_beats <= BEATS_W'($countones(tile.pe_active));
@@ -111,8 +113,10 @@ module jnp_acc_intake
   logic [DIM_W:0] t1_column_mask;
   logic           t1_inside;
 
-  assign t1_channels_valid = (DIM_W + 1)'(t1_tile.channels) < t1_channels_left ?
-      (DIM_W + 1)'(t1_tile.channels) : t1_channels_left;
+  // A tile that starts at or past OUT_C has no valid channel.
+  assign t1_channels_valid = t1_channels_left[DIM_W] ? '0 :
+      (DIM_W + 1)'(t1_tile.channels) < t1_channels_left ? (DIM_W + 1)'(t1_tile.channels) :
+      t1_channels_left;
   assign t1_column_mask = ~((DIM_W + 1)'('1) << t1_tile.width_log2);
   assign t1_inside = !t1_rows_left[DIM_W] && !t1_cols_left[DIM_W];
 
@@ -123,6 +127,7 @@ module jnp_acc_intake
           ((DIM_W + 1)'(i) & t1_column_mask) < t1_cols_left;
     end
     t2_inner_last <= t1_tile.mode_w ? 2'((t1_channels_valid - 1'b1) >> 4) : {1'b0, t1_upper_used};
+    t2_lanes <= 7'(t1_channels_valid);
   end
 
   // PIXEL INDEX
@@ -130,7 +135,7 @@ module jnp_acc_intake
     t2_tile       <= t1_tile;
     t2_upper_used <= t1_upper_used;
     t2_beats      <= t1_upper_used ? t1_beats << 1 : t1_beats;
-    t2_pixel      <= DIM_W'(t1_row_start + 32'(t1_tile.x0));
+    t2_pixel      <= DIM_W'(32'(t1_tile.y0) * 32'(out_width) + 32'(t1_tile.x0));
   end
 
   // WORD OF THE PIXEL
@@ -140,6 +145,7 @@ module jnp_acc_intake
     t3_beats       <= t2_beats;
     t3_pixel_mask  <= t2_pixel_mask;
     t3_inner_last  <= t2_inner_last;
+    t3_lanes       <= t2_lanes;
     t3_pixel_words <= 32'(t2_pixel) * 32'(out_words);
   end
 
@@ -150,6 +156,7 @@ module jnp_acc_intake
     t4_rec.out_beats  <= t3_beats;
     t4_rec.pixel_mask <= t3_pixel_mask;
     t4_rec.inner_last <= t3_inner_last;
+    t4_rec.lanes      <= t3_lanes;
     t4_rec.err_addr   <= '0;
     t4_word           <= t3_pixel_words + (32'(t3_tile.c0) >> elem_lg);
   end

@@ -15,6 +15,7 @@ package jnp_acc_pkg;
   typedef struct packed {
     tile_t                 tile;
     logic                  upper_used;  // PEs drain a second beat with valid channels
+    logic [6:0]            lanes;       // channels of the tile below OUT_C
     logic [PIXELS_W-1:0]   pixel_mask;  // mode W: pixels inside the output
     logic [1:0]            inner_last;  // last beat of a PE (mode A) or pixel (mode W)
     logic [BEATS_W-1:0]    out_beats;   // output beats of the tile
@@ -22,23 +23,20 @@ package jnp_acc_pkg;
   } tile_rec_t;
 
   // Position and channel validity of one output beat, without values. The pixel is PE pe of a
-  // mode A tile or lane pe of a mode W tile, and the beat holds channel group 16 x group.
+  // mode A tile or lane pe of a mode W tile, and the beat holds channel group 16 x group of the
+  // tile, whose first lanes channels lie below OUT_C.
   function automatic out_beat_t beat_meta(input logic [DIM_W-1:0] y0, input logic [DIM_W-1:0] x0,
                                           input logic [2:0] width_log2, input logic [DIM_W-1:0] c0,
-                                          input logic [6:0] channels, input logic [PE_IDX_W-1:0] pe,
-                                          input logic [1:0] group, input logic [DIM_W-1:0] out_c);
+                                          input logic [6:0] lanes, input logic [PE_IDX_W-1:0] pe,
+                                          input logic [1:0] group);
     out_beat_t             beat;
     logic      [DIM_W-1:0] column_mask;
-    logic      [  DIM_W:0] channel;
     beat = '0;
     column_mask = ~(DIM_W'('1) << width_log2);
     beat.y = y0 + (DIM_W'(pe) >> width_log2);
     beat.x = x0 + (DIM_W'(pe) & column_mask);
     beat.c0 = c0 + DIM_W'({group, 4'd0});
-    for (int j = 0; j < DRAIN_LANES; j++) begin
-      channel = {1'b0, beat.c0} + (DIM_W + 1)'(j);
-      beat.lane_valid[j] = 7'({group, 4'(j)}) < channels && channel < {1'b0, out_c};
-    end
+    for (int j = 0; j < DRAIN_LANES; j++) beat.lane_valid[j] = 7'({group, 4'(j)}) < lanes;
     return beat;
   endfunction
 

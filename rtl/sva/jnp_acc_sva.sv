@@ -257,6 +257,71 @@ module jnp_acc_combine_sva (
 
 endmodule
 
+// Assertions on the speculation decisions.
+module jnp_acc_spec_sva
+  import jnp_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              flush,
+    input logic              mag_valid,
+    input logic              mag_ready,
+    input logic [      31:0] mag_value,
+    input logic              mag_last,
+    input logic              sums_full,  // the sums of the write slot are still in use
+    input logic              sums_pop,
+    input logic              sums_empty,
+    input logic              beat_take,
+    input logic              beat_hold,
+    input logic              drop_valid,
+    input logic [NUM_PE-1:0] drop,
+    input logic [       6:0] dropped
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || flush);
+
+  sums_refused : assert property (mag_valid && sums_full |-> !mag_ready)
+  else $error("magnitude sum taken with every slot in use");
+
+  mag_hold : assert property (mag_valid && !mag_ready |=>
+                              mag_valid && $stable(mag_value) && $stable(mag_last))
+  else $error("magnitude sum changed while held");
+
+  sums_underflow : assert property (sums_pop |-> !sums_empty)
+  else $error("tile ended without magnitude sums");
+
+  held_take : assert property (beat_take |-> !beat_hold)
+  else $error("beat taken while its sums were missing");
+
+  drop_count : assert property (drop_valid |-> dropped == 7'($countones(drop)))
+  else $error("GROUPS_DROPPED increment differs from the decision");
+
+  count_only_on_decision : assert property (!drop_valid |-> dropped == '0)
+  else $error("GROUPS_DROPPED increment without a decision");
+
+endmodule
+
+bind jnp_acc_spec jnp_acc_spec_sva u_spec_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .mag_valid (mag_valid),
+    .mag_ready (mag_ready),
+    .mag_value (mag_value),
+    .mag_last  (mag_last),
+    .sums_full (sums_complete[sums_write]),
+    .sums_pop  (sums_pop),
+    .sums_empty(!sums_complete[sums_read]),
+    .beat_take (beat_take),
+    .beat_hold (beat_hold),
+    .drop_valid(drop_valid),
+    .drop      (drop),
+    .dropped   (dropped)
+);
+
 // ACCUMULATOR UNIT
 bind jnp_acc jnp_acc_sva u_acc_sva (
     .clk            (clk),

@@ -1,5 +1,7 @@
 // Accumulator unit testbench: output beats, tile order, residue check and SRAM errors.
-module tb_acc;
+module tb_acc #(
+    parameter bit SPEC_BUILT = 1'b0
+);
   import jnp_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 200000;
@@ -21,7 +23,9 @@ module tb_acc;
   jnp_bias_if bias_if ();
   jnp_out_if out_if ();
 
-  jnp_acc u_acc (
+  jnp_acc #(
+      .SPEC_BUILT(SPEC_BUILT)
+  ) u_acc (
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl_if.acc),
@@ -65,6 +69,11 @@ module tb_acc;
   int extra_error;  // index of the error report that counts one further bank
   int beat_limit;  // drained beats stop here when not negative
   bit flush_q;  // flush was high at the last clock edge
+  logic mag_ready_q;
+  int mag_sets;  // tiles whose sums have all left
+  int mag_count;
+  int decisions;
+  int dropped_total;
   int tile_sent;
   int beat_sent;
   int out_tile;
@@ -469,11 +478,39 @@ module tb_acc;
     end
   end
 
+  // MAGNITUDE SUMS
+  // With speculation built, every tile sends 16 sums after its descriptor, and the unit may hold
+  // them while four tiles wait.
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && SPEC_BUILT) begin
+      if (mag_if.valid && mag_ready_q) begin
+        if (mag_if.last) mag_sets++;
+        mag_count = mag_if.last ? 0 : mag_count + 1;
+      end
+      if (!(mag_if.valid && !mag_ready_q)) begin
+        mag_if.valid = mag_sets < tile_sent && $urandom_range(3, 0) != 0;
+        mag_if.index = 6'(mag_count);
+        mag_if.mag   = $urandom_range(1000, 0);
+        mag_if.last  = mag_count == 15;
+      end
+      if (flush_q) begin
+        mag_if.valid = 1'b0;
+        mag_sets = tile_sent;
+        mag_count = 0;
+      end
+    end
+  end
+
   // MONITORS
   always @(negedge clk) begin
     if (rst_n) begin
       tile_ready_q  = tile_if.ready;
+      mag_ready_q   = mag_if.ready;
       flush_q       = ctl_if.flush;
+      if (ctl_if.flush) decisions = 0;
+      if (spec_if.drop_valid) decisions++;
+      dropped_total += int'(stats_if.groups_dropped);
       drain_ready_q = drain_if.ready;
       if (out_if.valid && out_if.ready) check_out(out_if.beat);
       ce_total += int'(stats_if.acc_ce);
@@ -537,6 +574,11 @@ module tb_acc;
     drain_if.beat         = '0;
     out_if.ready          = 1'b0;
     spec_if.top_pass_done = 1'b0;
+    mag_ready_q           = 1'b0;
+    mag_sets              = 0;
+    mag_count             = 0;
+    decisions             = 0;
+    dropped_total         = 0;
     mag_if.valid          = 1'b0;
     mag_if.index          = '0;
     mag_if.mag            = '0;
@@ -727,6 +769,19 @@ module tb_acc;
     end
     $display("tiles %0d: %0d through the SRAM, %0d bypassed, %0d cycles", tiles.size(), sram_tiles,
              bypass_tiles, cycle);
+    // Without forwarded biases no output qualifies, but every high-first tile since the last flush
+    // gets its decision.
+    if (SPEC_BUILT) begin
+      int high_first_tiles;
+      high_first_tiles = 0;
+      foreach (tiles[i]) high_first_tiles += int'(tiles[i].high_first);
+      $display("%0d decisions for %0d high-first tiles", decisions, high_first_tiles);
+      if (dropped_total != 0 || decisions != high_first_tiles) begin
+        $error("%0d decisions and %0d drops, expected %0d and none", decisions, dropped_total,
+               high_first_tiles);
+        errors++;
+      end
+    end
     errors += jnp_sva_pkg::failures;
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s: %0d errors", test_name, errors);
