@@ -1,7 +1,9 @@
 // Processing element: queue, ring and the zero-slice scheduler in front of the multipliers.
 module jnp_pe
   import jnp_pkg::*;
-(
+#(
+    parameter bit SPEC_BUILT = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -24,6 +26,13 @@ module jnp_pe
     output logic [            1:0]            drain_wrap_res,
     output logic                              drain_res_fault,
     input  logic                              drain_take,
+
+    // SPECULATION
+    // verilator lint_off UNUSEDSIGNAL
+    // Read only with speculation built.
+    input logic decision,  // drop decision on the oldest undecided group
+    input logic drop,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic idle
 );
@@ -71,6 +80,8 @@ module jnp_pe
   logic [1:0] bank_held;  // closed, waiting for the pipeline and the drain
   logic group_open;
   logic top_pass;  // a high-first group is still in its top pass
+  logic skip;  // lower passes of a dropped group, freed without work
+  logic [1:0] undecided;  // groups past their top pass without a decision
   logic [1:0] bank_release;
 
   // SCHEDULER DECISION
@@ -268,8 +279,8 @@ module jnp_pe
   assign remaining_after = remaining & (prefix_or(remaining) << 1);
   assign slice_first = first_set(remaining);
 
-  assign in_first = (remaining & first_row_mask) != '0;
-  assign in_second = (remaining & second_row_mask) != '0;
+  assign in_first = !skip && (remaining & first_row_mask) != '0;
+  assign in_second = !skip && (remaining & second_row_mask) != '0;
 
   // Rows are freed in order, at most two a cycle, and only after they have arrived.
   // Flush is left out, because it clears every register that a pop or a finished word sets.
@@ -305,6 +316,27 @@ module jnp_pe
     else pass_end = pass_ends[ring_rptr-1'b1];
   end
   assign close_top = word_done && high_first && top_pass && pass_end && !head.group_last;
+
+  // DROPPED GROUP
+  // A dropped group pops no slice, but its words still pass the head register to return their
+  // credits, and its rows are freed as they arrive. The group end closes the bank as usual, and
+  // the array drains it as zeros. The next group can finish its top pass before the decision on
+  // this one arrives, so a decision stops the lower passes only when it is for the open group.
+  if (SPEC_BUILT) begin : gen_spec
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        skip      <= 1'b0;
+        undecided <= '0;
+      end else begin
+        if (close) skip <= 1'b0;
+        else if (decision && drop && !top_pass && undecided == 2'd1) skip <= 1'b1;
+        undecided <= undecided + 2'(close_top) - 2'(decision);
+      end
+    end
+  end else begin : gen_no_spec
+    assign skip      = 1'b0;
+    assign undecided = '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -1,7 +1,9 @@
 // Array of 64 processing elements with ring flow control and the drain arbiter.
 module jnp_pe_array
   import jnp_pkg::*;
-(
+#(
+    parameter bit SPEC_BUILT = 1'b0
+) (
     input logic           clk,
     input logic           rst_n,
           jnp_ctl_if.pe   ctl,
@@ -28,6 +30,8 @@ module jnp_pe_array
   logic [NUM_PE-1:0] pe_res_fault;
   logic [NUM_PE-1:0] pe_take;
   logic [NUM_PE-1:0] pe_idle;
+  logic [NUM_PE-1:0] pe_drop;
+  logic spec_decision;
   logic flush;
 
   // DRAIN ARBITER
@@ -43,6 +47,12 @@ module jnp_pe_array
   logic take_pe_last;
   logic take_tile_last;
   drain_beat_t take_beat;
+
+  // SPECULATION
+  logic decision_wait;  // top round drained, decision not yet in
+  logic lower_round;  // lower round of a decided tile
+  logic [NUM_PE-1:0] lower_drop;
+  logic take_zero;  // beat of a dropped group drains as zeros
 
   // OUTPUT QUEUE
   logic [OUT_COUNT_W-1:0] out_count;
@@ -65,7 +75,9 @@ module jnp_pe_array
 
   // PROCESSING ELEMENTS
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
-    jnp_pe u_pe (
+    jnp_pe #(
+        .SPEC_BUILT(SPEC_BUILT)
+    ) u_pe (
         .clk            (clk),
         .rst_n          (rst_n),
         .flush          (flush),
@@ -84,6 +96,8 @@ module jnp_pe_array
         .drain_wrap_res (pe_wrap_res[p]),
         .drain_res_fault(pe_res_fault[p]),
         .drain_take     (pe_take[p]),
+        .decision       (spec_decision),
+        .drop           (pe_drop[p]),
         .idle           (pe_idle[p])
     );
   end
@@ -108,7 +122,7 @@ module jnp_pe_array
     end
   end
 
-  assign grant = eligible != '0 &&
+  assign grant = eligible != '0 && !decision_wait &&
       OUT_COUNT_W'(out_count) + OUT_COUNT_W'(take_valid) < OUT_COUNT_W'(OUT_DEPTH);
   assign grant_tile_last = pe_last[pick] && done_count == DONE_W'(NUM_PE - 1);
 
@@ -135,6 +149,7 @@ module jnp_pe_array
       take_upper     <= pe_upper[pick];
       take_pe_last   <= pe_last[pick];
       take_tile_last <= grant_tile_last;
+      take_zero      <= lower_round && lower_drop[pick];
     end
   end
 
@@ -153,6 +168,12 @@ module jnp_pe_array
       take_beat.lane_res  = pe_lane_res[take_pe];
       take_beat.wrap_res  = pe_wrap_res[take_pe];
       take_beat.res_fault = pe_res_fault[take_pe];
+    end
+    if (take_zero) begin
+      take_beat.values    = '0;
+      take_beat.lane_res  = '0;
+      take_beat.wrap_res  = '0;
+      take_beat.res_fault = 1'b0;
     end
   end
 
@@ -173,7 +194,37 @@ module jnp_pe_array
       .count    (out_count)
   );
 
-  // SPECULATION, not used in merged order
+  // SPECULATION
+  // The lower round of a high-first tile is held until the decision arrives, because a PE may
+  // have finished the lower passes of a dropped group before it learns of the drop. The accumulator
+  // unit decides on every high-first tile, so the hold always ends.
+  if (SPEC_BUILT) begin : gen_spec
+    assign spec_decision = spec.drop_valid;
+    assign pe_drop = spec.drop;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        decision_wait <= 1'b0;
+        lower_round   <= 1'b0;
+        lower_drop    <= '0;
+      end else if (spec.drop_valid) begin
+        decision_wait <= 1'b0;
+        lower_round   <= 1'b1;
+        lower_drop    <= spec.drop;
+      end else if (grant && grant_tile_last) begin
+        decision_wait <= pe_top[pick];
+        lower_round   <= 1'b0;
+        lower_drop    <= '0;
+      end
+    end
+  end else begin : gen_no_spec
+    assign spec_decision = 1'b0;
+    assign pe_drop       = '0;
+    assign decision_wait = 1'b0;
+    assign lower_round   = 1'b0;
+    assign lower_drop    = '0;
+  end
+
   assign spec.top_pass_done = 1'b0;
 
   // IDLE

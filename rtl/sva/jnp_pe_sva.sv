@@ -19,8 +19,17 @@ module jnp_pe_sva
     input logic        [                  5:0] rows,
     input logic        [    $clog2(LANES)-1:0] slice_first,
     input logic                                acc_bank,
-    input logic        [                  1:0] bank_held
+    input logic        [                  1:0] bank_held,
+    input logic                                q_pop,
+    input logic                                top_pass,
+    input logic                                skip,
+    input logic                                decision,
+    input logic        [                  1:0] undecided
 );
+
+  localparam int CREDIT_W = $clog2(QUEUE_DEPTH) + 2;
+
+  logic [CREDIT_W-1:0] outstanding;  // words received and not yet credited
 
   default clocking cb @(posedge clk);
   endclocking
@@ -104,6 +113,51 @@ module jnp_pe_sva
     $error("slice popped into a held accumulator bank");
   end
 
+  // CREDITS
+  // A word returns its credit one cycle after it enters the head, freed words of a dropped group
+  // included, so every word received is either waiting or being credited.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) outstanding <= '0;
+    else outstanding <= outstanding + CREDIT_W'(q_valid) - CREDIT_W'(q_pop);
+  end
+
+  a_credit_balance :
+  assert property (outstanding == CREDIT_W'(queue_count) + CREDIT_W'(q_pop))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("credits returned do not match the words taken: %0d outstanding, %0d waiting",
+           outstanding, queue_count);
+  end
+
+  // DROPPED GROUP
+  a_drop_no_work :
+  assert property (skip |-> !pop)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("slice of a dropped group popped after the drop");
+  end
+
+  a_decision_pending :
+  assert property (decision |-> undecided != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("drop decision without a group past its top pass");
+  end
+
+  a_undecided_bound :
+  assert property (undecided <= 2'd2)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("more than two groups wait for a drop decision");
+  end
+
+  a_drop_in_lower_passes :
+  assert property (skip |-> !top_pass)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("dropped group still marked in its top pass");
+  end
+
   function automatic int prec_lg(input prec_e prec);
     return prec == PREC_INT4 ? 0 : prec == PREC_INT8 ? 1 : 2;
   endfunction
@@ -151,7 +205,9 @@ module jnp_pe_array_sva
     input logic        [QUEUE_LANES-1:0][PE_IDX_W-1:0] q_pe,
     input logic                                        drain_valid,
     input logic                                        drain_ready,
-    input drain_beat_t                                 drain_beat
+    input drain_beat_t                                 drain_beat,
+    input logic                                        drop_valid,
+    input logic        [     NUM_PE-1:0]               drop
 );
 
   logic [NUM_PE-1:0] drained;  // PEs whose group of the current tile has fully drained
@@ -248,6 +304,45 @@ module jnp_pe_array_sva
     $error("tile_last does not match the 64th drained group");
   end
 
+  // SPECULATION
+  // The decision follows the top round of a high-first tile, and the lower round that comes
+  // after it drains every dropped group as zeros.
+  logic              await_decision;
+  logic              decided;
+  logic [NUM_PE-1:0] dropped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      await_decision <= 1'b0;
+      decided        <= 1'b0;
+      dropped        <= '0;
+    end else if (drop_valid) begin
+      await_decision <= 1'b0;
+      decided        <= 1'b1;
+      dropped        <= drop;
+    end else if (accept && drain_beat.tile_last) begin
+      await_decision <= drain_beat.top_pass;
+      decided        <= 1'b0;
+      dropped        <= '0;
+    end
+  end
+
+  a_decision_after_top :
+  assert property (drop_valid |-> await_decision)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("drop decision outside the gap after a top round");
+  end
+
+  a_drop_zeros :
+  assert property (accept && decided && dropped[drain_beat.pe] |->
+      drain_beat.values == '0 && drain_beat.lane_res == '0 && drain_beat.wrap_res == '0 &&
+      !drain_beat.res_fault)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("dropped group of PE %0d drained a nonzero beat", drain_beat.pe);
+  end
+
 endmodule
 
 // PROCESSING ELEMENT
@@ -269,7 +364,12 @@ bind jnp_pe jnp_pe_sva u_pe_sva (
     .rows       (head.rows),
     .slice_first(slice_first),
     .acc_bank   (acc_bank),
-    .bank_held  (bank_held)
+    .bank_held  (bank_held),
+    .q_pop      (q_pop),
+    .top_pass   (top_pass),
+    .skip       (skip),
+    .decision   (decision),
+    .undecided  (undecided)
 );
 
 bind jnp_pe_mac jnp_pe_mac_sva u_mac_sva (
@@ -294,5 +394,7 @@ bind jnp_pe_array jnp_pe_array_sva u_array_sva (
     .q_pe       (ring.q_pe),
     .drain_valid(drain.valid),
     .drain_ready(drain.ready),
-    .drain_beat (drain.beat)
+    .drain_beat (drain.beat),
+    .drop_valid (spec.drop_valid),
+    .drop       (spec.drop)
 );

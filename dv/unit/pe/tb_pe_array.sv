@@ -1,6 +1,9 @@
 // PE array testbench with sums computed here from the elements.
-module tb_pe_array;
+module tb_pe_array
   import jnp_pkg::*;
+#(
+    parameter bit SPEC_BUILT = 1'b0
+);
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int OUTPUTS = LANES;
@@ -15,7 +18,9 @@ module tb_pe_array;
   jnp_drain_if drain_if ();
   jnp_spec_if spec_if ();
 
-  jnp_pe_array u_dut (
+  jnp_pe_array #(
+      .SPEC_BUILT(SPEC_BUILT)
+  ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl_if.pe),
@@ -24,11 +29,18 @@ module tb_pe_array;
       .spec (spec_if.pe)
   );
 
+  logic [NUM_PE-1:0] skipping;
+
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_skip
+    assign skipping[p] = u_dut.g_pe[p].u_pe.skip;
+  end
+
   // SCENARIO
   string scenario;
   string test_name;
   int drain_ready_pct;
   int row_pct;
+  int drop_pct;
   int errors = 0;
   int cycle = 0;
 
@@ -44,6 +56,7 @@ module tb_pe_array;
   longint tile_exact[$];  // (tile * NUM_PE + pe) * OUTPUTS + output
   bit tile_fault[$];  // tile * NUM_PE + pe
   bit tile_top[$];  // the tile is the top-pass round of a high-first group
+  bit tile_drop[$];  // tile * NUM_PE + pe, the group drains as zeros
   int tiles_checked;
   int beats_seen;
   bit pe_seen[NUM_PE];
@@ -52,6 +65,13 @@ module tb_pe_array;
   int single_position;
   int two_rows;
   longint cycle_bound;  // pops at one a cycle and rows at two a cycle, slowest PE per tile
+
+  // SPECULATION
+  int decision_at;  // cycle the pending decision is driven, or -1
+  logic [NUM_PE-1:0] decision_drop;
+  int decisions;
+  int groups_dropped;
+  int skip_cycles;
 
   // ELEMENT ARITHMETIC
   function automatic int slices_of(input int prec);
@@ -171,7 +191,10 @@ module tb_pe_array;
     tile_outputs.push_back(outputs);
     tile_top.push_back(1'b0);
     for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
-    for (int p = 0; p < NUM_PE; p++) tile_fault.push_back(1'b0);
+    for (int p = 0; p < NUM_PE; p++) begin
+      tile_fault.push_back(1'b0);
+      tile_drop.push_back(1'b0);
+    end
     for (int p = 0; p < NUM_PE; p++) active[p] = $urandom_range(9, 0) != 0;
     fault_pe = inject_fault ? int'($urandom_range(NUM_PE - 1, 0)) : -1;
     if (fault_pe >= 0) active[fault_pe] = 1'b1;
@@ -269,14 +292,20 @@ module tb_pe_array;
     tile_outputs.push_back(outputs);
     tile_top.push_back(kq > 1);
     for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
-    for (int p = 0; p < NUM_PE; p++) tile_fault.push_back(1'b0);
+    for (int p = 0; p < NUM_PE; p++) begin
+      tile_fault.push_back(1'b0);
+      tile_drop.push_back(1'b0);
+    end
     rest_base = top_base;
     if (kq > 1) begin
       rest_base = tile_outputs.size() * NUM_PE;
       tile_outputs.push_back(outputs);
       tile_top.push_back(1'b0);
       for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
-      for (int p = 0; p < NUM_PE; p++) tile_fault.push_back(1'b0);
+      for (int p = 0; p < NUM_PE; p++) begin
+        tile_fault.push_back(1'b0);
+        tile_drop.push_back(1'b0);
+      end
     end
     for (int p = 0; p < NUM_PE; p++) active[p] = $urandom_range(9, 0) != 0;
 
@@ -360,13 +389,20 @@ module tb_pe_array;
   task automatic drive_cycle(input bit feed);
     int lane;
     int start;
-    ring_if.row_valid = '0;
-    ring_if.q_valid   = '0;
-    ring_if.q_pe      = '0;
-    ring_if.row       = '0;
-    ring_if.q_word    = '0;
-    drain_if.ready    = $urandom_range(99, 0) < drain_ready_pct;
+    ring_if.row_valid  = '0;
+    ring_if.q_valid    = '0;
+    ring_if.q_pe       = '0;
+    ring_if.row        = '0;
+    ring_if.q_word     = '0;
+    drain_if.ready     = $urandom_range(99, 0) < drain_ready_pct;
+    spec_if.drop_valid = 1'b0;
+    spec_if.drop       = '0;
     if (!feed) return;
+    if (cycle == decision_at) begin
+      spec_if.drop_valid = 1'b1;
+      spec_if.drop       = decision_drop;
+      decision_at        = -1;
+    end
     if (ring_if.ring_ok && $urandom_range(99, 0) < row_pct) begin
       int count;
       count = two_rows ? 2 : $urandom_range(2, 1);
@@ -428,6 +464,7 @@ module tb_pe_array;
       longint expect_value;
       g = int'(beat.upper) * DRAIN_LANES + j;
       expect_value = g < outputs ? wrap_bits(tile_exact[base+g], ACC_W) : 0;
+      if (tile_drop[tiles_checked*NUM_PE+p]) expect_value = 0;
       if ($signed(beat.values[j]) != expect_value) begin
         $error("tile %0d pe %0d output %0d: got %0d, expected %0d", tiles_checked, p, g,
                $signed(beat.values[j]), expect_value);
@@ -449,7 +486,7 @@ module tb_pe_array;
     lane_sum = 0;
     for (int g = 0; g < outputs; g++) begin
       longint exact;
-      exact = tile_exact[base+g];
+      exact = tile_drop[tiles_checked*NUM_PE+p] ? 0 : tile_exact[base+g];
       lane_sum += mod3(exact);
       wrap_sum += mod3((exact - wrap_bits(exact, ACC_W)) >>> 32);
     end
@@ -460,7 +497,8 @@ module tb_pe_array;
              beat.lane_res, beat.wrap_res, lane_sum % 3, wrap_sum % 3);
       errors++;
     end
-    if (beat.res_fault != tile_fault[tiles_checked*NUM_PE+p]) begin
+    if (beat.res_fault != (tile_fault[tiles_checked*NUM_PE+p] &&
+                           !tile_drop[tiles_checked*NUM_PE+p])) begin
       $error("tile %0d pe %0d: res_fault %0b", tiles_checked, p, beat.res_fault);
       errors++;
     end
@@ -472,7 +510,26 @@ module tb_pe_array;
       tiles_checked++;
       beats_seen = 0;
       for (int q = 0; q < NUM_PE; q++) pe_seen[q] = 1'b0;
+      if (SPEC_BUILT && beat.top_pass) plan_decision();
     end
+  endtask
+
+  // DECISION
+  // The accumulator unit decides a few cycles after it takes the last beat of a top round, and the
+  // delay here is drawn wide enough that some dropped groups are still in their lower passes and
+  // others have already closed.
+  task automatic plan_decision();
+    if (decision_at >= 0) begin
+      $error("top round %0d drained before the previous decision was driven", tiles_checked - 1);
+      errors++;
+    end
+    decision_at = cycle + 1 + int'($urandom_range(60, 4));
+    for (int p = 0; p < NUM_PE; p++) begin
+      decision_drop[p] = $urandom_range(99, 0) < drop_pct;
+      tile_drop[tiles_checked*NUM_PE+p] = decision_drop[p];
+      if (decision_drop[p]) groups_dropped++;
+    end
+    decisions++;
   endtask
 
   // RUN
@@ -505,6 +562,24 @@ module tb_pe_array;
         end
       end
       if (abort_after > 0 && cycle - start >= abort_after) break;
+    end
+
+    // CREDIT BALANCE
+    if (abort_after == 0) begin
+      repeat (4) begin
+        @(posedge clk);
+        #1;
+        drive_cycle(1'b1);
+        @(negedge clk);
+        for (int p = 0; p < NUM_PE; p++) if (ring_if.q_pop[p]) credits[p]++;
+      end
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (word_sent[p] != words[p].size() || credits[p] != QUEUE_DEPTH) begin
+          $error("pe %0d: %0d of %0d words sent, %0d of %0d credits back", p, word_sent[p],
+                 words[p].size(), credits[p], QUEUE_DEPTH);
+          errors++;
+        end
+      end
     end
     $display("streams: %0d tiles drained in %0d cycles, %0d at the issue limit", tiles_checked,
              cycle - start, cycle_bound);
@@ -540,6 +615,8 @@ module tb_pe_array;
     tile_exact.delete();
     tile_fault.delete();
     tile_top.delete();
+    tile_drop.delete();
+    decision_at = -1;
     cycle_bound = 0;
   endtask
 
@@ -552,6 +629,14 @@ module tb_pe_array;
     end
   endtask
 
+  // SKIP COVERAGE
+  always @(posedge clk) begin
+    int count;
+    count = 0;
+    for (int p = 0; p < NUM_PE; p++) count += int'(skipping[p]);
+    skip_cycles <= skip_cycles + count;
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -563,6 +648,11 @@ module tb_pe_array;
     if (!$value$plusargs("name=%s", test_name)) test_name = {"pe_", scenario};
     if (!$value$plusargs("drain_ready=%d", drain_ready_pct)) drain_ready_pct = 70;
     if (!$value$plusargs("row_rate=%d", row_pct)) row_pct = 90;
+    if (!$value$plusargs("drop_pct=%d", drop_pct)) drop_pct = 0;
+    if (drop_pct > 0 && !SPEC_BUILT) $fatal(1, "+drop_pct needs the array built with SPEC_BUILT");
+    decision_at = -1;
+    decisions = 0;
+    groups_dropped = 0;
     single_position = 0;
     cycle_bound = 0;
     two_rows = $test$plusargs("two_rows");
@@ -656,6 +746,18 @@ module tb_pe_array;
         end
         run_streams(0);
       end
+      // long reductions, so that decisions find groups still in their lower passes
+      "spec": begin
+        for (int rp = 0; rp < 3; rp++) begin
+          for (int qp = 1; qp < 3; qp++) begin
+            add_tile_hf(rp, qp, $urandom_range(320, 100), 2);
+            if ($urandom_range(1, 0) == 1)
+              add_tile(rp, qp, 1'b0, 1 + $urandom_range(1, 0), 2, 1'b0);
+            add_tile_hf(rp, qp, $urandom_range(60, 1), 4);
+          end
+        end
+        run_streams(0);
+      end
       "high_first_flush": begin
         add_tile_hf(1, 1, 50, 2);
         add_tile_hf(0, 2, 30, 2);
@@ -670,6 +772,14 @@ module tb_pe_array;
     endcase
 
     expect_idle();
+    if (SPEC_BUILT) begin
+      $display("speculation: %0d decisions, %0d groups dropped, %0d PE cycles skipping", decisions,
+               groups_dropped, skip_cycles);
+      if ($test$plusargs("expect_skip") && (groups_dropped == 0 || skip_cycles == 0)) begin
+        $error("no dropped group was stopped in its lower passes");
+        errors++;
+      end
+    end
     errors += jnp_sva_pkg::failures;
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s: %0d errors", test_name, errors);
