@@ -30,6 +30,9 @@ def read_sections(log_path):
     with open(log_path, encoding="utf-8", errors="replace") as log:
         for number, line in enumerate(log, 1):
             line = line.rstrip("\n")
+            # Progress notes of a long run can land inside any section.
+            if line.startswith("Note: [BASE-010]"):
+                continue
             if line.startswith("Note: [FLOW-040]"):
                 sections["ESTIMATE"].append((number, line))
             begin = re.match(r"^=== BEGIN (\w+)$", line)
