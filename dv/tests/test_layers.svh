@@ -178,8 +178,8 @@
       layer.pool_size = option % 2 ? 3 : 2;
       layer.pool_stride = option % 2 ? 1 : 2;
       if (option == 3) layer.relu_en = 1'b1;
-      run_placed_layer(0, layer, place, $sformatf("pool mode %0d size %0d stride %0d", layer.pool_mode,
-                                                  layer.pool_size, layer.pool_stride));
+      run_pooled_layer(layer, place, $sformatf("pool mode %0d size %0d stride %0d", layer.pool_mode,
+                                               layer.pool_size, layer.pool_stride));
     end
     begin
       layer_t layer = layout::conv_layer(7, 9, 20, 12, 3, 1, 1);
@@ -188,7 +188,7 @@
       layer.pool_size = 3;
       layer.pool_stride = 2;
       layer.out_prec = PREC_INT16;
-      run_placed_layer(0, layer, place, "pool average 3 stride 2 odd shape int16");
+      run_pooled_layer(layer, place, "pool average 3 stride 2 odd shape int16");
     end
   endtask
 

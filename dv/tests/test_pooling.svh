@@ -41,6 +41,18 @@
     if (total_errors() != errors_before) report_output_word(inst, layer, what);
   endtask
 
+  // A pooled layer must complete, because only a completed layer has its outputs compared.
+  task automatic run_pooled_layer(layer_t layer, place_t place, string what);
+    outcome_t outcome;
+
+    place_layer(0, layer, place);
+    run_layer(0, layer, what, outcome);
+    $display("LAYER %s: %s, %0d cycles", what, layer_text(layer), outcome.job_cycles);
+    if (POOLING_BUILT && outcome.state != STATE_DONE) begin
+      fail($sformatf("%s: the pooled layer did not complete (state %0d)", what, outcome.state));
+    end
+  endtask
+
   // LAYER SHAPES
   // Output 23x19 with padding, so every pooling window pattern meets tile edges and partial windows are dropped.
   function automatic layer_t pooled_conv(int mode, int size, int stride, int out_prec, int variant);
@@ -114,6 +126,16 @@
     layer.out_prec = PREC_INT4;
     layer.relu_en = inst[0];
     run_checked_layer(inst, layer, place, $sformatf("instance %0d pooled matmul", inst + 1));
+
+    // Mode W tiles leave the accumulator SRAM pixel by pixel, and high-first tiles are combined
+    // there, so their output bands must still reach the pooling stage in order.
+    layer = layout::conv_layer(12, 11, 16, 70, 3, 1, 1);
+    layer.pool_mode = POOL_MAX;
+    layer.pool_size = 3;
+    layer.pool_stride = 1;
+    layer.skip_mode = SKIP_MODE_W;
+    layer.slice_order = inst[0] ? ORDER_HIGH_FIRST : ORDER_MERGED;
+    run_checked_layer(inst, layer, place, $sformatf("instance %0d pooled mode W", inst + 1));
 
     // small operands and unit requantization give many average windows that tie, of either sign
     layer = layout::conv_layer(11, 10, 3, 5, 1, 1, 0);
@@ -190,8 +212,7 @@
     endcase
   endfunction
 
-  // The model computes pooled layers here even while this release refuses them, so these tests fail until the
-  // design's pooling stage is built.
+  // The model's refusal is switched off here too, so these tests check pooled layers whatever its setting.
   task automatic run_pooling_test(string name);
     check_pooling_setting();
     jnp_dpi_set_pooling(1);

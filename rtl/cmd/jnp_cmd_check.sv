@@ -18,8 +18,7 @@ module jnp_cmd_check
 );
 
   localparam int DIMS = 3;  // strided dimensions of a transfer
-  // Pooled layers are refused until the post-processor pooling stage passes its tests.
-  localparam bit POOLING_BUILT = 1'b0;
+  localparam bit POOLING_BUILT = 1'b1;
   localparam int PRODUCT_W = 20;  // saturated product, past every scratchpad bound
   localparam int SUM_W = PRODUCT_W + 1;
   localparam logic [SUM_W-1:0] SUM_MAX = SUM_W'(1) << PRODUCT_W;

@@ -30,6 +30,7 @@ module jnp_vpu
   logic      begin_layer;
   logic      layer_done;
   logic      running;
+  logic      issue_en;
   logic      last_taken;
   logic      read_quiet;
   logic      finished;
@@ -47,7 +48,11 @@ module jnp_vpu
   end
 
   assign begin_layer = state == STATE_SETUP;
-  assign running     = state == STATE_RUN && !ctl.flush;
+
+  // A take or a parameter read in a flush cycle is dropped with the state it changes, so
+  // neither looks at the flush, which keeps it off the picks and the lookup.
+  assign running     = state == STATE_RUN;
+  assign issue_en    = running && !last_taken;
   assign finished    = state == STATE_FINISH && read_quiet;
 
   always_ff @(posedge clk) begin
@@ -194,7 +199,7 @@ module jnp_vpu
       .rst_n               (rst_n),
       .clear               (layer_clear),
       .begin_layer         (begin_layer),
-      .issue_en            (running && !last_taken),
+      .issue_en            (issue_en),
       .table_en            (table_en),
       .windows             (windows),
       .last_window_channels(last_window_channels),
@@ -257,21 +262,39 @@ module jnp_vpu
   );
 
   // BEAT INTAKE
+  // Beats of the accumulator unit pass a skid buffer, so the parameter lookup and the take
+  // start from flops. It takes a beat on the handshake the port shows, and a flush empties it.
   // Pooled layers hold the lanes while a beat walks its windows.
-  logic beat_valid;
-  logic beat_ok;
-  logic pool_ready;
-  logic front_advance;
+  logic      intake_ready;
+  logic      intake_valid;
+  out_beat_t intake_beat;
+  logic      beat_valid;
+  logic      beat_ok;
+  logic      pool_ready;
+  logic      front_advance;
 
+  jnp_skid #(
+      .WIDTH($bits(out_beat_t))
+  ) u_intake (
+      .clk      (clk),
+      .rst_n    (rst_n && !ctl.flush),
+      .in_valid (in.valid && in.ready),
+      .in_ready (intake_ready),
+      .in_data  (in.beat),
+      .out_valid(intake_valid),
+      .out_ready(take && !eltwise),
+      .out_data (intake_beat)
+  );
+
+  assign in.ready      = intake_ready && running && !eltwise;
   assign front_advance = advance && (!pool_en || pool_ready);
 
-  assign beat_valid   = eltwise ? elt_beat_valid : in.valid;
-  assign beat         = eltwise ? elt_beat : in.beat;
+  assign beat_valid   = eltwise ? elt_beat_valid : intake_valid;
+  assign beat         = eltwise ? elt_beat : intake_beat;
   assign lookup_valid = running && beat_valid;
   assign lookup_c0    = beat.c0;
   assign beat_ok      = running && front_advance && table_loaded && lookup_hit;
   assign take         = beat_valid && beat_ok;
-  assign in.ready     = rst_n && beat_ok && !eltwise;
 
   // LANES
   logic                                            res_valid;
@@ -393,7 +416,7 @@ module jnp_vpu
     if (!rst_n) ctl.vpu_idle <= 1'b1;
     else
       ctl.vpu_idle <= state == STATE_IDLE && !ctl.start && !datapath_busy && !write_busy &&
-        !pool_busy && !elt_busy && reads_empty;
+        !pool_busy && !elt_busy && !intake_valid && reads_empty;
   end
 
 endmodule

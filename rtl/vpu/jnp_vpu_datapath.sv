@@ -27,7 +27,7 @@ module jnp_vpu_datapath
     // The tile marks and the top bit of x are not needed here.
     input out_beat_t                    beat,
     // verilator lint_on UNUSEDSIGNAL
-    input quant_param_t [LANES_OUT-1:0] lane_param, // one cycle after the take
+    input quant_param_t [LANES_OUT-1:0] lane_param,  // one cycle after the take
 
     // RESULTS OUT
     output logic                                        res_valid,
@@ -62,6 +62,19 @@ module jnp_vpu_datapath
     end
   end
 
+  // OPERAND REGISTER
+  // The parameters are registered after their rotation to lane order, so the bias add
+  // starts from flops.
+  logic         [LANES_OUT-1:0][ACC_W-1:0] values_a;
+  quant_param_t [LANES_OUT-1:0]            param_a;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      values_a <= values_s0;
+      param_a  <= lane_param;
+    end
+  end
+
   // LANES
   for (genvar l = 0; l < LANES_OUT; l++) begin : g_lane
     jnp_vpu_lane u_lane (
@@ -74,8 +87,8 @@ module jnp_vpu_datapath
         .breakpoints(breakpoints),
         .slopes     (slopes),
         .offsets    (offsets),
-        .acc        (values_s0[l]),
-        .param      (lane_param[l]),
+        .acc        (values_a[l]),
+        .param      (param_a[l]),
         .result     (res_value[l])
     );
   end

@@ -4,7 +4,7 @@ package jnp_vpu_pkg;
 
   // LANES AND STAGES
   localparam int LANES_OUT = DRAIN_LANES;  // outputs per beat
-  localparam int LANE_STAGES = 14;  // lane input to saturated result
+  localparam int LANE_STAGES = 17;  // operand register to saturated result
   localparam int OUT_VALUE_W = 16;
   localparam int TABLE_VALUE_W = 40;  // table product over 256 plus offset
 
@@ -46,6 +46,9 @@ package jnp_vpu_pkg;
   localparam int NINTH_SHIFT = 22;
   localparam logic [POOL_MAG_W-1:0] NINTH_MULTIPLIER = 19'd466034;  // ceil(2^22 / 9)
   localparam int NINTH_PRODUCT_W = POOL_MAG_W + POOL_MAG_W;
+  localparam int NINTH_SPLIT = 10;  // low bits of the multiplier in the first product
+  localparam int NINTH_LOW_W = POOL_MAG_W + NINTH_SPLIT;
+  localparam int NINTH_HIGH_W = NINTH_PRODUCT_W - NINTH_SPLIT;
 
   // partial window of one channel group
   typedef struct packed {

@@ -320,9 +320,12 @@ module jnp_vpu_pool
   logic [LANES_OUT-1:0][     POOL_MAG_W-1:0]                   magnitude_f1;
   logic [LANES_OUT-1:0][    OUT_VALUE_W-1:0]                   maximum_f1;
   logic [LANES_OUT-1:0]                                        negative_f2;
-  logic [LANES_OUT-1:0][NINTH_PRODUCT_W-1:0]                   quotient_f2;
+  logic [LANES_OUT-1:0][  NINTH_HIGH_W-1:0]                    ninth_high_f2;
+  logic [LANES_OUT-1:0][   NINTH_LOW_W-1:0]                    ninth_low_f2;
   logic [LANES_OUT-1:0][    OUT_VALUE_W-1:0]                   maximum_f2;
-  logic [LANES_OUT-1:0][    OUT_VALUE_W-1:0]                   result_f3;
+  logic [LANES_OUT-1:0]                                        negative_f3;
+  logic [LANES_OUT-1:0][NINTH_PRODUCT_W-1:0]                   quotient_f3;
+  logic [LANES_OUT-1:0][    OUT_VALUE_W-1:0]                   maximum_f3;
   logic [SPAD_WADDR_W-1:0]                                     row_start_f1;
   logic [SPAD_WADDR_W-1:0]                                     pixel_f2;
   logic [SPAD_WADDR_W-1:0]                                     pixel_words_f3;
@@ -366,37 +369,48 @@ module jnp_vpu_pool
   end
 
   // Reciprocal multiply
+  // The constant splits at bit NINTH_SPLIT, and a window of four takes the shift as the high
+  // product.
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int l = 0; l < LANES_OUT; l++) begin
         negative_f2[l] <= negative_f1[l];
         maximum_f2[l]  <= maximum_f1[l];
-        if (pool_size == 2'd3) quotient_f2[l] <= magnitude_f1[l] * NINTH_MULTIPLIER;
-        else quotient_f2[l] <= NINTH_PRODUCT_W'(magnitude_f1[l]) << (NINTH_SHIFT - 2);
+        if (pool_size == 2'd3) begin
+          ninth_high_f2[l] <= magnitude_f1[l] * NINTH_MULTIPLIER[POOL_MAG_W-1:NINTH_SPLIT];
+          ninth_low_f2[l]  <= magnitude_f1[l] * NINTH_MULTIPLIER[NINTH_SPLIT-1:0];
+        end else begin
+          ninth_high_f2[l] <= NINTH_HIGH_W'(magnitude_f1[l]) << (NINTH_SHIFT - 2 - NINTH_SPLIT);
+          ninth_low_f2[l]  <= '0;
+        end
       end
       pixel_f2 <= row_start_f1 + SPAD_WADDR_W'(finish_step[1].px);
     end
   end
 
-  // Sign and selection
+  // Quotient
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int l = 0; l < LANES_OUT; l++) begin
-        logic [OUT_VALUE_W-1:0] average;
-        average = OUT_VALUE_W'(quotient_f2[l] >> NINTH_SHIFT);
-        if (pool_max) result_f3[l] <= maximum_f2[l];
-        else result_f3[l] <= negative_f2[l] ? -average : average;
+        negative_f3[l] <= negative_f2[l];
+        maximum_f3[l]  <= maximum_f2[l];
+        quotient_f3[l] <= {ninth_high_f2[l], NINTH_SPLIT'(0)} + NINTH_PRODUCT_W'(ninth_low_f2[l]);
       end
       pixel_words_f3   <= pixel_f2 * out_words;
       word_in_pixel_f3 <= SPAD_WADDR_W'({finish_step[2].group, finish_step[2].rotate, 3'b000} >> elem_log2);
     end
   end
 
-  // Output address
+  // Sign, selection and output address
   always_ff @(posedge clk) begin
     if (advance) begin
-      result_f4 <= result_f3;
-      addr_f4   <= out_base + pixel_words_f3 + word_in_pixel_f3;
+      for (int l = 0; l < LANES_OUT; l++) begin
+        logic [OUT_VALUE_W-1:0] average;
+        average = OUT_VALUE_W'(quotient_f3[l] >> NINTH_SHIFT);
+        if (pool_max) result_f4[l] <= maximum_f3[l];
+        else result_f4[l] <= negative_f3[l] ? -average : average;
+      end
+      addr_f4 <= out_base + pixel_words_f3 + word_in_pixel_f3;
     end
   end
 

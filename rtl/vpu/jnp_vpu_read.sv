@@ -55,20 +55,27 @@ module jnp_vpu_read
   // was registered but never offered is dropped by a flush.
   logic [READ_PORTS-1:0] held_valid;
   logic [READ_PORTS-1:0] offered;  // offered last cycle and not accepted
+  logic [READ_PORTS-1:0] offer;
   logic [READ_PORTS-1:0] req_valid;
   logic [READ_PORTS-1:0] req_ready;
   logic [READ_PORTS-1:0] accept;
   logic [READ_PORTS-1:0] free;
+  logic [READ_PORTS-1:0] staying;
 
   read_req_t held[READ_PORTS];
 
   assign req_ready = {port1.req_ready, port0.req_ready};
 
+  // The picks see neither the reset nor the flush. They assume that a held request leaves
+  // on ready, which is exact outside a flush, and whatever they choose in a reset or flush
+  // cycle is dropped with the state it would change.
   always_comb begin
     for (int p = 0; p < READ_PORTS; p++) begin
-      req_valid[p] = rst_n && held_valid[p] && (!flush || offered[p]);
-      accept[p]    = req_valid[p] && req_ready[p];
-      free[p]      = !flush && (!held_valid[p] || accept[p]);
+      offer[p]     = held_valid[p] && (!flush || offered[p]);
+      req_valid[p] = rst_n && offer[p];
+      accept[p]    = offer[p] && req_ready[p];
+      free[p]      = !held_valid[p] || req_ready[p];
+      staying[p]   = held_valid[p] && !req_ready[p];
     end
   end
 
@@ -145,7 +152,7 @@ module jnp_vpu_read
   logic [SPAD_BANK_W-1:0] other_bank;
   logic [ READ_PORTS-1:0] first_ok;
 
-  assign other_held = held_valid[1] && !accept[1];
+  assign other_held = staying[1];
   assign other_bank = spad_bank(held[1].addr);
 
   always_comb begin
@@ -177,7 +184,7 @@ module jnp_vpu_read
     end else if (free[0] && param_valid) begin
       busy_valid = 1'b1;
       busy_bank  = spad_bank(param_addr);
-    end else if (held_valid[0] && !accept[0]) begin
+    end else if (staying[0]) begin
       busy_valid = 1'b1;
       busy_bank  = spad_bank(held[0].addr);
     end
@@ -238,8 +245,13 @@ module jnp_vpu_read
       act_first  <= 1'b1;
     end else begin
       for (int p = 0; p < READ_PORTS; p++) begin
-        if (pick_valid[p] || (p == 0 && pick_param)) held_valid[p] <= 1'b1;
-        else if (accept[p] || (flush && !offered[p])) held_valid[p] <= 1'b0;
+        if (flush) begin
+          if (accept[p] || !offered[p]) held_valid[p] <= 1'b0;
+        end else if (pick_valid[p] || (p == 0 && pick_param)) begin
+          held_valid[p] <= 1'b1;
+        end else if (accept[p]) begin
+          held_valid[p] <= 1'b0;
+        end
       end
       offered <= req_valid & ~req_ready;
       if (pick_valid != '0) act_first <= !act_first;

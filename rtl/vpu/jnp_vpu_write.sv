@@ -149,11 +149,13 @@ module jnp_vpu_write
   // always seen.
   always_comb begin
     push_count = '0;
-    if (advance && pack_valid) push_count = low_any && high_any ? 2'd2 : 2'd1;
+    if (advance && pack_valid && !flush) push_count = low_any && high_any ? 2'd2 : 2'd1;
   end
 
+  // The stages before the queue are cleared by a flush and by the reset themselves, so the
+  // advance looks at neither, which keeps both off the take.
   assign drop    = clear && held == '0;
-  assign advance = rst_n && !flush && count <= COUNT_W'(WORD_QUEUE_DEPTH - 2);
+  assign advance = count <= COUNT_W'(WORD_QUEUE_DEPTH - 2);
 
   always_ff @(posedge clk) begin
     if (push_count == 2'd2) begin

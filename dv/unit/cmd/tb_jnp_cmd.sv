@@ -5,7 +5,7 @@ module tb_jnp_cmd;
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int MAX_LAYERS = 32;
   localparam int SPAD_END = 524_288;
-  localparam bit POOLING_BUILT = 1'b0;  // pooled layers fail validation in this release
+  localparam bit POOLING_BUILT = 1'b1;
   localparam longint POOL_BUFFER_ENTRIES = 640;
 
   typedef logic [DESC_WORDS-1:0][31:0] desc_t;
