@@ -1,3 +1,4 @@
 rtl/dist/jnp_dist_rows.sv
+rtl/dist/jnp_dist_weights.sv
 rtl/dist/jnp_dist_patch.sv
 rtl/dist/jnp_dist.sv

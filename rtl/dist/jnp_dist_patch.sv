@@ -2,7 +2,9 @@
 module jnp_dist_patch
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-(
+#(
+    parameter bit HOLD_WEIGHTS = 1'b0
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       flush,
@@ -71,6 +73,16 @@ module jnp_dist_patch
         .rdata(bank_rdata[k])
     );
   end
+
+  // WEIGHT BUFFER SIDE
+  logic                                weights_ready;
+  logic                                weights_idle;
+  logic [     NUM_PE-1:0]              weights_spend;
+  logic                                weights_valid;
+  logic [            2:0]              weights_group;
+  logic [PATCH_BANKS-1:0][ENTRY_W-1:0] weights_entry;
+  logic [PATCH_BANKS-1:0]              weights_active;
+  logic                                weights_last;
 
   // HIGH-FIRST REPACKING
   // A high-first word holds digit p of each element of the streamed word, element i in
@@ -141,18 +153,25 @@ module jnp_dist_patch
     else live <= 1'b1;
   end
 
-  // Mode W words bypass the patch and go straight to their PE, but only once every word of
-  // the earlier mode A tiles has left, so each queue keeps tile order.
+  // Mode W words bypass the patch and go straight to their PE, or into the weight buffer
+  // when they are held, but only once every word of the earlier mode A tiles has left, so
+  // each queue keeps tile order.
   logic                word_mode_w;
+  logic                word_held;
   logic                direct_ok;
   logic                direct_take;
+  logic                fill_ok;
+  logic                mode_w_take;
   logic [PE_IDX_W-1:0] direct_pe;
+  logic                patch_empty;
 
   assign word_mode_w = word_in.meta.operand;
-  assign word_in.ready = live && (flush || (plan_ready && (word_mode_w ? direct_ok
-      : !half_full[write_half])));
+  assign word_held = word_in.meta.tag[TAG_HOLD_WEIGHTS];
+  assign word_in.ready = live && (flush || (plan_ready && (word_mode_w ? (word_held ? fill_ok
+      : direct_ok) : !half_full[write_half])));
   assign take = word_in.valid && word_in.ready && !flush && !word_mode_w;
-  assign direct_take = word_in.valid && word_in.ready && !flush && word_mode_w;
+  assign mode_w_take = word_in.valid && word_in.ready && !flush && word_mode_w;
+  assign direct_take = mode_w_take && !word_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) write_half <= 1'b0;
@@ -218,6 +237,28 @@ module jnp_dist_patch
     end
   end
 
+  // BLOCKS OF A HELD HALF
+  // A held half is read while it fills, one block behind the write side, so the first tile
+  // of a super-tile does not wait for the patches of all blocks.
+  logic                    block_end;
+  logic                    streaming;  // a held half is being filled
+  logic [PATCH_ADDR_W-1:0] blocks_written;
+
+  assign block_end = take && next_plane == '0 && row == plane_rows - 1'b1
+      && col == plane_cols - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      streaming <= 1'b0;
+      blocks_written <= '0;
+    end else begin
+      if (take) streaming <= !word_in.meta.last && (word_in.meta.first ? word_in.meta.tag[TAG_HOLD]
+          : streaming);
+      if (take && word_in.meta.first) blocks_written <= PATCH_ADDR_W'(block_end);
+      else if (block_end) blocks_written <= blocks_written + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take) begin
       filled_half <= write_half;
@@ -252,7 +293,11 @@ module jnp_dist_patch
       state <= READ_IDLE;
     end else begin
       case (state)
-        READ_IDLE:  if (half_full[read_half]) state <= READ_BLOCK;
+        READ_IDLE: begin
+          if ((half_full[read_half] || streaming && write_half == read_half) && weights_idle) begin
+            state <= READ_BLOCK;
+          end
+        end
         READ_BLOCK: state <= READ_MASK;
         READ_MASK:  state <= READ_ISSUE;
         READ_ISSUE: if (issue && last_issue) state <= READ_IDLE;
@@ -272,7 +317,7 @@ module jnp_dist_patch
       block_x <= '0;
       block_seen <= 1'b0;
     end else if (state == READ_BLOCK && half_info[read_half].new_block
-        || direct_take && word_in.meta.first && word_in.meta.tag[TAG_NEW_BLOCK]) begin
+        || mode_w_take && word_in.meta.first && word_in.meta.tag[TAG_NEW_BLOCK]) begin
       block_seen <= 1'b1;
       if (block_seen) begin
         if (block_x + (DIM_W'(1) << plan.width_log2) >= cfg.out_w) begin
@@ -310,6 +355,7 @@ module jnp_dist_patch
   logic                    held;
   logic                    last_read_block;
   logic                    last_replay;
+  logic                    block_ready;  // the block to read is in the RAM
 
   assign held = half_info[read_half].hold;
   assign last_tap = tap == plan.taps - 1'b1;
@@ -321,9 +367,11 @@ module jnp_dist_patch
     for (int p = 0; p < NUM_PE; p++) has_credit[p] = credit[p] != '0;
   end
 
-  assign issue = state == READ_ISSUE && &has_credit[int'(group)*QUEUE_LANES+:QUEUE_LANES];
+  assign block_ready = half_full[read_half] || blocks_written > read_block;
+  assign issue = state == READ_ISSUE && block_ready
+      && &has_credit[int'(group)*QUEUE_LANES+:QUEUE_LANES];
   assign spend = issue ? NUM_PE'({QUEUE_LANES{1'b1}}) << (int'(group) * QUEUE_LANES)
-      : direct_take ? NUM_PE'(1) << direct_pe : '0;
+      : direct_take ? NUM_PE'(1) << direct_pe : weights_spend;
 
   // the odd rows and columns of a stride-2 patch live in their own planes
   assign tap_base = read_base
@@ -476,8 +524,47 @@ module jnp_dist_patch
   end
 
   // DIRECT WORDS
-  assign direct_ok = state == READ_IDLE && half_full == '0 && !write_done && pipe_valid == '0
-      && !data_valid && has_credit[direct_pe];
+  assign patch_empty = state == READ_IDLE && half_full == '0 && !write_done && pipe_valid == '0
+      && !data_valid;
+  assign direct_ok = patch_empty && weights_idle && has_credit[direct_pe];
+  assign fill_ok = patch_empty && weights_ready;
+
+  // HELD WEIGHTS
+  // The buffer issues only while no mode A word is on its way, and the patch waits for the
+  // buffer to drain, so mode A and mode W words reach every queue in tile order.
+  if (HOLD_WEIGHTS) begin : g_weights
+    jnp_dist_weights #(
+        .ENTRY_W(ENTRY_W)
+    ) u_weights (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .flush       (flush),
+        .plan        (plan),
+        .fill_valid  (word_in.valid && word_mode_w && word_held && patch_empty && plan_ready
+            && live && !flush),
+        .fill_ready  (weights_ready),
+        .fill_entry  ({word_in.word.slices, word_in.word.zero_map, word_in.word.slice_res}),
+        .fill_channel(word_in.meta.tag[TAG_CHANNEL]),
+        .allowed     (state == READ_IDLE && pipe_valid == '0 && !data_valid),
+        .has_credit  (has_credit),
+        .spend       (weights_spend),
+        .out_valid   (weights_valid),
+        .out_group   (weights_group),
+        .out_entry   (weights_entry),
+        .out_active  (weights_active),
+        .out_last    (weights_last),
+        .idle        (weights_idle)
+    );
+  end else begin : g_no_weights
+    assign weights_ready  = 1'b0;
+    assign weights_idle   = 1'b1;
+    assign weights_spend  = '0;
+    assign weights_valid  = 1'b0;
+    assign weights_group  = '0;
+    assign weights_entry  = '0;
+    assign weights_active = '0;
+    assign weights_last   = 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) direct_pe <= '0;
@@ -508,14 +595,24 @@ module jnp_dist_patch
     direct_word.group_last = word_in.meta.tag[TAG_TILE_END];
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) q_valid <= '0;
-    else if (direct_take) q_valid <= QUEUE_LANES'(1) << direct_pe[PATCH_BANK_W-1:0];
-    else q_valid <= {QUEUE_LANES{data_valid}};
+  queue_word_t held_word;
+
+  always_comb begin
+    held_word = '0;
+    held_word.rows = 6'd1 << plan.wgt_elems_log2;
+    held_word.mode.row_prec = plan.act_prec;
+    held_word.mode.queue_prec = plan.wgt_prec;
+    held_word.group_last = weights_last;
   end
 
   always_ff @(posedge clk) begin
-    if (direct_take) q_mode_w <= 1'b1;
+    if (!rst_n || flush) q_valid <= '0;
+    else if (direct_take) q_valid <= QUEUE_LANES'(1) << direct_pe[PATCH_BANK_W-1:0];
+    else q_valid <= {QUEUE_LANES{data_valid || weights_valid}};
+  end
+
+  always_ff @(posedge clk) begin
+    if (direct_take || weights_valid) q_mode_w <= 1'b1;
     else if (data_valid) q_mode_w <= 1'b0;
   end
 
@@ -524,6 +621,19 @@ module jnp_dist_patch
       q_pe[direct_pe[PATCH_BANK_W-1:0]] <= direct_pe;
       q_active[direct_pe[PATCH_BANK_W-1:0]] <= word_in.meta.tag[TAG_CHANNEL];
       q_word[direct_pe[PATCH_BANK_W-1:0]] <= direct_word;
+    end else if (weights_valid) begin
+      for (int l = 0; l < QUEUE_LANES; l++) begin
+        entry_t      entry;
+        queue_word_t word;
+        entry = weights_entry[l];
+        word = held_word;
+        word.slices = entry.slices;
+        word.zero_map = entry.zero_map;
+        word.slice_res = entry.slice_res;
+        q_pe[l] <= PE_IDX_W'(int'(weights_group) * QUEUE_LANES + l);
+        q_active[l] <= weights_active[l];
+        q_word[l] <= word;
+      end
     end else if (data_valid) begin
       for (int l = 0; l < QUEUE_LANES; l++) begin
         entry_t      entry;
@@ -544,6 +654,6 @@ module jnp_dist_patch
   end
 
   assign idle = half_full == '0 && state == READ_IDLE && pipe_valid == '0 && !data_valid
-      && q_valid == '0 && plane == '0 && row == '0 && col == '0;
+      && q_valid == '0 && plane == '0 && row == '0 && col == '0 && weights_idle;
 
 endmodule

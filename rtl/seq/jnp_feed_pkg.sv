@@ -9,6 +9,11 @@ package jnp_feed_pkg;
   localparam int PATCH_ADDR_W = 9;
   localparam int PATCH_DIM_W = 8;  // rows or columns of one stride plane
 
+  // WEIGHT BUFFER
+  localparam int WEIGHT_BANKS = 8;  // one per lane of a queue fill group
+  localparam int WEIGHT_ROWS = 512;  // rows of eight words
+  localparam int WEIGHT_ROW_W = 9;
+
   // FETCH
   localparam int FETCH_DEPTH = 8;  // reserved slots per fetch port, covers SPAD_RD_LATENCY
   localparam int FETCH_COUNT_W = 4;
@@ -20,6 +25,7 @@ package jnp_feed_pkg;
   localparam int TAG_TILE_END = 2;  // last patch or last group of the tile
   localparam int TAG_PART_W = 2;  // [1:0] broadcast words: block within a shared word
   localparam int TAG_CHANNEL = 0;  // streamed weight words: the PE holds a channel of the layer
+  localparam int TAG_HOLD_WEIGHTS = 1;  // streamed weight words: they serve every tile of the super-tile
   localparam int TAG_HOLD = 0;  // activation words: the patch serves every tile of the super-tile
   localparam int TAG_LAST_CHUNK = 1;  // activation words: the super-tile holds the last channels
 
@@ -52,6 +58,8 @@ package jnp_feed_pkg;
     logic [2:0]                   pixel_cols_log2;  // mode W tile columns
     logic                         hold;             // the patches of all blocks fit one half
     logic [PATCH_ADDR_W-1:0]      block_words;      // patch buffer words of one block
+    logic                         hold_weights;     // a mode W super-tile fits the weight buffer
+    logic [WEIGHT_ROW_W:0]        weight_rows;      // weight buffer rows of a mode W tile
   } feed_plan_t;
 
   // tile record from the planner to the address generators
@@ -63,6 +71,7 @@ package jnp_feed_pkg;
     logic [DIM_W-1:0] c0;
     logic [3:0]       super_id;
     logic             new_block;   // first tile of its pixel block
+    logic             super_first; // first tile of its super-tile
     logic             super_last;  // last tile of its super-tile
     logic [1:0]       order;       // issue count, wraps
   } tile_rec_t;

@@ -3,7 +3,8 @@ module jnp_seq
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
 #(
-    parameter bit HOLD_PATCH = 1'b0  // must match the distribution network
+    parameter bit HOLD_PATCH   = 1'b0,  // must match the distribution network
+    parameter bit HOLD_WEIGHTS = 1'b0   // must match the distribution network
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -34,7 +35,8 @@ module jnp_seq
   assign flush = ctl.flush;
 
   jnp_seq_plan #(
-      .HOLD_PATCH(HOLD_PATCH)
+      .HOLD_PATCH  (HOLD_PATCH),
+      .HOLD_WEIGHTS(HOLD_WEIGHTS)
   ) u_plan (
       .clk  (clk),
       .rst_n(rst_n),
@@ -191,6 +193,7 @@ module jnp_seq
     record.c0 = c0;
     record.super_id = super_id;
     record.new_block = c0 == '0 && pixel_tile == '0;
+    record.super_first = mode_w ? pixel_tile == '0 : c0 == chunk;
     record.super_last = last_in_chunk;
     record.order = order;
   end

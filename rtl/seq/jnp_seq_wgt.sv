@@ -15,7 +15,7 @@ module jnp_seq_wgt
     input  logic      tile_valid,
     output logic      tile_pop,
     // verilator lint_off UNUSEDSIGNAL
-    // Weights depend on the channels of a tile only.
+    // Weights depend on the channels of a tile and its place in the super-tile only.
     input  tile_rec_t tile,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -100,13 +100,22 @@ module jnp_seq_wgt
     end
   end
 
+  // HELD WEIGHTS
+  // When the weights of a mode W super-tile in merged order fit the weight buffer of the
+  // distribution network, its first tile sends them once and the other tiles send nothing.
+  logic hold;
+  logic reuse;
+
+  assign hold  = plan.hold_weights && tile.mode_w && !tile.high_first;
+  assign reuse = hold && !tile.super_first;
+
   // WALK
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state <= WGT_IDLE;
     end else begin
       case (state)
-        WGT_IDLE:  if (tile_valid) state <= WGT_TILE;
+        WGT_IDLE:  if (tile_valid && !reuse) state <= WGT_TILE;
         WGT_TILE:  state <= WGT_BASE;
         WGT_BASE:  state <= WGT_GROUP;
         WGT_GROUP: state <= WGT_WORDS;
@@ -118,7 +127,8 @@ module jnp_seq_wgt
     end
   end
 
-  assign tile_pop = state == WGT_WORDS && item_ready && last_lane && last_group && pass == '0;
+  assign tile_pop = state == WGT_WORDS && item_ready && last_lane && last_group && pass == '0
+      || state == WGT_IDLE && tile_valid && reuse && item_ready;
 
   always_ff @(posedge clk) begin
     case (state)
@@ -189,13 +199,14 @@ module jnp_seq_wgt
     item_meta.tag[TAG_FIRST_GROUP] = block == '0 && tap == '0 && subgroup == '0
         && pass == first_pass;
     item_meta.tag[TAG_TILE_END] = last_group && pass == '0;
-    item_meta.super_end = tile.super_last && last_group && pass == '0 && last_lane;
+    item_meta.super_end = (tile.super_last || hold) && last_group && pass == '0 && last_lane;
     item_meta.tag[TAG_PART_W-1:0] = shared_part;
     if (tile.mode_w) begin
       item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && tap == '0
           && pass == first_pass;
       item_meta.tag[TAG_PART_W-1:0] = '0;
       item_meta.tag[TAG_CHANNEL] = channel < plan.channels;
+      item_meta.tag[TAG_HOLD_WEIGHTS] = hold;
     end
   end
 

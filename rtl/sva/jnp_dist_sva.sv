@@ -72,7 +72,13 @@ module jnp_dist_patch_sva
     input logic              direct_take,
     input logic              read_idle,
     input logic [       3:0] replay,
-    input logic [       3:0] replays
+    input logic [       3:0] replays,
+    input logic              fill_take,
+    input logic              weights_valid,
+    input logic              data_valid,
+    input logic [       8:0] blocks_written,
+    input logic [       8:0] read_block,
+    input logic              write_done
 );
 
   default clocking cb @(posedge clk);
@@ -112,10 +118,11 @@ module jnp_dist_patch_sva
   end
 
   read_full_half_a :
-  assert property (issue |-> half_full[read_half])
+  assert property (issue |-> half_full[read_half]
+      || (write_half == read_half || write_done) && blocks_written > read_block)
   else begin
     jnp_sva_pkg::failures++;
-    $error("queue words read from a half that is not full");
+    $error("queue words read from a block that is not written");
   end
 
   // MODE W WORDS AND HELD HALVES
@@ -133,11 +140,70 @@ module jnp_dist_patch_sva
     $error("held half issued for tile %0d of %0d", replay, replays);
   end
 
+  // HELD WEIGHTS
+  fill_after_patch_a :
+  assert property (fill_take |-> read_idle && half_full == '0 && !take)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("held weight word buffered while mode A words wait in the patch buffer");
+  end
+
+  weights_alone_a :
+  assert property (weights_valid |-> !data_valid && !direct_take)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("held weights and other queue words delivered in the same cycle");
+  end
+
   patch_order_a :
   assert property (take |-> (first == at_start) && (last ? at_end : !at_end || hold))
   else begin
     jnp_sva_pkg::failures++;
     $error("patch word order differs from the plan: first %b last %b", first, last);
+  end
+
+endmodule
+
+module jnp_dist_weights_sva
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  flush,
+    input logic                  fill_take,
+    input logic [WEIGHT_ROW_W:0] fill_rows,
+    input logic [WEIGHT_ROW_W:0] written,
+    input logic [WEIGHT_ROW_W:0] released,
+    input logic [WEIGHT_ROW_W:0] read_row,
+    input logic [         3:0]   replay,
+    input logic [         3:0]   replays,
+    input logic                  issue
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  fill_room_a :
+  assert property (fill_take |-> (WEIGHT_ROW_W + 1)'(fill_rows - released) < (WEIGHT_ROW_W + 1)'(WEIGHT_ROWS))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("held weight written over a row that a tile still reads");
+  end
+
+  read_written_a :
+  assert property (issue |-> (WEIGHT_ROW_W + 1)'(read_row - released) < (WEIGHT_ROW_W + 1)'(written - released))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("weight row %0d read before it was written", read_row);
+  end
+
+  replay_count_a :
+  assert property (issue |-> replay <= replays)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("held weights replayed for tile %0d of %0d", replay, replays);
   end
 
 endmodule
@@ -199,26 +265,47 @@ bind jnp_dist jnp_dist_sva u_dist_sva (
 );
 
 bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .credit     (credit),
-    .spend      (spend),
-    .q_pop      (q_pop),
-    .take       (take),
-    .first      (word_in.meta.first),
-    .last       (word_in.meta.last),
-    .half_full  (half_full),
-    .write_half (write_half),
-    .read_half  (read_half),
-    .issue      (issue),
-    .hold       (word_in.meta.tag[TAG_HOLD]),
-    .at_start   (plane == '0 && row == '0 && col == '0 && fill_base == '0),
-    .at_end     (next_plane == '0 && row == plane_rows - 1'b1 && col == plane_cols - 1'b1),
-    .direct_take(direct_take),
-    .read_idle  (state == READ_IDLE),
-    .replay     (replay),
-    .replays    (replays)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .credit        (credit),
+    .spend         (spend),
+    .q_pop         (q_pop),
+    .take          (take),
+    .first         (word_in.meta.first),
+    .last          (word_in.meta.last),
+    .half_full     (half_full),
+    .write_half    (write_half),
+    .read_half     (read_half),
+    .issue         (issue),
+    .hold          (word_in.meta.tag[TAG_HOLD]),
+    .at_start      (plane == '0 && row == '0 && col == '0 && fill_base == '0),
+    .at_end        (next_plane == '0 && row == plane_rows - 1'b1 && col == plane_cols - 1'b1),
+    .direct_take   (direct_take),
+    .read_idle     (state == READ_IDLE),
+    .replay        (replay),
+    .replays       (replays),
+    .fill_take     (word_in.valid && word_in.ready && !flush && word_in.meta.operand
+        && word_in.meta.tag[TAG_HOLD_WEIGHTS]),
+    .weights_valid (weights_valid),
+    .data_valid    (data_valid),
+    .blocks_written(blocks_written),
+    .read_block    (read_block),
+    .write_done    (write_done)
+);
+
+bind jnp_dist_weights jnp_dist_weights_sva u_weights_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .fill_take (fill_take),
+    .fill_rows (fill_words[WEIGHT_ROW_W+3:3]),
+    .written   (written),
+    .released  (released),
+    .read_row  (read_row),
+    .replay    (replay),
+    .replays   (replays),
+    .issue     (issue)
 );
 
 bind jnp_dist_rows jnp_dist_rows_sva u_rows_sva (

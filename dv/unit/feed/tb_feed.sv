@@ -2,8 +2,8 @@
 module tb_feed
   import jnp_pkg::*;
 #(
-    // The monitor counts every array tile's patch and is kept out of runs with held patches.
-    parameter bit HOLD_PATCH = 1'b0
+    parameter bit HOLD_PATCH   = 1'b0,
+    parameter bit HOLD_WEIGHTS = 1'b0
 );
 
   localparam int SPAD_DEPTH = 1 << SPAD_WADDR_W;
@@ -46,11 +46,11 @@ module tb_feed
   jnp_slice_if row_mon_if ();
   jnp_slice_if word_mon_if ();
 
-  assign row_mon_if.valid = row_slice_if.valid && !HOLD_PATCH;
+  assign row_mon_if.valid = row_slice_if.valid;
   assign row_mon_if.ready = row_slice_if.ready;
   assign row_mon_if.word = row_slice_if.word;
   assign row_mon_if.meta = row_slice_if.meta;
-  assign word_mon_if.valid = stream_slice_if.valid && !HOLD_PATCH;
+  assign word_mon_if.valid = stream_slice_if.valid;
   assign word_mon_if.ready = stream_slice_if.ready;
   assign word_mon_if.word = stream_slice_if.word;
   assign word_mon_if.meta = stream_slice_if.meta;
@@ -65,7 +65,8 @@ module tb_feed
   jnp_mag_if mag_if ();
 
   jnp_seq #(
-      .HOLD_PATCH(HOLD_PATCH)
+      .HOLD_PATCH  (HOLD_PATCH),
+      .HOLD_WEIGHTS(HOLD_WEIGHTS)
   ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -105,7 +106,8 @@ module tb_feed
   );
 
   jnp_dist #(
-      .HOLD_PATCH(HOLD_PATCH)
+      .HOLD_PATCH  (HOLD_PATCH),
+      .HOLD_WEIGHTS(HOLD_WEIGHTS)
   ) u_dist (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -843,7 +845,9 @@ module tb_feed
     blocks = act_words;
     for (int b = 0; b < blocks; b++) begin
       for (int r = 0; r < rows; r++) begin
-        for (int c = 0; c < cols; c++) total.act_zeros += act_word_zeros(top + r, left + c, b);
+        for (int c = 0; c < cols; c++) begin
+          if (!patch_reused(tile)) total.act_zeros += act_word_zeros(top + r, left + c, b);
+        end
       end
       for (int t = 0; t < taps; t++) begin
         for (int s = 0; s < (ea > ew ? ea / ew : 1); s++) begin
@@ -856,8 +860,33 @@ module tb_feed
         end
       end
     end
-    total.act_words += blocks * rows * cols;
+    if (!patch_reused(tile)) total.act_words += blocks * rows * cols;
     total.dense += blocks * taps * ea * k_of(cfg.act_prec);
+  endfunction
+
+  // HELD PATCH
+  // A mode A tile in merged order holds its patch when the patches of all blocks fit 512
+  // words, and only the first tile of the super-tile sends them.
+  function automatic bit patch_held(input tile_t tile);
+    int stride;
+    int tile_w;
+    int rows;
+    int cols;
+    int pitch;
+    int words;
+    if (!HOLD_PATCH || cfg.layer_type == LAYER_DWCONV || tile.mode_w || tile.high_first) return 0;
+    stride = int'(cfg.stride);
+    tile_w = 1 << int'(tile.width_log2);
+    rows = (NUM_PE / tile_w - 1) * stride + int'(cfg.kernel_h);
+    cols = (tile_w - 1) * stride + int'(cfg.kernel_w);
+    pitch = (cols + stride - 1) / stride;
+    if (tile_w < 8) pitch += ((tile_w - pitch) % 8 + 8) % 8;
+    words = rows * pitch * stride;
+    return act_words * words <= 512;
+  endfunction
+
+  function automatic bit patch_reused(input tile_t tile);
+    return patch_held(tile) && tile.c0 % 64 != 0;
   endfunction
 
   // Nonzero fraction in 1/256 after both counts are cut to 16 bits, and the dense count
@@ -1267,7 +1296,7 @@ module tb_feed
     end
 
     // The monitor model walks mode A tiles in merged order only.
-    if (!any_mode_w && high_first_tiles == 0 && !HOLD_PATCH) check_monitor(name);
+    if (!any_mode_w && high_first_tiles == 0) check_monitor(name);
     if (skip_total != skip_expected || skip_wgt_total != skip_wgt_expected) begin
       errors++;
       $error("%s: %0d and %0d skipped slices counted, expected %0d and %0d", name, skip_total,
@@ -1560,14 +1589,12 @@ module tb_feed
       utilization = real'(macs) / (real'(cycles) * 512.0);
       if (!sparse_mode) begin
         int gated;
-        if (!HOLD_PATCH) begin
-          gate_on_report = 1;
-          run_layer("same layer, each choice after the report of the previous super-tile", 0,
-                    1'b1, gated);
-          gate_on_report = 0;
-          $display("PERF choice_after_report: %0d cycles against %0d, %0.1f%% more", gated,
-                   cycles, 100.0 * real'(gated - cycles) / real'(cycles));
-        end
+        gate_on_report = 1;
+        run_layer("same layer, each choice after the report of the previous super-tile", 0, 1'b1,
+                  gated);
+        gate_on_report = 0;
+        $display("PERF choice_after_report: %0d cycles against %0d, %0.1f%% more", gated, cycles,
+                 100.0 * real'(gated - cycles) / real'(cycles));
         policy = POLICY_MODE_W;
         run_layer("same layer in mode W", 0, 1'b1, gated);
         policy = POLICY_MONITOR;
@@ -1581,6 +1608,12 @@ module tb_feed
         cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 24, 24, 64, 64, 1, 1, 0, 0, 0, 0);
         run_layer("conv 1x1 24x24x64 to 64 INT8, dense", 0, 1'b1, gated);
         $display("PERF conv1x1_dense: %0d cycles, %0.1f%% of 512 MACs a cycle", gated,
+                 100.0 * real'(longint'(24 * 24 * 64 * 64)) / (real'(gated) * 512.0));
+        gate_on_report = 1;
+        run_layer("same layer, each choice after the report of the previous super-tile", 0, 1'b1,
+                  gated);
+        gate_on_report = 0;
+        $display("PERF conv1x1_choice_after_report: %0d cycles, %0.1f%% of 512 MACs a cycle", gated,
                  100.0 * real'(longint'(24 * 24 * 64 * 64)) / (real'(gated) * 512.0));
       end
       if (sparse_mode) begin
