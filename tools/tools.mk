@@ -3,6 +3,8 @@ SIM        := poppy
 SIM_OPTS   :=
 # A test line with +random_init starts every instance of jnp_top from random two-state flop and memory values.
 SIM_RANDOM_INIT := --two-state=random:7 --two-state-module jnp_top
+# A test line with +one_instance builds tb_top without the second jnp_top.
+SIM_ONE_INSTANCE := -GINSTANCES=1
 # The simulator compiles C sources named in a file list with these flags.
 SIM_ENV    := CFLAGS=-O2 CXXFLAGS=-O2 LDFLAGS=
 
@@ -27,10 +29,14 @@ include tools/synth.mk
 # line adds VERILATOR_RANDOM_INIT at run time, which randomizes every variable without an
 # initializer, the testbench included.
 VERILATOR          := verilator
+# The testbench library marks its most used tasks no_inline_task, and those read testbench state, which
+# Verilator reports as IMPURE.
 VERILATOR_OPTS     := --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
-                      -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_INCLUDES)
-VERILATOR_JOBS     := 2
+                      -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE $(VERILATOR_INCLUDES)
+VERILATOR_JOBS     := 3
 VERILATOR_CFLAGS   := -O1
+# tb_top holds 128 PE models as separate C++ (about 280 MB in all), and -O1 compiles it about 40% slower.
+VERILATOR_CFLAGS_tb_top := -O0
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 VERILATOR_COVERAGE_OPTS := --coverage-line --coverage-user
 VERILATOR_COVERAGE := verilator_coverage
