@@ -735,10 +735,8 @@ module jnp_acc
 
   // BACKDOOR
 `ifndef SYNTHESIS
-`ifndef VERILATOR
   task automatic backdoor_flip(input int word_index, input int bit_index);
     u_sram.backdoor_flip(word_index, bit_index);
   endtask
-`endif
 `endif
 endmodule

@@ -148,9 +148,7 @@ module jnp_acc_sram
   assign busy = r1_valid || r2_valid || ret_valid;
 
   // BACKDOOR
-  // Left out of Verilator builds together with the RAM backdoor it calls.
 `ifndef SYNTHESIS
-`ifndef VERILATOR
   task automatic backdoor_flip(input int word_index, input int bit_index);
     logic [ACC_ROW_W-1:0] row;
     row = ACC_ROW_W'(word_index);
@@ -166,7 +164,6 @@ module jnp_acc_sram
       default: $error("backdoor_flip: word %0d is outside the accumulator SRAM", word_index);
     endcase
   endtask
-`endif
 `endif
 
 endmodule

@@ -213,10 +213,8 @@ module jnp_top
   );
 
   // LOOP SEQUENCER
-  // Held patches stay off until the monitor closes its super-tiles on super_end instead of
-  // counting tile ends.
   jnp_seq #(
-      .HOLD_PATCH(1'b0)
+      .HOLD_PATCH(1'b1)
   ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -246,11 +244,9 @@ module jnp_top
   );
 
   // SPARSITY MONITOR
-  // Mode W and high-first order stay off until the sequencer and the distribution network
-  // build their tiles.
   jnp_monitor #(
-      .MODE_W_BUILT    (1'b0),
-      .HIGH_FIRST_BUILT(1'b0)
+      .MODE_W_BUILT    (1'b1),
+      .HIGH_FIRST_BUILT(1'b1)
   ) u_monitor (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -264,7 +260,7 @@ module jnp_top
 
   // DISTRIBUTION NETWORK
   jnp_dist #(
-      .HOLD_PATCH(1'b0)
+      .HOLD_PATCH(1'b1)
   ) u_dist (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -277,7 +273,9 @@ module jnp_top
   );
 
   // PE ARRAY
-  jnp_pe_array u_pe_array (
+  jnp_pe_array #(
+      .SPEC_BUILT(1'b0)
+  ) u_pe_array (
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl_if.pe),
@@ -287,7 +285,11 @@ module jnp_top
   );
 
   // SPECULATION AND ACCUMULATORS
-  jnp_acc u_acc (
+  // Speculation stays off until the post-processor forwards biases ahead of the top pass and
+  // the distribution network holds its magnitude sums while the accumulator unit is not ready.
+  jnp_acc #(
+      .SPEC_BUILT(1'b0)
+  ) u_acc (
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl_if.acc),
