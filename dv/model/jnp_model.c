@@ -1,11 +1,12 @@
 #include "jnp_model.h"
 
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
-/* The pooling stage is not in this release, so validation refuses every pooled layer. Tests of pooling itself
- * turn the refusal off at run time with jnp_set_pooling_built(). */
-#define JNP_POOLING_BUILT 0
+/* Validation refuses every pooled layer when this is 0. Tests of the refusal set it at run time with
+ * jnp_set_pooling_built(). */
+#define JNP_POOLING_BUILT 1
 #define JNP_POOL_BUFFER_ENTRIES 640ul
 
 static int pooling_built = JNP_POOLING_BUILT;
@@ -829,6 +830,7 @@ void jnp_job_run(jnp_mem_t *mem, uint8_t *spad, int owner, uint64_t ring_base, u
     memset(result, 0, sizeof(*result));
     result->head = head;
     result->skip_act_known = 1;
+    jnp_modes_clear(owner);
     if (ring_size == 0 || tail >= ring_size || tail == head)
         return;
 
@@ -867,6 +869,7 @@ void jnp_job_run(jnp_mem_t *mem, uint8_t *spad, int owner, uint64_t ring_base, u
             result->skip_act += jnp_skip_act(&desc, spad);
         else
             result->skip_act_known = 0;
+        jnp_modes_layer(owner, &desc, spad);
         if (acc && jnp_acc_count(&desc) <= acc_max) {
             jnp_layer_compute(&desc, spad, acc);
             result->acc_count = jnp_acc_count(&desc);
@@ -885,4 +888,825 @@ void jnp_job_run(jnp_mem_t *mem, uint8_t *spad, int owner, uint64_t ring_base, u
             return;
         }
     }
+}
+
+/* SPECULATION */
+/* Top digit of a recoded element times its weight 16^(N-1): the element minus its lower digits, which
+ * sum to the sign-extended low 4(N-1) bits. */
+static int64_t spec_top_part(int32_t value, unsigned bits)
+{
+    unsigned low_bits = bits - 4u;
+    int64_t low = (int64_t)(value & (int32_t)((1u << low_bits) - 1u));
+
+    if (low & (1ll << (low_bits - 1u)))
+        low -= 1ll << low_bits;
+    return (int64_t)value - low;
+}
+
+static int spec_layer_applies(const jnp_desc_t *d, unsigned streamed_bits)
+{
+    if (d->type != JNP_TYPE_CONV && d->type != JNP_TYPE_MATMUL)
+        return 0;
+    if (!d->spec_en || d->table_en || streamed_bits == 4u)
+        return 0;
+    return d->relu_en || d->pool_mode == 1u;
+}
+
+/* Tile of an output pixel: its 64-pixel block, and in mode W the run of E_a pixels inside the block. */
+static unsigned long spec_tile_of(const jnp_desc_t *d, unsigned y, unsigned x, unsigned mode_w,
+                                  unsigned width_log2, unsigned act_elems)
+{
+    unsigned tile_w = 1u << width_log2;
+    unsigned tile_h = 64u >> width_log2;
+    unsigned blocks_w = (d->out_w + tile_w - 1u) / tile_w;
+    unsigned long block = (unsigned long)(y / tile_h) * blocks_w + x / tile_w;
+    unsigned index = (y % tile_h) * tile_w + x % tile_w;
+
+    return mode_w ? block * (64u / act_elems) + index / act_elems : block;
+}
+
+/* GROUPS_DROPPED of one layer whose tiles all run high-first in the given skip mode, with the
+ * sequencer's tile width 2^width_log2. Returns -1 when memory runs out. */
+long jnp_spec_groups_dropped(const jnp_desc_t *d, const uint8_t *spad, unsigned mode_w, unsigned width_log2)
+{
+    unsigned act_bits = jnp_prec_bits(d->act_prec);
+    unsigned wgt_bits = jnp_prec_bits(d->wgt_prec);
+    unsigned streamed_bits = mode_w ? wgt_bits : act_bits;
+    unsigned act_elems = 128u / act_bits;
+    unsigned wgt_elems = 128u / wgt_bits;
+    unsigned out_h = d->out_h, out_w = d->out_w, out_c = d->out_c, in_c = d->in_c;
+    unsigned taps = d->kernel_h * d->kernel_w;
+    unsigned act_words = jnp_channel_words(in_c, act_bits);
+    size_t pixels = (size_t)out_h * out_w;
+    int64_t remaining_factor = streamed_bits == 8u ? 8 : 2184;
+    int32_t *act, *wgt;
+    int64_t *partial;
+    uint64_t *magnitude;
+    unsigned char *qualified, *irrelevant;
+    unsigned y, x, o;
+    long dropped = 0;
+
+    if (!spec_layer_applies(d, streamed_bits))
+        return 0;
+    act = unpack_tensor(spad, d->act_base, (size_t)d->in_h * d->in_w, in_c, act_bits);
+    wgt = unpack_tensor(spad, d->wgt_base, (size_t)out_c * taps, in_c, wgt_bits);
+    partial = (int64_t *)malloc((pixels * out_c + 1) * sizeof(int64_t));
+    magnitude = (uint64_t *)malloc((pixels * out_c + 1) * sizeof(uint64_t));
+    qualified = (unsigned char *)calloc(pixels * out_c + 1, 1);
+    irrelevant = (unsigned char *)calloc(pixels * out_c + 1, 1);
+    if (!act || !wgt || !partial || !magnitude || !qualified || !irrelevant) {
+        dropped = -1;
+        goto done;
+    }
+
+    /* top-pass partials and magnitude sums */
+    for (y = 0; y < out_h; y++) {
+        for (x = 0; x < out_w; x++) {
+            size_t out = ((size_t)y * out_w + x) * out_c;
+            uint64_t pixel_sum = 0;
+            unsigned ky, kx, c, e;
+
+            for (ky = 0; ky < d->kernel_h; ky++) {
+                for (kx = 0; kx < d->kernel_w; kx++) {
+                    long iy = (long)y * d->stride + ky - d->pad_top;
+                    long ix = (long)x * d->stride + kx - d->pad_left;
+                    uint64_t position = (uint64_t)(iy * d->in_w + ix);
+
+                    if (iy < 0 || ix < 0 || iy >= (long)d->in_h || ix >= (long)d->in_w)
+                        continue;
+                    for (e = 0; e < act_words * act_elems; e++) {
+                        int32_t stored = element(spad, d->act_base, position * act_words + e / act_elems,
+                                                 e % act_elems, act_bits);
+                        pixel_sum += (uint64_t)(stored < 0 ? -(int64_t)stored : stored);
+                    }
+                }
+            }
+            for (o = 0; o < out_c; o++) {
+                int64_t top = 0;
+                uint64_t channel_sum = 0;
+
+                for (ky = 0; ky < d->kernel_h; ky++) {
+                    for (kx = 0; kx < d->kernel_w; kx++) {
+                        long iy = (long)y * d->stride + ky - d->pad_top;
+                        long ix = (long)x * d->stride + kx - d->pad_left;
+                        const int32_t *w = wgt + ((size_t)o * taps + ky * d->kernel_w + kx) * in_c;
+                        int inside = iy >= 0 && ix >= 0 && iy < (long)d->in_h && ix < (long)d->in_w;
+                        const int32_t *a = act + ((size_t)(inside ? iy * d->in_w + ix : 0)) * in_c;
+
+                        for (c = 0; c < in_c; c++) {
+                            channel_sum += (uint64_t)(w[c] < 0 ? -(int64_t)w[c] : w[c]);
+                            if (!inside)
+                                continue;
+                            if (mode_w)
+                                top += spec_top_part(w[c], wgt_bits) * a[c];
+                            else
+                                top += spec_top_part(a[c], act_bits) * w[c];
+                        }
+                    }
+                }
+                partial[out + o] = top;
+                magnitude[out + o] = mode_w ? pixel_sum : channel_sum;
+            }
+        }
+    }
+
+    /* qualification and the ReLU rule */
+    for (o = 0; o < out_c; o++) {
+        const uint8_t *entry = spad + d->quant_base + 16u * o;
+        int64_t bias = d->bias_en ? (int64_t)(int32_t)read_le32(entry) : 0;
+        int32_t multiplier = (int32_t)read_le32(entry + 4);
+        size_t p;
+
+        for (p = 0; p < pixels; p++) {
+            size_t i = p * out_c + o;
+            uint64_t sum = magnitude[i];
+            uint64_t bias_size = (uint64_t)(bias < 0 ? -bias : bias);
+            int64_t bound;
+
+            if (multiplier <= 0 || sum >= (1ull << 31))
+                continue;
+            if ((sum << (streamed_bits - 1u)) + bias_size >= (1ull << 31))
+                continue;
+            qualified[i] = 1;
+            bound = remaining_factor * (int64_t)sum;
+            if (d->relu_en && partial[i] + bias + bound <= 0)
+                irrelevant[i] = 1;
+        }
+    }
+
+    /* max pooling, windows inside the tile */
+    if (d->pool_mode == 1u) {
+        unsigned size = d->pool_size, step = d->pool_stride;
+        unsigned pooled_h = (out_h - size) / step + 1u, pooled_w = (out_w - size) / step + 1u;
+
+        for (y = 0; y < out_h; y++) {
+            for (x = 0; x < out_w; x++) {
+                unsigned long tile = spec_tile_of(d, y, x, mode_w, width_log2, act_elems);
+
+                for (o = 0; o < out_c; o++) {
+                    size_t i = ((size_t)y * out_w + x) * out_c + o;
+                    int64_t upper = partial[i] + remaining_factor * (int64_t)magnitude[i];
+                    int windows = 0, decided = 1;
+                    unsigned py, px, wy, wx;
+
+                    if (irrelevant[i])
+                        continue;
+                    for (py = 0; py < pooled_h && decided; py++) {
+                        if (y < py * step || y >= py * step + size)
+                            continue;
+                        for (px = 0; px < pooled_w && decided; px++) {
+                            int dominated = 0, inside = 1;
+
+                            if (x < px * step || x >= px * step + size)
+                                continue;
+                            windows++;
+                            for (wy = py * step; wy < py * step + size; wy++) {
+                                for (wx = px * step; wx < px * step + size; wx++) {
+                                    size_t j = ((size_t)wy * out_w + wx) * out_c + o;
+
+                                    if (spec_tile_of(d, wy, wx, mode_w, width_log2, act_elems) != tile)
+                                        inside = 0;
+                                    if (j != i && qualified[i] && qualified[j] &&
+                                        partial[j] - remaining_factor * (int64_t)magnitude[j] >= upper)
+                                        dominated = 1;
+                                }
+                            }
+                            decided = inside && dominated;
+                        }
+                    }
+                    if (windows == 0 || decided)
+                        irrelevant[i] = 1;
+                }
+            }
+        }
+    }
+
+    /* groups: a pixel and its E_w channels in mode A, a channel and its E_a pixels in mode W */
+    if (!mode_w) {
+        size_t p;
+
+        for (p = 0; p < pixels; p++) {
+            for (o = 0; o < out_c; o += wgt_elems) {
+                unsigned c, all = 1;
+
+                for (c = o; c < o + wgt_elems && c < out_c; c++)
+                    all &= irrelevant[p * out_c + c];
+                dropped += all;
+            }
+        }
+    } else {
+        unsigned tile_w = 1u << width_log2;
+        unsigned tile_h = 64u >> width_log2;
+        unsigned blocks_h = (out_h + tile_h - 1u) / tile_h, blocks_w = (out_w + tile_w - 1u) / tile_w;
+        unsigned block_y, block_x, run, i;
+
+        for (block_y = 0; block_y < blocks_h; block_y++) {
+            for (block_x = 0; block_x < blocks_w; block_x++) {
+                for (run = 0; run < 64u / act_elems; run++) {
+                    for (o = 0; o < out_c; o++) {
+                        unsigned all = 1, held = 0;
+
+                        for (i = run * act_elems; i < (run + 1u) * act_elems; i++) {
+                            unsigned py = block_y * tile_h + i / tile_w, px = block_x * tile_w + i % tile_w;
+
+                            if (py >= out_h || px >= out_w)
+                                continue;
+                            held = 1;
+                            all &= irrelevant[((size_t)py * out_w + px) * out_c + o];
+                        }
+                        dropped += held && all;
+                    }
+                }
+            }
+        }
+    }
+
+done:
+    free(act);
+    free(wgt);
+    free(partial);
+    free(magnitude);
+    free(qualified);
+    free(irrelevant);
+    return dropped;
+}
+
+/* SKIP MODES AND THE SPARSITY MONITOR */
+/* The tile shape and the issue order of super-tiles are left to the design, so every shape is kept as a
+ * candidate per layer, and the issue order and the held patch as candidates per job. */
+#define MODE_OWNERS 4
+#define MODE_LAYERS 256
+#define MODE_SHAPES 7
+#define MODE_ORDERS 4
+#define MODE_SET_MAX 200000u
+
+enum {
+    FIELD_TILES_A,
+    FIELD_TILES_W,
+    FIELD_MERGED,
+    FIELD_HIGH_FIRST,
+    FIELD_SKIP_ACT,
+    FIELD_SKIP_WGT,
+    FIELD_ZEROS_ACT,
+    FIELD_ZEROS_WGT,
+    FIELD_ESTIMATE_A,
+    FIELD_ESTIMATE_W,
+    FIELD_SUPER_TILE
+};
+
+typedef struct {
+    uint64_t act_a_zeros, act_a_words;  /* mode A, every tile of the super-tile */
+    uint64_t act_h_zeros, act_h_words;  /* mode A with a held patch, one tile */
+    uint64_t wgt_a_zeros, wgt_a_words;
+    uint64_t act_w_zeros, act_w_words;
+    uint64_t wgt_w_zeros, wgt_w_words;
+    uint64_t dense;
+    uint64_t skip_a, skip_w;
+    unsigned tiles_a, tiles_w;
+} super_tile_t;
+
+typedef struct {
+    jnp_desc_t desc;
+    int array;
+    unsigned ranges;
+    unsigned blocks_y[MODE_SHAPES];
+    unsigned blocks_x[MODE_SHAPES];
+    int held_fits[MODE_SHAPES];
+    super_tile_t *supers[MODE_SHAPES];  /* index (by * blocks_x + bx) * ranges + range */
+} mode_layer_t;
+
+static mode_layer_t mode_layers[MODE_OWNERS][MODE_LAYERS];
+static int mode_layer_count[MODE_OWNERS];
+static int mode_overflow[MODE_OWNERS];
+
+static unsigned value_zero_digits(int32_t value, unsigned bits)
+{
+    unsigned count = 0;
+    unsigned carry = 0;
+    unsigned digit;
+
+    for (digit = 0; digit < bits / 4u; digit++) {
+        unsigned nibble = ((uint32_t)value >> (4u * digit)) & 15u;
+        int signed_nibble = (nibble & 8u) ? (int)nibble - 16 : (int)nibble;
+
+        if (signed_nibble + (int)carry == 0)
+            count++;
+        carry = nibble >> 3;
+    }
+    return count;
+}
+
+static uint64_t word_zeros(const uint8_t *spad, uint32_t base, uint64_t word, unsigned bits)
+{
+    return zero_slices(spad + base + word * 16u, bits);
+}
+
+static uint64_t monitor_estimate(uint64_t words, uint64_t zeros, uint64_t dense)
+{
+    uint64_t d = 32u * words;
+    unsigned length = 0;
+    unsigned shift;
+    uint64_t fraction;
+
+    if (d == 0)
+        return 0;
+    while (length < 63u && (1ull << length) <= d)
+        length++;
+    shift = length > 16u ? length - 16u : 0u;
+    fraction = 256u * ((d - zeros) >> shift) / (d >> shift);
+    return 2u * ((dense * fraction) / 512u);
+}
+
+static long positive_mod(long value, long divisor)
+{
+    long r = value % divisor;
+    return r < 0 ? r + divisor : r;
+}
+
+static void mode_layer_free(mode_layer_t *layer)
+{
+    int shape;
+
+    for (shape = 0; shape < MODE_SHAPES; shape++) {
+        free(layer->supers[shape]);
+        layer->supers[shape] = NULL;
+    }
+}
+
+void jnp_modes_clear(int owner)
+{
+    int k;
+
+    if (owner < 0 || owner >= MODE_OWNERS)
+        return;
+    for (k = 0; k < mode_layer_count[owner]; k++)
+        mode_layer_free(&mode_layers[owner][k]);
+    mode_layer_count[owner] = 0;
+    mode_overflow[owner] = 0;
+}
+
+/* Counts of one super-tile of a convolution or matrix multiply in both modes. */
+static void conv_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsigned width_log2, unsigned by,
+                            unsigned bx, unsigned range, super_tile_t *s)
+{
+    unsigned act_bits = jnp_prec_bits(d->act_prec);
+    unsigned wgt_bits = jnp_prec_bits(d->wgt_prec);
+    unsigned e_a = 128u / act_bits;
+    unsigned e_w = 128u / wgt_bits;
+    unsigned tile_w = 1u << width_log2;
+    unsigned tile_h = 64u >> width_log2;
+    unsigned taps = d->kernel_h * d->kernel_w;
+    unsigned blocks = jnp_channel_words(d->in_c, act_bits);
+    unsigned wgt_cw = jnp_channel_words(d->in_c, wgt_bits);
+    unsigned per_block = e_a > e_w ? e_a / e_w : 1u;
+    unsigned act_per_wgt = e_w > e_a ? e_w / e_a : 1u;
+    unsigned first = 64u * range;
+    unsigned channels = d->out_c - first < 64u ? d->out_c - first : 64u;
+    unsigned tiles = (channels + e_w - 1u) / e_w;
+    unsigned patch_h = (tile_h - 1u) * d->stride + d->kernel_h;
+    unsigned patch_w = (tile_w - 1u) * d->stride + d->kernel_w;
+    long y0 = (long)(by * tile_h);
+    long x0 = (long)(bx * tile_w);
+    uint64_t one_tile = 0;
+    uint64_t skip_tile = 0;
+    unsigned py, px, block, o, tap, part, p, word;
+
+    memset(s, 0, sizeof(*s));
+    s->tiles_a = tiles;
+    s->tiles_w = 64u / e_a;
+    s->dense = 32u * (uint64_t)tiles * blocks * taps;
+
+    /* mode A activations, one tile */
+    for (py = 0; py < patch_h; py++)
+        for (px = 0; px < patch_w; px++) {
+            long iy = y0 * d->stride - (long)d->pad_top + py;
+            long ix = x0 * d->stride - (long)d->pad_left + px;
+
+            for (block = 0; block < blocks; block++)
+                one_tile += (iy < 0 || iy >= (long)d->in_h || ix < 0 || ix >= (long)d->in_w)
+                                ? 32u
+                                : word_zeros(spad, d->act_base, ((uint64_t)iy * d->in_w + ix) * blocks + block,
+                                             act_bits);
+        }
+    s->act_h_zeros = one_tile;
+    s->act_h_words = (uint64_t)patch_h * patch_w * blocks;
+    s->act_a_zeros = one_tile * tiles;
+    s->act_a_words = s->act_h_words * tiles;
+
+    /* mode A weights */
+    for (o = first; o < first + tiles * e_w; o++)
+        for (tap = 0; tap < taps; tap++)
+            for (block = 0; block < blocks; block++)
+                for (part = 0; part < per_block; part++) {
+                    word = e_a > e_w ? block * per_block + part : block * e_a / e_w;
+                    s->wgt_a_zeros += (o >= d->out_c || word >= wgt_cw)
+                                          ? 32u
+                                          : word_zeros(spad, d->wgt_base, ((uint64_t)o * taps + tap) * wgt_cw + word,
+                                                       wgt_bits);
+                }
+    s->wgt_a_words = (uint64_t)tiles * e_w * blocks * taps * per_block;
+
+    /* mode W weights, the same for every tile */
+    for (o = first; o < first + 64u; o++)
+        for (word = 0; word < wgt_cw; word++)
+            for (tap = 0; tap < taps; tap++) {
+                uint64_t zeros = o >= d->out_c
+                                     ? 32u
+                                     : word_zeros(spad, d->wgt_base, ((uint64_t)o * taps + tap) * wgt_cw + word,
+                                                  wgt_bits);
+
+                s->wgt_w_zeros += zeros * (64u / e_a);
+                if (o < d->out_c)
+                    s->skip_w += zeros * (64u / e_a);
+            }
+    s->wgt_w_words = (uint64_t)(64u / e_a) * 64u * wgt_cw * taps;
+
+    /* mode W activations and the SKIP_ACT of one mode A tile, pixel by pixel */
+    for (p = 0; p < 64u; p++) {
+        long y = y0 + (long)(p >> width_log2);
+        long x = x0 + (long)(p & (tile_w - 1u));
+        int inside = y < (long)d->out_h && x < (long)d->out_w;
+
+        for (tap = 0; tap < taps; tap++) {
+            long iy = y * d->stride + (long)(tap / d->kernel_w) - (long)d->pad_top;
+            long ix = x * d->stride + (long)(tap % d->kernel_w) - (long)d->pad_left;
+            int padded = iy < 0 || iy >= (long)d->in_h || ix < 0 || ix >= (long)d->in_w;
+
+            if (inside)
+                for (block = 0; block < blocks; block++)
+                    skip_tile += padded ? 32u
+                                        : word_zeros(spad, d->act_base,
+                                                     ((uint64_t)iy * d->in_w + ix) * blocks + block, act_bits);
+            for (word = 0; word < wgt_cw; word++)
+                for (part = 0; part < act_per_wgt; part++) {
+                    unsigned act_word = e_w > e_a ? word * act_per_wgt + part : word * e_w / e_a;
+
+                    s->act_w_zeros += (!inside || padded || act_word >= blocks)
+                                          ? 32u
+                                          : word_zeros(spad, d->act_base,
+                                                       ((uint64_t)iy * d->in_w + ix) * blocks + act_word, act_bits);
+                }
+        }
+    }
+    s->act_w_words = 64u * (uint64_t)wgt_cw * taps * act_per_wgt;
+    s->skip_a = skip_tile * tiles;
+}
+
+/* Counts of one depthwise super-tile, which always runs in mode A. */
+static void depthwise_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsigned width_log2, unsigned by,
+                                 unsigned bx, unsigned range, super_tile_t *s)
+{
+    unsigned act_bits = jnp_prec_bits(d->act_prec);
+    unsigned wgt_bits = jnp_prec_bits(d->wgt_prec);
+    unsigned wide = act_bits > wgt_bits ? act_bits : wgt_bits;
+    unsigned e_a = 128u / act_bits;
+    unsigned e_w = 128u / wgt_bits;
+    unsigned e = e_a < e_w ? e_a : e_w;
+    unsigned act_cw = jnp_channel_words(d->in_c, act_bits);
+    unsigned wgt_cw = jnp_channel_words(d->in_c, wgt_bits);
+    unsigned tile_w = 1u << width_log2;
+    unsigned tile_h = 64u >> width_log2;
+    unsigned taps = d->kernel_h * d->kernel_w;
+    unsigned first = 64u * range;
+    unsigned channels = d->out_c - first < 64u ? d->out_c - first : 64u;
+    unsigned tiles = (channels + e - 1u) / e;
+    unsigned patch_h = (tile_h - 1u) * d->stride + d->kernel_h;
+    unsigned patch_w = (tile_w - 1u) * d->stride + d->kernel_w;
+    long y0 = (long)(by * tile_h);
+    long x0 = (long)(bx * tile_w);
+    unsigned tile, py, px, c, tap;
+
+    memset(s, 0, sizeof(*s));
+    s->tiles_a = tiles;
+    s->dense = (uint64_t)tiles * taps * 32u / e;
+    for (tile = 0; tile < tiles; tile++) {
+        unsigned c0 = first + tile * e;
+
+        for (py = 0; py < patch_h; py++)
+            for (px = 0; px < patch_w; px++) {
+                long iy = y0 * d->stride - (long)d->pad_top + py;
+                long ix = x0 * d->stride - (long)d->pad_left + px;
+
+                if (iy < 0 || iy >= (long)d->in_h || ix < 0 || ix >= (long)d->in_w) {
+                    s->act_a_zeros += 32u;
+                    continue;
+                }
+                for (c = c0; c < c0 + e; c++)
+                    s->act_a_zeros += value_zero_digits(
+                        element(spad, d->act_base, ((uint64_t)iy * d->in_w + ix) * act_cw + c / e_a, c % e_a,
+                                act_bits),
+                        wide);
+            }
+        for (tap = 0; tap < taps; tap++)
+            for (c = c0; c < c0 + e; c++)
+                s->wgt_a_zeros += value_zero_digits(
+                    element(spad, d->wgt_base, (uint64_t)tap * wgt_cw + c / e_w, c % e_w, wgt_bits), wide);
+    }
+    s->act_a_words = (uint64_t)tiles * patch_h * patch_w;
+    s->wgt_a_words = (uint64_t)tiles * taps;
+    s->act_h_zeros = s->act_a_zeros;
+    s->act_h_words = s->act_a_words;
+}
+
+void jnp_modes_layer(int owner, const jnp_desc_t *d, const uint8_t *spad)
+{
+    mode_layer_t *layer;
+    unsigned shape;
+
+    if (owner < 0 || owner >= MODE_OWNERS)
+        return;
+    if (mode_layer_count[owner] >= MODE_LAYERS) {
+        mode_overflow[owner] = 1;
+        return;
+    }
+    layer = &mode_layers[owner][mode_layer_count[owner]++];
+    memset(layer, 0, sizeof(*layer));
+    layer->desc = *d;
+    layer->array = d->type == JNP_TYPE_CONV || d->type == JNP_TYPE_DEPTHWISE || d->type == JNP_TYPE_MATMUL;
+    if (!layer->array)
+        return;
+    layer->ranges = (d->out_c + 63u) / 64u;
+    for (shape = 0; shape < MODE_SHAPES; shape++) {
+        unsigned tile_w = 1u << shape;
+        unsigned tile_h = 64u >> shape;
+        unsigned rows = (tile_h - 1u) * d->stride + d->kernel_h;
+        unsigned columns = (tile_w - 1u) * d->stride + d->kernel_w;
+        long pitch = (long)((columns + d->stride - 1u) / d->stride);
+        unsigned blocks = jnp_channel_words(d->in_c, jnp_prec_bits(d->act_prec));
+        unsigned by, bx, range;
+        size_t count;
+
+        if (tile_w < 8u)
+            pitch += positive_mod((long)tile_w - pitch, 8);
+        layer->held_fits[shape] = d->type != JNP_TYPE_DEPTHWISE &&
+                                  (uint64_t)blocks * rows * (uint64_t)pitch * (d->stride == 1 ? 1u : 2u) <= 512u;
+        layer->blocks_y[shape] = (d->out_h + tile_h - 1u) / tile_h;
+        layer->blocks_x[shape] = (d->out_w + tile_w - 1u) / tile_w;
+        count = (size_t)layer->blocks_y[shape] * layer->blocks_x[shape] * layer->ranges;
+        layer->supers[shape] = (super_tile_t *)calloc(count ? count : 1u, sizeof(super_tile_t));
+        if (!layer->supers[shape]) {
+            mode_overflow[owner] = 1;
+            return;
+        }
+        for (by = 0; by < layer->blocks_y[shape]; by++)
+            for (bx = 0; bx < layer->blocks_x[shape]; bx++)
+                for (range = 0; range < layer->ranges; range++) {
+                    super_tile_t *s =
+                        &layer->supers[shape][((size_t)by * layer->blocks_x[shape] + bx) * layer->ranges + range];
+
+                    if (d->type == JNP_TYPE_DEPTHWISE)
+                        depthwise_super_tile(d, spad, shape, by, bx, range, s);
+                    else
+                        conv_super_tile(d, spad, shape, by, bx, range, s);
+                }
+    }
+}
+
+/* Runs the monitor's choice over one layer for one tile shape, issue order and held-patch setting. The
+ * order bit 0 puts the channel range outside the pixel blocks, and bit 1 walks the blocks by column. */
+static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned order, int held, unsigned margin,
+                           unsigned threshold, uint64_t *fields)
+{
+    const jnp_desc_t *d = &layer->desc;
+    unsigned blocks_y = layer->blocks_y[shape];
+    unsigned blocks_x = layer->blocks_x[shape];
+    unsigned ranges = layer->ranges;
+    size_t total = (size_t)blocks_y * blocks_x * ranges;
+    int depthwise = d->type == JNP_TYPE_DEPTHWISE;
+    int mode_w = !depthwise && d->skip_mode == 2u;
+    int high_first = !depthwise && d->slice_order == 2u && (mode_w ? d->wgt_prec : d->act_prec) != 0u;
+    size_t k;
+
+    memset(fields, 0, 11 * sizeof(uint64_t));
+    for (k = 0; k < total; k++) {
+        size_t range, block, by, bx;
+        const super_tile_t *s;
+        uint64_t act_zeros, act_words, wgt_zeros, wgt_words, estimate_a, estimate_w, estimate;
+        unsigned tiles;
+        int int4_next;
+
+        if (order & 1u) {
+            range = k / ((size_t)blocks_y * blocks_x);
+            block = k % ((size_t)blocks_y * blocks_x);
+        } else {
+            range = k % ranges;
+            block = k / ranges;
+        }
+        if (order & 2u) {
+            bx = block / blocks_y;
+            by = block % blocks_y;
+        } else {
+            by = block / blocks_x;
+            bx = block % blocks_x;
+        }
+        s = &layer->supers[shape][(by * blocks_x + bx) * ranges + range];
+
+        if (mode_w) {
+            tiles = s->tiles_w;
+            fields[FIELD_TILES_W] += tiles;
+            fields[FIELD_SKIP_WGT] += s->skip_w;
+            act_zeros = s->act_w_zeros;
+            act_words = s->act_w_words;
+            wgt_zeros = s->wgt_w_zeros;
+            wgt_words = s->wgt_w_words;
+        } else {
+            int hold = held && layer->held_fits[shape] && !high_first;
+
+            tiles = s->tiles_a;
+            fields[FIELD_TILES_A] += tiles;
+            fields[FIELD_SKIP_ACT] += s->skip_a;
+            act_zeros = hold ? s->act_h_zeros : s->act_a_zeros;
+            act_words = hold ? s->act_h_words : s->act_a_words;
+            wgt_zeros = s->wgt_a_zeros;
+            wgt_words = s->wgt_a_words;
+        }
+        fields[high_first ? FIELD_HIGH_FIRST : FIELD_MERGED] += tiles;
+        estimate_a = monitor_estimate(act_words, act_zeros, s->dense);
+        estimate_w = monitor_estimate(wgt_words, wgt_zeros, s->dense);
+        fields[FIELD_ZEROS_ACT] = act_zeros;
+        fields[FIELD_ZEROS_WGT] = wgt_zeros;
+        fields[FIELD_ESTIMATE_A] = estimate_a;
+        fields[FIELD_ESTIMATE_W] = estimate_w;
+        fields[FIELD_SUPER_TILE] = 0x10000u | (k & 0xffffu);
+        if (depthwise)
+            continue;
+
+        /* choice for the next super-tile */
+        if (d->skip_mode == 1u)
+            mode_w = 0;
+        else if (d->skip_mode == 2u)
+            mode_w = 1;
+        else if (!mode_w && estimate_w < estimate_a && estimate_a - estimate_w >= threshold)
+            mode_w = 1;
+        else if (mode_w && estimate_a < estimate_w && estimate_w - estimate_a >= threshold)
+            mode_w = 0;
+        int4_next = (mode_w ? d->wgt_prec : d->act_prec) == 0u;
+        estimate = mode_w ? estimate_w : estimate_a;
+        if (d->slice_order == 1u)
+            high_first = 0;
+        else if (d->slice_order == 2u)
+            high_first = !int4_next;
+        else if (!d->spec_en)
+            high_first = 0;
+        else
+            high_first = !int4_next && s->dense / 2u <= estimate + estimate * margin / 64u;
+    }
+}
+
+static int compare_fields(const void *a, const void *b)
+{
+    const uint64_t *x = (const uint64_t *)a;
+    const uint64_t *y = (const uint64_t *)b;
+    int i;
+
+    for (i = 0; i < 11; i++)
+        if (x[i] != y[i])
+            return x[i] < y[i] ? -1 : 1;
+    return 0;
+}
+
+static size_t unique_fields(uint64_t *set, size_t count)
+{
+    size_t kept = 0;
+    size_t i;
+
+    if (count == 0)
+        return 0;
+    qsort(set, count, 11 * sizeof(uint64_t), compare_fields);
+    for (i = 1; i < count; i++)
+        if (compare_fields(&set[11 * i], &set[11 * kept]) != 0) {
+            kept++;
+            memmove(&set[11 * kept], &set[11 * i], 11 * sizeof(uint64_t));
+        }
+    return kept + 1;
+}
+
+/* Whether a layer of the last job meets the layer conditions of speculation. */
+int jnp_modes_may_drop(int owner)
+{
+    int k;
+
+    if (owner < 0 || owner >= MODE_OWNERS)
+        return 1;
+    for (k = 0; k < mode_layer_count[owner]; k++) {
+        const jnp_desc_t *d = &mode_layers[owner][k].desc;
+
+        if ((d->type == JNP_TYPE_CONV || d->type == JNP_TYPE_MATMUL) && d->spec_en && !d->table_en &&
+            (d->relu_en || d->pool_mode == 1u))
+            return 1;
+    }
+    return 0;
+}
+
+/* Compares the counters of the last job with every candidate. Tiles of elementwise add layers are not
+ * specified, so they may add the same number to TILES_MODE_A and TILES_MERGED. SKIP_ACT is compared only
+ * when every layer is a convolution or matrix multiply, and the MONITOR registers only when the last layer
+ * of the job runs on the array. Returns 1 on a match, 0 on none and -1 when the model cannot decide. */
+int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64_t *seen, char *text, size_t size)
+{
+    int layers;
+    int adds = 0;
+    int skip_known = 1;
+    int monitor_known;
+    int best_misses = 100;
+    unsigned order;
+    int held;
+    int k;
+
+    if (text && size)
+        text[0] = '\0';
+    if (owner < 0 || owner >= MODE_OWNERS || mode_overflow[owner])
+        return -1;
+    layers = mode_layer_count[owner];
+    for (k = 0; k < layers; k++) {
+        unsigned type = mode_layers[owner][k].desc.type;
+
+        adds += type == JNP_TYPE_ADD;
+        skip_known &= type == JNP_TYPE_CONV || type == JNP_TYPE_MATMUL;
+    }
+    monitor_known = layers > 0 && mode_layers[owner][layers - 1].array;
+
+    for (order = 0; order < MODE_ORDERS; order++)
+        for (held = 0; held < 2; held++) {
+            uint64_t *set = (uint64_t *)calloc(11, sizeof(uint64_t));
+            size_t count = 1;
+            size_t i;
+
+            if (!set)
+                return -1;
+            for (k = 0; k < layers; k++) {
+                const mode_layer_t *layer = &mode_layers[owner][k];
+                uint64_t options[MODE_SHAPES * 11];
+                size_t option_count = 0;
+                uint64_t *next;
+                size_t j, o;
+                unsigned shape;
+
+                if (!layer->array)
+                    continue;
+                for (shape = 0; shape < MODE_SHAPES; shape++) {
+                    mode_layer_run(layer, shape, order, held, margin, threshold, &options[11 * option_count]);
+                    option_count++;
+                }
+                option_count = unique_fields(options, option_count);
+                if (count * option_count > MODE_SET_MAX) {
+                    free(set);
+                    return -1;
+                }
+                next = (uint64_t *)malloc(count * option_count * 11 * sizeof(uint64_t));
+                if (!next) {
+                    free(set);
+                    return -1;
+                }
+                for (j = 0; j < count; j++)
+                    for (o = 0; o < option_count; o++) {
+                        uint64_t *out = &next[11 * (j * option_count + o)];
+                        int f;
+
+                        for (f = 0; f < FIELD_ZEROS_ACT; f++)
+                            out[f] = set[11 * j + f] + options[11 * o + f];
+                        for (f = FIELD_ZEROS_ACT; f <= FIELD_SUPER_TILE; f++)
+                            out[f] = options[11 * o + f];
+                    }
+                free(set);
+                set = next;
+                count = unique_fields(set, count * option_count);
+            }
+
+            for (i = 0; i < count; i++) {
+                const uint64_t *want = &set[11 * i];
+                int misses = 0;
+                int f;
+
+                for (f = 0; f <= FIELD_SUPER_TILE; f++) {
+                    int differs = seen[f] != want[f];
+
+                    if (f == FIELD_SKIP_ACT && !skip_known)
+                        differs = 0;
+                    if (f >= FIELD_ZEROS_ACT && !monitor_known)
+                        differs = 0;
+                    if ((f == FIELD_TILES_A || f == FIELD_MERGED) && adds)
+                        differs = seen[FIELD_TILES_A] < want[FIELD_TILES_A] ||
+                                  seen[FIELD_TILES_A] - want[FIELD_TILES_A] !=
+                                      seen[FIELD_MERGED] - want[FIELD_MERGED];
+                    misses += differs;
+                }
+                if (misses < best_misses && text && size) {
+                    best_misses = misses;
+                    snprintf(text, size,
+                             "tiles A %llu W %llu merged %llu high-first %llu, skipped %llu/%llu, monitor zeros "
+                             "%llu/%llu estimates %llu/%llu super-tile 0x%llx (issue order %u, held patch %d)",
+                             (unsigned long long)want[0], (unsigned long long)want[1], (unsigned long long)want[2],
+                             (unsigned long long)want[3], (unsigned long long)want[4], (unsigned long long)want[5],
+                             (unsigned long long)want[6], (unsigned long long)want[7], (unsigned long long)want[8],
+                             (unsigned long long)want[9], (unsigned long long)want[10], order, held);
+                }
+                if (misses == 0) {
+                    free(set);
+                    return 1;
+                }
+            }
+            free(set);
+        }
+    return 0;
 }

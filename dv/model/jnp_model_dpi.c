@@ -149,6 +149,19 @@ long long jnp_dpi_skip_act(int inst)
     return valid_instance(inst) ? skip_act[inst] : -1;
 }
 
+/* SPECULATION */
+/* The scratchpad of the instance must still hold the layer's inputs, so call it before the layer
+   is computed. */
+long long jnp_dpi_spec_groups_dropped(int inst, const svBitVecVal *words, int mode_w, int width_log2)
+{
+    jnp_desc_t desc;
+
+    if (!valid_instance(inst))
+        return -1;
+    jnp_desc_decode((const uint32_t *)words, &desc);
+    return (long long)jnp_spec_groups_dropped(&desc, spad[inst], (unsigned)mode_w, (unsigned)width_log2);
+}
+
 int jnp_dpi_acc_count(int inst)
 {
     return valid_instance(inst) ? (int)acc_count[inst] : 0;
@@ -159,6 +172,31 @@ int jnp_dpi_acc(int inst, int index)
     if (!valid_instance(inst) || index < 0 || (size_t)index >= acc_count[inst])
         return 0;
     return acc[inst][index];
+}
+
+/* SKIP MODES AND THE MONITOR */
+static char modes_text[512];
+
+int jnp_dpi_modes_check(int inst, int margin, int threshold, long long tiles_a, long long tiles_w, long long merged,
+                        long long high_first, long long skip_act, long long skip_wgt, long long zeros_act,
+                        long long zeros_wgt, long long estimate_a, long long estimate_w, long long super_tile)
+{
+    uint64_t seen[JNP_MODE_FIELDS] = {(uint64_t)tiles_a, (uint64_t)tiles_w, (uint64_t)merged,
+                                      (uint64_t)high_first, (uint64_t)skip_act, (uint64_t)skip_wgt,
+                                      (uint64_t)zeros_act, (uint64_t)zeros_wgt, (uint64_t)estimate_a,
+                                      (uint64_t)estimate_w, (uint64_t)super_tile};
+
+    return jnp_modes_match(inst, (unsigned)margin, (unsigned)threshold, seen, modes_text, sizeof(modes_text));
+}
+
+int jnp_dpi_modes_may_drop(int inst)
+{
+    return jnp_modes_may_drop(inst);
+}
+
+const char *jnp_dpi_modes_text(void)
+{
+    return modes_text;
 }
 
 /* STORED BEATS */
