@@ -21,7 +21,12 @@ TEST_TIMEOUT ?= 900
 NPROC        := $(shell nproc)
 ALL_TESTS    := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(TESTS_LIST))
 T            ?=
-SELECTED     := $(if $(T),$(T),$(ALL_TESTS))
+# The longest simulations start first and the short unit tests last, so the run ends on a short tail.
+FIRST_TESTS  := top_perf_conv_mode_w top_perf_conv top_perf_feed top_random_ring_s3 top_random_ring_s1 \
+                top_random_ring_s2 top_perf_conv_half_zero top_err_watchdog_acc top_err_scrub_ded
+OTHER_TESTS  := $(filter-out $(FIRST_TESTS),$(ALL_TESTS))
+SELECTED     := $(if $(T),$(T),$(foreach name,$(FIRST_TESTS),$(filter $(name),$(ALL_TESTS))) \
+                  $(filter top_%,$(OTHER_TESTS)) $(filter-out top_%,$(OTHER_TESTS)))
 
 .PHONY: all lint lint-verilator lint-slang lint-tables test test-run model-check elab synth tools clean FORCE
 
@@ -90,6 +95,7 @@ $(TEST_DIR)/%.log: FORCE
 	echo "run $*"; \
 	start=$$(date +%s%N); \
 	extra=; case " $$* " in *" +random_init "*) extra="$(SIM_RANDOM_INIT)";; esac; \
+	case " $$* " in *" +one_instance "*) extra="$$extra $(SIM_ONE_INSTANCE)";; esac; \
 	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
 	  > $@ 2>&1; \
 	echo $$? > $(TEST_DIR)/$*.rc; \
@@ -98,7 +104,7 @@ else
 # VERILATOR
 # Each top is built once into VERILATOR_DIR and every test of that top runs on its binary. A
 # failed build is written into the log of each of its tests. Verilator's known failures add to
-# the common ones.
+# the common ones. A +one_instance line runs on the two-instance build of its top.
 VERILATOR_DIR ?= build/verilator/sim
 VERILATOR_XFAIL := dv/xfail_verilator.list
 TEST_XFAIL := $(TEST_DIR)/xfail.list
@@ -121,7 +127,7 @@ $(VERILATOR_DIR)/%/build.rc: FORCE
 	  echo 1 > $@; \
 	else \
 	  $(VERILATOR) $(VERILATOR_OPTS) $(if $(COVERAGE),$(VERILATOR_COVERAGE_OPTS)) -j $(VERILATOR_JOBS) \
-	    -CFLAGS $(VERILATOR_CFLAGS) -f $$lists --top-module $* -Mdir $(@D) > $(@D)/build.log 2>&1; \
+	    -CFLAGS $(or $(VERILATOR_CFLAGS_$*),$(VERILATOR_CFLAGS)) -f $$lists --top-module $* -Mdir $(@D) > $(@D)/build.log 2>&1; \
 	  echo $$? > $@; \
 	fi
 

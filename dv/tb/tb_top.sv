@@ -1,11 +1,11 @@
 `timescale 1ns / 1ps
 
-module tb_top;
+module tb_top #(
+    parameter int INSTANCES = 2
+);
   import tb_pkg::*;
   import tb_mem_pkg::*;
   import tb_layer_pkg::*;
-
-  localparam int INSTANCES = 2;
 
   logic clk = 1'b0;
   logic rst_n[INSTANCES];
@@ -245,6 +245,150 @@ module tb_top;
   `include "test_vpu_perf.svh"
   `include "test_data_path.svh"
   `include "test_feed_perf.svh"
+
+  // SECOND INSTANCE
+  // The tests reach the second instance only through this block, so a one-instance build still
+  // elaborates. There every access but the error count stops the test.
+  if (INSTANCES > 1) begin : g_second
+    task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, output logic [1:0] resp);
+      g_inst[1].u_host.reg_write(addr, data, strb, resp);
+    endtask
+
+    task automatic reg_read(logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      g_inst[1].u_host.reg_read(addr, data, resp);
+    endtask
+
+    function automatic int protocol_errors();
+      return g_inst[1].u_host.protocol_errors;
+    endfunction
+
+    function automatic longint last_write_cycle();
+      return g_inst[1].u_host.last_write_cycle;
+    endfunction
+
+    task automatic spad_backdoor_write(int waddr, logic [127:0] data);
+      g_inst[1].u_dut.u_spad.backdoor_write(waddr, data);
+    endtask
+
+    task automatic spad_backdoor_read(int waddr, output logic [127:0] data);
+      g_inst[1].u_dut.u_spad.backdoor_read(waddr, data);
+    endtask
+
+    task automatic spad_backdoor_flip(int waddr, int bit_index);
+      g_inst[1].u_dut.u_spad.backdoor_flip(waddr, bit_index);
+    endtask
+
+    task automatic acc_backdoor_flip(int word_index, int bit_index);
+      g_inst[1].u_dut.u_acc.backdoor_flip(word_index, bit_index);
+    endtask
+
+    function automatic logic [6:0] unit_idle();
+      return {g_inst[1].u_dut.dma_if.idle, g_inst[1].u_dut.ctl_if.seq_idle, g_inst[1].u_dut.ctl_if.monitor_idle,
+              g_inst[1].u_dut.ctl_if.dist_idle, g_inst[1].u_dut.ctl_if.pe_idle, g_inst[1].u_dut.ctl_if.acc_idle,
+              g_inst[1].u_dut.ctl_if.vpu_idle};
+    endfunction
+
+    function automatic logic flush();
+      return g_inst[1].u_dut.ctl_if.flush;
+    endfunction
+
+    task automatic hold_output();
+      force g_inst[1].u_dut.out_if.ready = 1'b0;
+    endtask
+
+    task automatic release_output();
+      release g_inst[1].u_dut.out_if.ready;
+    endtask
+
+    function automatic logic product_valid();
+      return g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_valid;
+    endfunction
+
+    function automatic logic [255:0] product();
+      return g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
+    endfunction
+
+    task automatic force_product();
+      force g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product = forced_product[1];
+    endtask
+
+    task automatic release_product();
+      release g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
+    endtask
+  end else begin : g_second
+    function automatic void missing();
+      $fatal(1, "test %s uses the second instance, which this build leaves out", test_name);
+    endfunction
+
+    task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, output logic [1:0] resp);
+      missing();
+    endtask
+
+    task automatic reg_read(logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      missing();
+    endtask
+
+    function automatic int protocol_errors();
+      return 0;
+    endfunction
+
+    function automatic longint last_write_cycle();
+      missing();
+      return -1;
+    endfunction
+
+    task automatic spad_backdoor_write(int waddr, logic [127:0] data);
+      missing();
+    endtask
+
+    task automatic spad_backdoor_read(int waddr, output logic [127:0] data);
+      missing();
+    endtask
+
+    task automatic spad_backdoor_flip(int waddr, int bit_index);
+      missing();
+    endtask
+
+    task automatic acc_backdoor_flip(int word_index, int bit_index);
+      missing();
+    endtask
+
+    function automatic logic [6:0] unit_idle();
+      missing();
+      return '0;
+    endfunction
+
+    function automatic logic flush();
+      missing();
+      return 1'b0;
+    endfunction
+
+    task automatic hold_output();
+      missing();
+    endtask
+
+    task automatic release_output();
+      missing();
+    endtask
+
+    function automatic logic product_valid();
+      missing();
+      return 1'b0;
+    endfunction
+
+    function automatic logic [255:0] product();
+      missing();
+      return '0;
+    endfunction
+
+    task automatic force_product();
+      missing();
+    endtask
+
+    task automatic release_product();
+      missing();
+    endtask
+  end
 
   // REGISTER AND JOB SERVERS
   for (genvar i = 0; i < INSTANCES; i++) begin : g_server

@@ -20,21 +20,24 @@
 
   // CHECKS
   function automatic void fail(string message);
+    /*verilator no_inline_task*/
     check::fail(message);
   endfunction
 
   function automatic void check_value(string what, longint seen, longint expected);
+    /*verilator no_inline_task*/
     check::equal(what, seen, expected);
   endfunction
 
   function automatic int total_errors();
+    /*verilator no_inline_task*/
     int total = error_count;
 
     for (int i = 0; i < INSTANCES; i++) begin
       port_state st = port(i);
       total += st.protocol_errors;
     end
-    total += g_inst[0].u_host.protocol_errors + g_inst[1].u_host.protocol_errors;
+    total += g_inst[0].u_host.protocol_errors + g_second.protocol_errors();
     total += jnp_sva_pkg::failures;
     return total;
   endfunction
@@ -64,8 +67,8 @@
         if (request.write) g_inst[0].u_host.reg_write(request.addr, request.data, request.strb, resp);
         else g_inst[0].u_host.reg_read(request.addr, read_data, resp);
       end else begin
-        if (request.write) g_inst[1].u_host.reg_write(request.addr, request.data, request.strb, resp);
-        else g_inst[1].u_host.reg_read(request.addr, read_data, resp);
+        if (request.write) g_second.reg_write(request.addr, request.data, request.strb, resp);
+        else g_second.reg_read(request.addr, read_data, resp);
       end
       reg_results[request.tag] = {read_data, resp};
     end
@@ -83,22 +86,27 @@
   endtask
 
   task automatic reg_write(int inst, logic [11:0] addr, logic [31:0] data);
+    /*verilator no_inline_task*/
     host::write(inst, addr, data);
   endtask
 
   task automatic reg_read(int inst, logic [11:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     host::read(inst, addr, data);
   endtask
 
   task automatic reg_expect(int inst, logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = '1);
+    /*verilator no_inline_task*/
     host::expect_value(inst, addr, expected, mask);
   endtask
 
   function automatic longint last_write_cycle(int inst);
-    return inst == 0 ? g_inst[0].u_host.last_write_cycle : g_inst[1].u_host.last_write_cycle;
+    /*verilator no_inline_task*/
+    return inst == 0 ? g_inst[0].u_host.last_write_cycle : g_second.last_write_cycle();
   endfunction
 
   task automatic read_counter64(int inst, logic [11:0] low_addr, output longint unsigned value);
+    /*verilator no_inline_task*/
     logic [31:0] low;
     logic [31:0] high;
 
@@ -152,20 +160,19 @@
       case (request.kind)
         SPAD_WRITE: begin
           if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_write(request.index, data);
-          else g_inst[1].u_dut.u_spad.backdoor_write(request.index, data);
+          else g_second.spad_backdoor_write(request.index, data);
         end
         SPAD_READ: begin
           if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_read(request.index, data);
-          else g_inst[1].u_dut.u_spad.backdoor_read(request.index, data);
+          else g_second.spad_backdoor_read(request.index, data);
         end
         SPAD_FLIP: begin
           if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_flip(request.index, request.bit_index);
-          else g_inst[1].u_dut.u_spad.backdoor_flip(request.index, request.bit_index);
+          else g_second.spad_backdoor_flip(request.index, request.bit_index);
         end
         default: begin
-          // The accumulator leaves its backdoor out of Verilator builds.
-          $fatal(1, "acc_backdoor_flip of bit %0d in word %0d of instance %0d: no accumulator backdoor in Verilator builds",
-                 request.bit_index, request.index, inst);
+          if (inst == 0) g_inst[0].u_dut.u_acc.backdoor_flip(request.index, request.bit_index);
+          else g_second.acc_backdoor_flip(request.index, request.bit_index);
         end
       endcase
       backdoor_result[inst] = data;
@@ -196,22 +203,22 @@
 `else
   task automatic spad_backdoor_write(int inst, int waddr, logic [127:0] data);
     if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_write(waddr, data);
-    else g_inst[1].u_dut.u_spad.backdoor_write(waddr, data);
+    else g_second.spad_backdoor_write(waddr, data);
   endtask
 
   task automatic spad_backdoor_read(int inst, int waddr, output logic [127:0] data);
     if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_read(waddr, data);
-    else g_inst[1].u_dut.u_spad.backdoor_read(waddr, data);
+    else g_second.spad_backdoor_read(waddr, data);
   endtask
 
   task automatic spad_backdoor_flip(int inst, int waddr, int bit_index);
     if (inst == 0) g_inst[0].u_dut.u_spad.backdoor_flip(waddr, bit_index);
-    else g_inst[1].u_dut.u_spad.backdoor_flip(waddr, bit_index);
+    else g_second.spad_backdoor_flip(waddr, bit_index);
   endtask
 
   task automatic acc_backdoor_flip(int inst, int word_index, int bit_index);
     if (inst == 0) g_inst[0].u_dut.u_acc.backdoor_flip(word_index, bit_index);
-    else g_inst[1].u_dut.u_acc.backdoor_flip(word_index, bit_index);
+    else g_second.acc_backdoor_flip(word_index, bit_index);
   endtask
 `endif
 
@@ -247,11 +254,11 @@
   task automatic reset_all();
     fork
       reset_instance(0);
-      reset_instance(1);
+      if (INSTANCES > 1) reset_instance(1);
     join
     fork
       wait_init_done(0);
-      wait_init_done(1);
+      if (INSTANCES > 1) wait_init_done(1);
     join
   endtask
 
@@ -269,23 +276,28 @@
   endfunction
 
   function automatic place_t place_default();
+    /*verilator no_inline_task*/
     return placement::defaults();
   endfunction
 
   function automatic void place_layer(int inst, ref layer_t layer, input place_t place);
+    /*verilator no_inline_task*/
     placement::place_layer(inst, layer, place);
   endfunction
 
   // RING
   function automatic longint unsigned entry_addr(int inst, int entry);
+    /*verilator no_inline_task*/
     return (ring_base[inst] + 256 * longint'(entry)) & ADDR_MASK;
   endfunction
 
   function automatic void put_descriptor(int inst, int entry, desc_t words);
+    /*verilator no_inline_task*/
     memory::init_words(entry_addr(inst, entry), words);
   endfunction
 
   function automatic void put_layer(int inst, int entry, layer_t layer);
+    /*verilator no_inline_task*/
     put_descriptor(inst, entry, layout::desc_pack(layer));
   endfunction
 
@@ -326,6 +338,7 @@
 
 
   function automatic expect_t expect_model();
+    /*verilator no_inline_task*/
     expect_t expected;
 
     expected.code = 0;
@@ -341,6 +354,7 @@
   endfunction
 
   function automatic expect_t expect_error(int code, longint unsigned err_addr, bit check_addr = 1'b1);
+    /*verilator no_inline_task*/
     expect_t expected = expect_model();
 
     expected.code = code;
@@ -350,6 +364,7 @@
   endfunction
 
   task automatic program_ring(int inst);
+    /*verilator no_inline_task*/
     reg_write(inst, REG_RING_BASE_LO, ring_base[inst][31:0]);
     reg_write(inst, REG_RING_BASE_HI, {24'd0, ring_base[inst][39:32]});
     reg_write(inst, REG_RING_SIZE, ring_size[inst]);
@@ -357,6 +372,7 @@
   endtask
 
   task automatic start_job(int inst, int tail);
+    /*verilator no_inline_task*/
     port_state st = port(inst);
     longint err_addr;
     int code;
@@ -466,9 +482,7 @@
       return {g_inst[0].u_dut.dma_if.idle, g_inst[0].u_dut.ctl_if.seq_idle, g_inst[0].u_dut.ctl_if.monitor_idle,
               g_inst[0].u_dut.ctl_if.dist_idle, g_inst[0].u_dut.ctl_if.pe_idle, g_inst[0].u_dut.ctl_if.acc_idle,
               g_inst[0].u_dut.ctl_if.vpu_idle};
-    return {g_inst[1].u_dut.dma_if.idle, g_inst[1].u_dut.ctl_if.seq_idle, g_inst[1].u_dut.ctl_if.monitor_idle,
-            g_inst[1].u_dut.ctl_if.dist_idle, g_inst[1].u_dut.ctl_if.pe_idle, g_inst[1].u_dut.ctl_if.acc_idle,
-            g_inst[1].u_dut.ctl_if.vpu_idle};
+    return g_second.unit_idle();
   endfunction
 
   function automatic void check_units_idle(int inst, logic [6:0] idle, string what);
@@ -534,6 +548,46 @@
                      outcome.end_cycle));
     if (st.outstanding != 0)
       fail($sformatf("instance %0d %s: %0d bursts outstanding after the failure", inst + 1, what, st.outstanding));
+  endtask
+
+  // SKIP AND TILE COUNTERS
+  import "DPI-C" function int jnp_dpi_modes_check(input int inst, input int margin, input int threshold,
+                                                   input longint tiles_a, input longint tiles_w,
+                                                   input longint merged, input longint high_first,
+                                                   input longint skip_act, input longint skip_wgt,
+                                                   input longint zeros_act, input longint zeros_wgt,
+                                                   input longint estimate_a, input longint estimate_w,
+                                                   input longint super_tile);
+  import "DPI-C" function string jnp_dpi_modes_text();
+  import "DPI-C" function int jnp_dpi_modes_may_drop(input int inst);
+
+  // The model runs the monitor's choice over every layer of the job and must reproduce every counter.
+  task automatic check_mode_counters(int inst, string what);
+    longint unsigned skip_act;
+    longint unsigned skip_wgt;
+    logic [31:0] value[10];
+    logic [11:0] addresses[10] = '{REG_TILES_MODE_A, REG_TILES_MODE_W, REG_TILES_MERGED, REG_TILES_HIGH_FIRST,
+                                   REG_MONITOR_ZEROS_ACT, REG_MONITOR_ZEROS_WGT, REG_MONITOR_ESTIMATE_A,
+                                   REG_MONITOR_ESTIMATE_W, REG_MONITOR_SUPER_TILE, REG_GROUPS_DROPPED};
+    logic [31:0] margin;
+    logic [31:0] threshold;
+    int match;
+
+    read_counter64(inst, REG_SKIP_ACT_LO, skip_act);
+    read_counter64(inst, REG_SKIP_WGT_LO, skip_wgt);
+    foreach (addresses[i]) reg_read(inst, addresses[i], value[i]);
+    reg_read(inst, REG_MONITOR_MARGIN, margin);
+    reg_read(inst, REG_MONITOR_THRESHOLD, threshold);
+    if (!jnp_dpi_modes_may_drop(inst))
+      check_value($sformatf("instance %0d %s: GROUPS_DROPPED without speculation", inst + 1, what), value[9], 0);
+    match = jnp_dpi_modes_check(inst, margin[7:0], threshold[15:0], value[0], value[1], value[2], value[3], skip_act,
+                                skip_wgt, value[4], value[5], value[6], value[7], value[8]);
+    if (match < 0) fail($sformatf("instance %0d %s: the model cannot enumerate the mode choices", inst + 1, what));
+    else if (match == 0)
+      fail($sformatf({"instance %0d %s: tiles A %0d W %0d merged %0d high-first %0d, skipped %0d/%0d, monitor zeros ",
+                      "%0d/%0d estimates %0d/%0d super-tile 0x%0h match no choice of the model, nearest %s"},
+                     inst + 1, what, value[0], value[1], value[2], value[3], skip_act, skip_wgt, value[4], value[5],
+                     value[6], value[7], value[8], jnp_dpi_modes_text()));
   endtask
 
   task automatic check_job_end(int inst, expect_t expected, output outcome_t outcome, input string what);
@@ -650,25 +704,8 @@
 
     // results
     if (outcome.state == STATE_DONE && expected_state == STATE_DONE) begin
-      longint unsigned skipped;
-      longint expected_skipped = jnp_dpi_skip_act(inst);
-
       compare_memory(inst, what);
-      if (!expected.own_counters) begin
-        read_counter64(inst, REG_SKIP_ACT_LO, skipped);
-        if (expected_skipped >= 0) check_value($sformatf("instance %0d %s: SKIP_ACT", inst + 1, what), skipped,
-                                               expected_skipped);
-        read_counter64(inst, REG_SKIP_WGT_LO, skipped);
-        check_value($sformatf("instance %0d %s: SKIP_WGT without mode W tiles", inst + 1, what), skipped, 0);
-        reg_expect(inst, REG_TILES_MODE_W, 0);
-        reg_expect(inst, REG_TILES_HIGH_FIRST, 0);
-        reg_expect(inst, REG_GROUPS_DROPPED, 0);
-        begin
-          logic [31:0] mode_a;
-          reg_read(inst, REG_TILES_MODE_A, mode_a);
-          reg_expect(inst, REG_TILES_MERGED, mode_a);
-        end
-      end
+      if (!expected.own_counters) check_mode_counters(inst, what);
     end else begin
       resync_memory(inst);
     end
@@ -686,6 +723,7 @@
   outcome_t      wait_results[int];
 
   task automatic wait_job(int inst, expect_t expected, output outcome_t outcome, input string what);
+    /*verilator no_inline_task*/
     int tag = next_tag++;
 
     wait_names[tag] = what;
@@ -710,12 +748,14 @@
   endtask
 
   task automatic run_job(int inst, int tail, expect_t expected, output outcome_t outcome, input string what);
+    /*verilator no_inline_task*/
     start_job(inst, tail);
     wait_job(inst, expected, outcome, what);
   endtask
 
   // Runs one layer as a job of one entry at the ring head.
   task automatic run_layer(int inst, layer_t layer, string what, output outcome_t outcome);
+    /*verilator no_inline_task*/
     int entry = ring_head[inst];
 
     layer.last = 1'b1;
@@ -724,6 +764,7 @@
   endtask
 
   function automatic string layer_text(layer_t layer);
+    /*verilator no_inline_task*/
     return $sformatf({"type %0d a%0d w%0d o%0d %0dx%0dx%0d to %0d k%0dx%0d s%0d pad %0d/%0d/%0d/%0d out %0dx%0d",
                       " relu %0d table %0d bias %0d pool %0d/%0d/%0d"},
                      layer.layer_type, prec_bits(layer.act_prec), prec_bits(layer.wgt_prec),
@@ -735,6 +776,7 @@
 
   // Places and runs a single-layer job, then reports the layer on a mismatch.
   task automatic run_placed_layer(int inst, layer_t layer, place_t place, string what);
+    /*verilator no_inline_task*/
     outcome_t outcome;
     int errors_before = total_errors();
 
@@ -777,6 +819,8 @@
       "top_err_acc_ded": test_err_acc_ded();
       "top_ecc_correct": test_ecc_correct();
       "top_perf_conv": test_perf_conv();
+      "top_perf_conv_half_zero": test_perf_conv_half_zero();
+      "top_perf_conv_mode_w": test_perf_conv_mode_w();
       "top_perf_dma_read": test_perf_dma_read();
       "top_err_residue": test_err_residue();
       "top_err_watchdog_acc": test_err_watchdog_acc();

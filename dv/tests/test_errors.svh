@@ -417,10 +417,38 @@
   // DOUBLE-BIT ERRORS IN THE ACCUMULATORS
   localparam int ACC_WORDS = 8 * 2048;
 
+  // The post-processor keeps up with the accumulator unit, so merged-order tiles take the bypass and never wait
+  // in the accumulator SRAM. To put them there, the testbench forces the ready of the output beats low on every
+  // other cycle of a window, as a post-processor at half rate would. A ready held low throughout only stalls the
+  // bypass, and no tile enters the SRAM.
+  bit acc_hold[2];
+  bit acc_held[2];
+
+  always @(negedge clk) begin
+    if (acc_hold[0] && !acc_held[0]) force g_inst[0].u_dut.out_if.ready = 1'b0;
+    else if (acc_held[0]) release g_inst[0].u_dut.out_if.ready;
+    acc_held[0] = acc_hold[0] && !acc_held[0];
+    if (acc_hold[1] && !acc_held[1]) g_second.hold_output();
+    else if (acc_held[1]) g_second.release_output();
+    acc_held[1] = acc_hold[1] && !acc_held[1];
+  end
+
+  task automatic hold_acc_output(int inst);
+    acc_hold[inst] = 1'b1;
+  endtask
+
+  task automatic release_acc_output(int inst);
+    acc_hold[inst] = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
   // Flips a different bit of every accumulator word on each cycle of a window, so a word that lives two cycles
-  // or more between its write and its read carries at least a double-bit error. A 1x1 layer with INT16 outputs
-  // drains tiles faster than they can be post-processed, so finished tiles wait in the accumulator SRAM.
+  // or more between its write and its read carries at least a double-bit error. The window falls inside a hold
+  // of the output beats, and the hold ends early when the error is found.
   task automatic test_err_acc_ded();
+    localparam int HOLD_START = 200;
+    localparam int FLIP_START = 100;
+    localparam int FLIP_STEPS = 300;
     layer_t layer = layout::conv_layer(32, 32, 16, 32, 1, 1, 0);
     expect_t expected = expect_error(ERR_ACC_DED, 0, 1'b0);
     outcome_t outcome;
@@ -430,14 +458,33 @@
     run_layer(0, layer, "load before accumulator double-bit errors", outcome);
     for (int slot = 0; slot < 3; slot++) layer.xfer[slot] = '0;
     layer.last = 1'b1;
+
+    // the hold alone leaves the results intact
+    put_layer(0, ring_head[0], layer);
+    start_job(0, (ring_head[0] + 1) % ring_size[0]);
+    fork
+      begin
+        repeat (HOLD_START) @(posedge clk);
+        hold_acc_output(0);
+        repeat (FLIP_START + FLIP_STEPS) @(posedge clk);
+        release_acc_output(0);
+      end
+      wait_job(0, expect_model(), outcome, "accumulator output held");
+    join
+
+    // flips while the output is held
     put_layer(0, ring_head[0], layer);
     expected.detect_cycle = DETECT_FAULT;
     start_job(0, (ring_head[0] + 1) % ring_size[0]);
-    repeat (600) @(posedge clk);
-    for (int step = 0; step < 300 && irq_rise_cycle[0] <= doorbell_cycle[0]; step++) begin
+    repeat (HOLD_START) @(posedge clk);
+    if (irq_rise_cycle[0] > doorbell_cycle[0]) fail("the job ended before the accumulator output was held");
+    hold_acc_output(0);
+    repeat (FLIP_START) @(posedge clk);
+    for (int step = 0; step < FLIP_STEPS && fault[0] !== 1'b1 && irq_rise_cycle[0] <= doorbell_cycle[0]; step++) begin
       for (int word = 0; word < ACC_WORDS; word++) acc_backdoor_flip(0, word, step % 39);
       @(posedge clk);
     end
+    release_acc_output(0);
     wait_job(0, expected, outcome, "accumulator double-bit errors");
     if (outcome.err_addr >= ACC_WORDS) fail($sformatf("ACC_DED address %0d outside the accumulators", outcome.err_addr));
     reg_expect(0, REG_FAULT_STATUS, FAULT_ACC_DED, FAULT_ACC_DED);

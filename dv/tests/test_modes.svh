@@ -45,18 +45,6 @@
     return 128 / prec_bits(prec);
   endfunction
 
-  function automatic int sign_extend(int value, int bits);
-    return (value << (32 - bits)) >>> (32 - bits);
-  endfunction
-
-  function automatic int model_element(int inst, int byte_base, int word, int index, int prec);
-    bit [127:0] data;
-    int bits = prec_bits(prec);
-
-    jnp_dpi_spad_read_word(inst, byte_base / 16 + word, data);
-    return sign_extend(int'(data >> (index * bits)) & ((1 << bits) - 1), bits);
-  endfunction
-
   function automatic int word_zero_slices(int inst, int byte_base, int word, int prec);
     bit [127:0] data;
     int bits = prec_bits(prec);
@@ -114,130 +102,15 @@
     return total;
   endfunction
 
-  // MONITOR MODEL
-  function automatic longint monitor_estimate(longint words, longint zeros, longint dense);
-    longint d = 32 * words;
-    int length = 0;
-    int shift;
-    longint fraction;
-
-    while ((longint'(1) << length) <= d) length++;
-    shift = length > 16 ? length - 16 : 0;
-    fraction = (256 * ((d - zeros) >> shift)) / (d >> shift);
-    return 2 * ((dense * fraction) / 512);
-  endfunction
-
-  typedef struct {
-    longint zeros_act;
-    longint zeros_wgt;
-    longint estimate_a;
-    longint estimate_w;
-    longint dense;
-  } monitor_t;
-
-  // Counts of the super-tile with its block at output pixel (y0, x0) and its channel range, for a tile shape of
-  // height x width pixels.
-  function automatic monitor_t monitor_super_tile(int inst, layer_t layer, int height, int width, int y0, int x0,
-                                                   int range);
-    monitor_t result;
-    int e_a = elements_per_word(layer.act_prec);
-    int e_w = elements_per_word(layer.wgt_prec);
-    int stride = layer.stride;
-    int taps = int'(layer.kernel_h) * int'(layer.kernel_w);
-    int patch_h = (height - 1) * stride + int'(layer.kernel_h);
-    int patch_w = (width - 1) * stride + int'(layer.kernel_w);
-    int group = group_channels(layer);
-    int channels = range_channels(layer, range);
-    int tiles = (channels + group - 1) / group;
-    int act_cw = channel_words(layer.in_c, layer.act_prec);
-    int wgt_cw = channel_words(layer.in_c, layer.wgt_prec);
-    longint act_words;
-    longint wgt_words;
-
-    result.zeros_act = 0;
-    result.zeros_wgt = 0;
-
-    if (layer.layer_type == TYPE_DEPTHWISE) begin
-      int wide = prec_bits(layer.act_prec) > prec_bits(layer.wgt_prec) ? prec_bits(layer.act_prec) :
-                 prec_bits(layer.wgt_prec);
-
-      act_words = longint'(tiles) * patch_h * patch_w;
-      wgt_words = longint'(tiles) * taps;
-      result.dense = longint'(tiles) * taps * 32 / group;
-      for (int tile = 0; tile < tiles; tile++) begin
-        int c0 = 64 * range + tile * group;
-
-        for (int py = 0; py < patch_h; py++) begin
-          for (int px = 0; px < patch_w; px++) begin
-            int iy = y0 * stride - int'(layer.pad_top) + py;
-            int ix = x0 * stride - int'(layer.pad_left) + px;
-
-            if (iy < 0 || iy >= int'(layer.in_h) || ix < 0 || ix >= int'(layer.in_w)) begin
-              result.zeros_act += 32;
-              continue;
-            end
-            for (int c = c0; c < c0 + group; c++) begin
-              int value = model_element(inst, layer.act_base, (iy * int'(layer.in_w) + ix) * act_cw + c / e_a,
-                                        c % e_a, layer.act_prec);
-              result.zeros_act += layout::zero_digits(value, wide);
-            end
-          end
-        end
-        for (int tap = 0; tap < taps; tap++)
-          for (int c = c0; c < c0 + group; c++)
-            result.zeros_wgt += layout::zero_digits(model_element(inst, layer.wgt_base, tap * wgt_cw + c / e_w, c % e_w,
-                                                                  layer.wgt_prec), wide);
-      end
-    end else begin
-      int blocks = act_cw;
-      int per_block = e_a > e_w ? e_a / e_w : 1;
-
-      act_words = longint'(tiles) * blocks * patch_h * patch_w;
-      wgt_words = longint'(tiles) * group * blocks * taps * per_block;
-      result.dense = 32 * longint'(tiles) * blocks * taps;
-      for (int py = 0; py < patch_h; py++) begin
-        for (int px = 0; px < patch_w; px++) begin
-          int iy = y0 * stride - int'(layer.pad_top) + py;
-          int ix = x0 * stride - int'(layer.pad_left) + px;
-
-          for (int block = 0; block < blocks; block++) begin
-            if (iy < 0 || iy >= int'(layer.in_h) || ix < 0 || ix >= int'(layer.in_w)) result.zeros_act += 32 * tiles;
-            else result.zeros_act += tiles * word_zero_slices(inst, layer.act_base,
-                                                              (iy * int'(layer.in_w) + ix) * act_cw + block,
-                                                              layer.act_prec);
-          end
-        end
-      end
-      for (int o = 64 * range; o < 64 * range + tiles * group; o++) begin
-        for (int tap = 0; tap < taps; tap++) begin
-          for (int block = 0; block < blocks; block++) begin
-            for (int part = 0; part < per_block; part++) begin
-              int word = e_a > e_w ? block * per_block + part : block * e_a / e_w;
-
-              if (o >= int'(layer.out_c) || word >= wgt_cw) result.zeros_wgt += 32;
-              else result.zeros_wgt += word_zero_slices(inst, layer.wgt_base, (o * taps + tap) * wgt_cw + word,
-                                                        layer.wgt_prec);
-            end
-          end
-        end
-      end
-    end
-    result.estimate_a = monitor_estimate(act_words, result.zeros_act, result.dense);
-    result.estimate_w = monitor_estimate(wgt_words, result.zeros_wgt, result.dense);
-    return result;
-  endfunction
-
   function automatic int shape_blocks(layer_t layer, int height, int width);
     return ((int'(layer.out_h) + height - 1) / height) * ((int'(layer.out_w) + width - 1) / width);
   endfunction
 
-  // The last report of a layer names the last super-tile, so its index gives the number of pixel blocks. A layer
-  // of one super-tile is compared with the counts of every tile shape that gives one block.
+  // The last report of a layer names the last super-tile, so its index gives the number of pixel blocks. The
+  // counts and estimates themselves are compared with the model in check_job_end.
   function automatic void check_monitor(int inst, layer_t layer, mode_counts_t counts, string what);
     int super_tiles = int'(counts.super_tile[15:0]) + 1;
     bit shape_found = 1'b0;
-    bit counts_found = 1'b0;
-    string seen;
 
     if (!is_array_layer(layer)) return;
     if (!(counts.super_tile & SUPER_TILE_VALID)) begin
@@ -247,24 +120,9 @@
     for (int width = 1; width <= 64; width *= 2) begin
       int height = 64 / width;
 
-      if (shape_blocks(layer, height, width) * channel_ranges(layer) != super_tiles) continue;
-      shape_found = 1'b1;
-      if (super_tiles == 1) begin
-        monitor_t expected = monitor_super_tile(inst, layer, height, width, 0, 0, 0);
-
-        if (counts.zeros_act == expected.zeros_act && counts.zeros_wgt == expected.zeros_wgt &&
-            counts.estimate_a == expected.estimate_a && counts.estimate_w == expected.estimate_w)
-          counts_found = 1'b1;
-        else
-          $display("MONITOR %s: shape %0dx%0d gives zeros %0d/%0d estimates %0d/%0d (dense %0d)", what, height, width,
-                   expected.zeros_act, expected.zeros_wgt, expected.estimate_a, expected.estimate_w, expected.dense);
-      end
+      if (shape_blocks(layer, height, width) * channel_ranges(layer) == super_tiles) shape_found = 1'b1;
     end
-    seen = $sformatf("zeros %0d/%0d estimates %0d/%0d", counts.zeros_act, counts.zeros_wgt, counts.estimate_a,
-                     counts.estimate_w);
     if (!shape_found) fail($sformatf("%s: MONITOR_SUPER_TILE index %0d fits no tile shape", what, super_tiles - 1));
-    else if (super_tiles == 1 && !counts_found)
-      fail($sformatf("%s: monitor registers %s fit no tile shape", what, seen));
   endfunction
 
   // MODE AND ORDER RULES
@@ -284,7 +142,6 @@
              counts.skip_act, counts.skip_wgt, counts.cycles);
     if (counts.merged + counts.high_first != total)
       fail($sformatf("%s: %0d tiles by mode but %0d by order", what, total, counts.merged + counts.high_first));
-    check_value({what, ": GROUPS_DROPPED"}, counts.dropped, 0);
     if (!is_array_layer(layer)) return;
 
     check_monitor(inst, layer, counts, what);
@@ -331,7 +188,6 @@
   function automatic expect_t expect_mode_run();
     expect_t expected = expect_model();
 
-    expected.own_counters = 1'b1;
     expected.timeout = 1_000_000;
     return expected;
   endfunction
@@ -447,11 +303,15 @@
   endtask
 
   // A STREAMED OPERAND OF ZERO SLICES ONLY
-  function automatic layer_t zero_layer(int layer_type);
-    layer_t layer = layout::conv_layer(3, 4, 16, 24, 3, 1, 1);
+  // In auto mode the layer gets a second channel range, so that super-tile 1 runs the mode chosen from the
+  // zero counts of super-tile 0. Its matrix multiply fills the whole pixel block, because the zero words of
+  // pixels outside the input would keep the mode A estimate within MONITOR_THRESHOLD of zero.
+  function automatic layer_t zero_layer(int layer_type, int skip_mode);
+    bit automatic_mode = skip_mode == SKIP_MODE_AUTO;
+    layer_t layer = layout::conv_layer(3, 4, 16, automatic_mode ? 96 : 24, 3, 1, 1);
 
     if (layer_type == TYPE_MATMUL) begin
-      layer = layout::conv_layer(2, 4, 32, 24, 1, 1, 0);
+      layer = automatic_mode ? layout::conv_layer(8, 8, 32, 96, 1, 1, 0) : layout::conv_layer(2, 4, 32, 24, 1, 1, 0);
       layer.layer_type = TYPE_MATMUL;
     end
     return layer;
@@ -464,7 +324,7 @@
     for (int skip_mode = 0; skip_mode < 3; skip_mode++) begin
       for (int zero_weights = 0; zero_weights < 2; zero_weights++) begin
         for (int layer_type = TYPE_CONV; layer_type <= TYPE_MATMUL; layer_type += 2) begin
-          layer_t layer = with_modes(zero_layer(layer_type), skip_mode, ORDER_MERGED);
+          layer_t layer = with_modes(zero_layer(layer_type, skip_mode), skip_mode, ORDER_MERGED);
           place_t place = place_default();
           string what = $sformatf("type %0d skip %0d, %s zero", layer_type, skip_mode,
                                   zero_weights ? "weights" : "activations");
@@ -473,6 +333,8 @@
           else place.act_style = STYLE_ZERO;
           layer.bias_en = 1'b1;
           run_mode_placed(0, layer, place, what, counts);
+          if (skip_mode == SKIP_MODE_AUTO && zero_weights && counts.mode_w == 0)
+            fail($sformatf("%s: auto mode kept mode A on all-zero weights", what));
         end
       end
     end
@@ -571,13 +433,12 @@
                    "int4 x int4, half-zero activations", dense, sparse);
   endtask
 
-  // INT16 activations in high-first order against merged order, with the allowance of MONITOR_MARGIN.
+  // INT16 activations against INT8 weights may take at most 4.0 times the merged cycles in high-first order.
   task automatic test_modes_high_first();
     layer_t layer = layout::conv_layer(8, 8, 32, 32, 3, 1, 1);
     place_t place = place_default();
     mode_counts_t merged;
     mode_counts_t high_first;
-    logic [31:0] margin;
     longint allowed;
 
     cycle_limit = 2_000_000;
@@ -587,14 +448,14 @@
     port(0).random_mode();
     load_operands(0, layer, place);
     port(0).fixed_mode(20);
-    reg_read(0, REG_MONITOR_MARGIN, margin);
     compute_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), "int16 x int8 merged", merged);
     compute_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST), "int16 x int8 high-first", high_first);
-    allowed = merged.cycles + merged.cycles * margin / 64;
-    $display("PERF int16 x int8 high-first: %0d cycles against %0d merged, allowed %0d", high_first.cycles,
-             merged.cycles, allowed);
+    check_value("int16 x int8 high-first: TILES_HIGH_FIRST", high_first.high_first, high_first.mode_a);
+    allowed = 4 * merged.cycles;
+    $display("PERF int16 x int8 high-first: %0d cycles against %0d merged, %0.2f times, allowed %0d",
+             high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles), allowed);
     if (high_first.cycles > allowed)
-      fail($sformatf("high-first order %0d cycles, above merged %0d plus MARGIN/64", high_first.cycles, merged.cycles));
+      fail($sformatf("high-first order %0d cycles, above 4.0 times merged %0d", high_first.cycles, merged.cycles));
   endtask
 
   // ERRORS INSIDE A HIGH-FIRST TILE

@@ -40,30 +40,58 @@
     $display("PERF %s: JOB_CYCLES %0d, SKIP_ACT %0d", what, cycles, skipped);
   endtask
 
-  // MAC UTILIZATION OF THE 3x3 CONVOLUTION, DENSE AND WITH HALF-ZERO ACTIVATIONS
-  task automatic test_perf_conv();
+  // 3x3 CONVOLUTION
+  // The dense, half-zero and mode W runs are separate tests, so they run in parallel.
+  function automatic layer_t perf_conv_layer();
     layer_t layer = layout::conv_layer(56, 56, 64, 64, 3, 1, 1);
-    longint unsigned dense_cycles;
-    longint unsigned sparse_cycles;
 
-    cycle_limit = 3_000_000;
     layer.act_base = 19'h00000;
     layer.wgt_base = 19'h31000;
     layer.quant_base = 19'h3A000;
     layer.out_base = 19'h3B000;
+    return layer;
+  endfunction
+
+  task automatic test_perf_conv();
+    layer_t layer = perf_conv_layer();
+    longint unsigned dense_cycles;
+
+    cycle_limit = 3_000_000;
     port(0).random_mode();
     perf_load(layer, STYLE_DENSE, 1'b1);
     port(0).fixed_mode(20);
     perf_compute(layer, "dense conv compute", dense_cycles);
     report_perf("conv3x3_56x56x64_mac_utilization", 100.0 * real'(PERF_MACS) / (512.0 * real'(dense_cycles)), 85.0,
                 1'b1, "%");
+  endtask
 
+  task automatic test_perf_conv_half_zero();
+    layer_t layer = perf_conv_layer();
+    longint unsigned sparse_cycles;
+
+    cycle_limit = 3_000_000;
     port(0).random_mode();
-    perf_load(layer, STYLE_HALF_ZERO, 1'b0);
+    perf_load(layer, STYLE_HALF_ZERO, 1'b1);
     port(0).fixed_mode(20);
     perf_compute(layer, "half-zero conv compute", sparse_cycles);
-    report_perf("conv3x3_half_zero_cycles_vs_dense", 100.0 * real'(sparse_cycles) / real'(dense_cycles), 65.0, 1'b0,
-                "%");
+    // dense cycles taken as the MAC-bound minimum PERF_MACS / 512, which never exceeds a measured dense run
+    report_perf("conv3x3_half_zero_cycles_vs_dense", 100.0 * 512.0 * real'(sparse_cycles) / real'(PERF_MACS), 65.0,
+                1'b0, "%");
+  endtask
+
+  task automatic test_perf_conv_mode_w();
+    layer_t layer = perf_conv_layer();
+    longint unsigned mode_w_cycles;
+
+    // dense layer in forced mode W, reported without a target
+    cycle_limit = 3_000_000;
+    port(0).random_mode();
+    perf_load(layer, STYLE_DENSE, 1'b1);
+    port(0).fixed_mode(20);
+    layer.skip_mode = SKIP_MODE_W;
+    perf_compute(layer, "dense conv compute in mode W", mode_w_cycles);
+    $display("PERF conv3x3_56x56x64_mode_w_mac_utilization: %0.3f%%",
+             100.0 * real'(PERF_MACS) / (512.0 * real'(mode_w_cycles)));
   endtask
 
   // DMA READ BANDWIDTH

@@ -17,12 +17,12 @@
         release g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
         done = 1'b1;
       end
-      if (inst == 1 && g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_valid === 1'b1) begin
-        forced_product[1] = g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
+      if (inst == 1 && g_second.product_valid() === 1'b1) begin
+        forced_product[1] = g_second.product();
         forced_product[1][7:0] = forced_product[1][7:0] + 8'd1;
-        force g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product = forced_product[1];
+        g_second.force_product();
         #1.0;
-        release g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
+        g_second.release_product();
         done = 1'b1;
       end
     end
@@ -98,7 +98,7 @@
 
   // WATCHDOG EXPIRY FOLLOWED BY AN ACCUMULATOR DOUBLE-BIT ERROR
   function automatic bit drain_started(int inst);
-    return inst == 0 ? g_inst[0].u_dut.ctl_if.flush === 1'b1 : g_inst[1].u_dut.ctl_if.flush === 1'b1;
+    return inst == 0 ? g_inst[0].u_dut.ctl_if.flush === 1'b1 : g_second.flush() === 1'b1;
   endfunction
 
   // Flips a different bit of every accumulator word on each cycle from the given cycle on, until the job ends.
@@ -112,8 +112,10 @@
 
   // For each limit the first job measures when the compute units start to drain after the expiry. The later jobs
   // start flipping accumulator bits a little earlier each time, until a double-bit error is seen after the expiry
-  // or, once the flips start too early, before it. The limits fall where finished tiles wait in the SRAM.
+  // or, once the flips start too early, before it. The output beats are held from HOLD_LEAD cycles before the
+  // flips until the flips end, so finished tiles wait in the SRAM.
   task automatic test_err_watchdog_acc();
+    localparam int HOLD_LEAD = 200;
     layer_t layer = layout::conv_layer(32, 32, 16, 32, 1, 1, 0);
     expect_t expected;
     outcome_t outcome;
@@ -146,7 +148,10 @@
               while (!drain_started(0) && irq_rise_cycle[0] <= doorbell_cycle[0]) @(posedge clk);
               drain_offset = cycle - doorbell_cycle[0];
             end else begin
+              while (cycle < doorbell_cycle[0] + drain_offset - lead - HOLD_LEAD) @(posedge clk);
+              hold_acc_output(0);
               acc_flip_from(0, doorbell_cycle[0] + drain_offset - lead, 64);
+              release_acc_output(0);
             end
           end
           wait_job(0, expected, outcome, lead < 0 ? $sformatf("watchdog %0d alone", limit) : what);
