@@ -7,6 +7,8 @@ seed=${MUTANT_SEED:-jujube}
 control_count=${CONTROL_COUNT:-15}
 data_count=${DATA_COUNT:-15}
 units=${MUTANT_UNITS:-regs cmd dma spad seq recoder monitor dist pe acc vpu}
+# A draw for new files names them here, and only their lines are candidates.
+files=${MUTANT_FILES:-}
 
 # OPERATORS
 # Pairs of old and new text, tried in this order. The first one found in a line is its fault.
@@ -42,7 +44,8 @@ tests_of() {
   local unit=$1 own='' near='' name list rest
   while read -r name list rest; do
     [[ -z $name || $name == '#'* || $list != dv/unit/* ]] && continue
-    grep -qE "^[[:space:]]*-f[[:space:]]+rtl/$unit/$unit\.f[[:space:]]*$" "$list" || continue
+    grep -qE "^$name[[:space:]]" dv/xfail.list && continue
+    grep -qE "^[[:space:]]*(-f[[:space:]]+rtl/$unit/$unit\.f|rtl/$unit/[^[:space:]]+\.sv)[[:space:]]*$" "$list" || continue
     if [[ $list == "dv/unit/$unit/"* ]]; then
       own+=${own:+,}$name
     else
@@ -59,6 +62,7 @@ candidates() {
   for unit in $units; do
     for file in rtl/"$unit"/*.sv; do
       [ -e "$file" ] || continue
+      [ -z "$files" ] || [[ " $files " == *" $file "* ]] || continue
       OPERATORS=$(printf '%s\t%s\n' "${operators[@]}") CONTROL="$control_words" \
         awk -v unit="$unit" -v file="$file" '
         function trim(text) {
