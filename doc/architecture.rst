@@ -115,14 +115,15 @@ Matrix multiply is a 1x1 convolution. Elementwise add bypasses the array and run
 Rings and queues
 ~~~~~~~~~~~~~~~~
 
-Each PE has a ring of 64 rows in two 1R1W banks (even and odd entries) and a queue of four words. The
-distribution network sends up to two rows a cycle, the same rows to every PE, and only while every ring has
-room, so the slowest PE sets the pace and a fast one runs at most 64 entries ahead. Queue words are filled at
-up to eight a cycle across the array, against a credit count per PE. A PE moves through at most two ring
-rows a cycle, which lets a PE with one slice per element pass zero entries faster than one a cycle. The rows
-of the next tile are sent while the current tile computes, so a tile edge costs no bubble. PEs meet at
-output-group boundaries: a PE that finishes its group swaps to its second accumulator bank and drains the
-first one to the accumulator unit.
+Each PE has a ring of 64 rows in two 1R1W banks (even and odd entries), a head word register and a queue of
+four waiting words. The distribution network sends up to two rows a cycle, the same rows to every PE, and only
+while every ring has room, so the slowest PE sets the pace and a fast one runs at most 64 entries ahead. Queue
+words are filled at up to eight a cycle across the array, against a credit count per PE. A word returns its
+credit from a flop in the cycle after it enters the head register, so the four credits cover only the waiting
+words. A PE moves through at most two ring rows a cycle, which lets a PE with one slice per element pass zero
+entries faster than one a cycle. The rows of the next tile are sent while the current tile computes, so a tile
+edge costs no bubble. PEs meet at output-group boundaries: a PE that finishes its group swaps to its second
+accumulator bank and drains the first one to the accumulator unit.
 
 Feed paths
 ~~~~~~~~~~
@@ -238,32 +239,47 @@ Every stream marks the last word of each super-tile with ``super_end``, which le
 counts in any mode and order without counting tiles.
 
 When the patches of all blocks of a tile fit one half of the patch buffer, the first tile of a mode A
-super-tile in merged order fetches them once, one block after the other, and the other tiles of the
-super-tile send no activation words. The read side issues the held half once per tile and releases it after
-the last. With 8x8 tiles this covers 1x1 convolution and matrix multiply up to 128 input channels at INT8,
-and the 3x3 layer of the budget. The feature is the parameter ``HOLD_PATCH`` of ``jnp_seq`` and
-``jnp_dist``, and it is 0 in ``jnp_top`` because the monitor still counts a patch per array tile and finds
-its super-tile edges by counting tile ends. The figures below were printed by ``make test T="feed_perf
-feed_hold_perf"`` as MAC utilization (24x24 layers, 64 to 64 channels, INT8, dense).
+super-tile in merged order fetches them once, one block after the other, and the other tiles of the super-tile
+send no activation words. The read side issues the held half once per tile and releases it after the last. It
+starts on the first tile while the half still fills, one block behind the write side, so the first tile does
+not wait for the patches of all blocks. With 8x8 tiles this covers 1x1 convolution and matrix multiply up to
+128 input channels at INT8, and the 3x3 layer of the budget. The feature is the parameter ``HOLD_PATCH`` of
+``jnp_seq`` and ``jnp_dist``, and it is 1 in ``jnp_top``. The held patch closes its super-tile on the
+activation port at the end of the first tile, and the monitor counts its words once. The figures below were
+printed by ``make test T="feed_perf feed_hold_perf"`` as MAC utilization (24x24 layers, 64 to 64 channels,
+INT8, dense). The second bench also holds the weights of mode W super-tiles (``HOLD_WEIGHTS``, below).
 
 .. list-table::
    :header-rows: 1
 
    * - Layer
-     - ``HOLD_PATCH`` 0
-     - ``HOLD_PATCH`` 1
+     - Both parameters 0
+     - Both parameters 1
    * - 1x1 convolution
-     - 46.1%
-     - 93.6%
+     - 46.2%
+     - 95.6%
+   * - 1x1 convolution, each choice after the previous report
+     - 43.8%
+     - 91.2%
    * - 3x3 convolution, mode A, merged order
      - 99.6%
-     - 98.9%
+     - 99.7%
    * - 3x3 convolution, high-first order
-     - 90.4%
-     - 90.3%
+     - 90.5%
+     - 90.5%
    * - 3x3 convolution, mode W
      - 47.8%
-     - 47.8%
+     - 100.9%
+
+The mode W row can pass 100% because these weights have zero digits, which mode W skips.
+
+With SKIP_MODE 0 the sequencer waits at every super-tile edge for the monitor's choice, which follows the
+report of the previous super-tile. That report needs the weights of its last tile, so the held patch of
+the next super-tile (256 words at one word a cycle for the 1x1 layer) is fetched only after those weights
+have passed the monitor. Broadcast words therefore wait in a 32-word buffer ahead of the transposer, so
+they pass the monitor while the ring still holds the tile before them. Without the buffer the 1x1 layer
+reached 83.0% when each choice waited for the report. In ``jnp_top`` the 1x1 layer of ``make test
+T=top_perf_feed`` reaches 92.1% and the matrix multiply 92.9%.
 
 Mode W is bound by fetch. For every weight block and tap, a mode W tile reads one weight word for each of
 its 64 PEs and one activation word for each of its ``E_a`` pixels. At INT8 that is 64 weight words and up
@@ -281,30 +297,43 @@ targets, each weight word must be fetched less than once per array tile:
 * The four tiles of a super-tile use the same weights, 2,304 words for the 3x3 layer with 64 input
   channels. That is more than the whole patch buffer (1,024 words), which is otherwise idle in mode W.
 
-Reuse therefore needs a weight buffer, for example the patch buffer holding the first 16 groups of a
-super-tile for its later tiles with the rest split over both ports, or PEs that keep two pixel tiles open
-(one per accumulator bank) so that every queue word serves both. Neither is built. The targets are checked
-by ``make test T=feed_mode_w_perf``, which is a known failure.
+We therefore hold the weights of a mode W super-tile in a weight buffer in the distribution network
+(``jnp_dist_weights``). It has eight banks of 512 rows, one per lane of a queue fill group, and word ``k``
+of a group is placed in bank ``k mod 8``. The first tile of a super-tile in merged order fetches the weight
+words once, and the buffer replays them for every tile of the super-tile, one row of eight PEs a cycle. The
+last tile releases the rows as it reads them, so the weights of the next super-tile are fetched while the
+current one is replayed. The buffer issues only while no mode A word is on its way, and the patch waits for
+the buffer to drain, so every queue keeps tile order. High-first super-tiles still stream their weights.
+
+A layer holds its weights when a super-tile's weight words fit the buffer (``64 * W * K <= 4096``), which
+covers 3x3 layers up to 112 input channels at INT8. The feature is the parameter ``HOLD_WEIGHTS`` of
+``jnp_seq`` and ``jnp_dist``. It is 0 in ``jnp_top``, because the weight counts of the monitor then hold one
+tile of a mode W super-tile, which the reference model does not yet follow, and because the buffer adds
+160 register file macros (about 44,000 um2). The figures below were printed by ``make test
+T="feed_mode_w_perf feed_hold_mode_w_perf"``. The first is a known failure.
 
 .. list-table::
    :header-rows: 1
 
    * - 3x3 convolution, 24x24x64 to 64 INT8
-     - Cycles
-     - Result
+     - ``HOLD_WEIGHTS`` 0
+     - ``HOLD_WEIGHTS`` 1
      - Target
    * - mode A, dense
-     - 41,618
-     - 99.6% of the MAC rate
+     - 41,618 cycles, 99.6% of the MAC rate
+     - 41,614 cycles, 99.7% of the MAC rate
      - none
    * - mode W, dense weights
-     - 86,725
-     - 47.8% of the MAC rate
+     - 86,650 cycles, 47.9% of the MAC rate
+     - 42,789 cycles, 96.9% of the MAC rate
      - at least 85%
    * - mode W, half the weight slices zero
-     - 86,850
-     - 208.7% of mode A dense
+     - 86,870 cycles, 208.7% of mode A dense
+     - 33,602 cycles, 80.7% of mode A dense
      - below 100%
+
+The first tile of a layer still fetches its weights at one word a cycle, about 1,150 cycles above the
+compute time of this layer, which is why dense mode W stays below mode A.
 
 The feed unit bench checks every mode, order and precision pairing against direct convolution, with the
 mode and order drawn per super-tile and flushes in mid-layer (``make test T="feed feed_mode_w
@@ -324,7 +353,37 @@ of the channel satisfies ``P + b + R <= P' + b - R'``. The rule is applied only 
 is positive, the activation is ReLU or none, the window lies inside the tile, and the worst-case accumulator
 magnitude plus ``|b|`` is below 2^31, so neither the accumulator nor the bias add can wrap. Under these
 conditions the stored top-pass partial produces the same output bits as the full sum, so dropping the rest
-of the group is exact.
+of the group is exact. The exact rule, ties included, is in the specification, and the reference model
+counts GROUPS_DROPPED with it (``jnp_spec_groups_dropped``).
+
+The magnitude sums start in the recoder, which adds the magnitudes of every element of a word. The
+distribution network sums the broadcast words of a tile per output on the first pass and sends one sum a
+cycle to the accumulator unit after the tile's last broadcast word. In the accumulator unit
+``jnp_acc_spec`` keeps the sums of up to four tiles in a queue, and a table of 64 channels holds the bias
+and multiplier sign forwarded by the post-processor. The unit takes no drained beat of a tile before all
+of the tile's sums have arrived, in every layer, because the queue is popped once per tile. Each top-pass
+beat then passes a five-stage pipeline:
+
+* the beat is registered with the sums and channels of its 16 lanes;
+* the bias of each lane is read from the table, with whether the channel was forwarded with a positive
+  multiplier;
+* ``R`` is formed by shifts and adds (``8 S``, or ``2048 S + 128 S + 8 S`` for an INT16 streamed operand),
+  next to ``M + |b|`` and ``P + b``, all in 48 bits;
+* every lane is checked against the ReLU rule, and the beat's result is the AND over its valid lanes;
+* the result is combined per PE, and the drop vector and its population count leave with the last beat of
+  the round.
+
+The count goes to GROUPS_DROPPED and the vector to the PE array. The max-pooling rule is not built, because
+it needs the partials of every window of a tile at once. The accumulator unit has the parameter
+``SPEC_BUILT``, which is 0 in ``jnp_top``. The PE array has the same parameter: with it, the array holds the
+lower drain round of a high-first tile until the decision, stops the lower passes of dropped groups, frees
+their queue words and ring rows, and drains them as zeros, which makes the stored top-pass partial the
+committed value with no change to the combine (``pe_spec_*``). Both stay 0 until the post-processor forwards
+the biases of a tile's channels before its top pass ends, and the distribution network holds its magnitude
+sums while the accumulator unit is not ready and saturates them. The bound and the ReLU rule are checked by ``make test T="acc_spec_fixed acc_spec_random"`` against
+a computation in 64-bit integers in the testbench. Synthesized alone (``make synth TOP=jnp_acc_spec``),
+the decision logic has a worst slack of +141 ps at 2,500 ps (read from the synthesis log) with 11,900
+flops, of which the queue of sums and the channel table take about 7,200.
 
 In high-first order a queue word holds the slices of one position for up to 32 entries, one slice per ring
 row, and the PE shifts every product by the word's position instead of by the slice index. The PE keeps the
@@ -346,9 +405,9 @@ super-tile are readable in the MONITOR registers. For the next super-tile it mov
 that saves at least MONITOR_THRESHOLD cycles, and it takes high-first order when speculation is enabled and
 high-first costs at most MONITOR_MARGIN/64 more than merged order. The decision is a short serial datapath
 (two compares, an 8-step multiply by MARGIN and a compare) that runs once per super-tile. The monitor has a
-parameter for each of mode W and high-first order. Both are 0 in ``jnp_top`` until the sequencer and the PE
-array run those tiles, so the monitor still chooses mode A in merged order, and the descriptor's forcing
-fields run as that choice. The accumulator unit already handles mode W tiles.
+parameter for each of mode W and high-first order (``MODE_W_BUILT`` and ``HIGH_FIRST_BUILT``), and both are 1
+in ``jnp_top``. With either at 0 the monitor offers only mode A or only merged order, and the descriptor's
+forcing fields run as that choice.
 
 Residue check
 ~~~~~~~~~~~~~
@@ -416,6 +475,14 @@ written to the SRAM, which keeps tiles in order until the post-processor takes t
 accesses a cycle, about four outputs, against sixteen on the bypass. Output beats carry one pixel and up to
 sixteen consecutive channels, so the post-processor writes HWC words directly.
 
+The intake stores with every tile the number of its channels below OUT_C, so the lane validity of a beat
+needs no layer field and the decision to take a beat stays short. The region record of a tile that goes
+through the SRAM enters its queue one cycle after the tile's first beat, and the pending record counts as
+taken. Synthesized alone by ``make synth TOP=jnp_acc``, with layer fields and drained beats as inputs that
+arrive at 40% of the period, the unit has a worst slack of +2.9 ps at 2,500 ps, where 910 endpoints were
+at up to -186 ps before these two changes. The report step of that target stops on a run without
+violating paths, so the figure is taken from its log.
+
 A mode W tile drains by channel (PE ``p`` holds channel ``c0+p``, lane ``j`` pixel ``j``) but must leave by
 pixel, so it always goes through the SRAM, which serves as the transpose buffer. We use the SRAM rather than a
 separate buffer because a tile of 64 channels by 32 pixels is 64 Kibit, one SRAM region, and the SRAM already
@@ -451,8 +518,11 @@ Post-processor
 --------------
 
 The post-processor has sixteen lanes, one per channel of a beat. A lane adds the bias, multiplies by the
-channel's multiplier in four partial products, rounds the shift, applies ReLU and the activation table and
-saturates to OUT_PREC, over 14 stages. The requantization entries of a window of 64 channels are read ahead
+channel's multiplier in eight partial products of 16 by 8 bits, rounds the shift, applies ReLU and the
+activation table (whose slope multiply has four such products) and saturates to OUT_PREC. No stage holds
+more than one add of about 32 bits. With the register that turns the requantization entries to lane order,
+a beat takes 17 stages. Beats of the accumulator unit enter through a skid buffer, so the lookup of their
+entries starts from flops. The requantization entries of a window of 64 channels are read ahead
 into one of two slots, and a beat waits only when the entries of its window are not loaded yet. Beats are
 taken in any order, so the unit does not depend on the tile shape.
 
@@ -487,8 +557,9 @@ Output writes of an INT8 add have a spare port and make up such a cycle.
 
 An add of two 32x32x64 INT8 tensors runs at 0.99 beats a cycle in ``make test T=top_perf_vpu_add``. With
 INT16 outputs the same add uses all four ports every cycle, and ``make test T=top_perf_vpu_int16`` measures
-0.92 beats a cycle against the 0.95 it asks for. In that test a 1x1 convolution with INT16 outputs holds back
-the accumulator unit on 4.3% of its beats.
+0.93 beats a cycle against the 0.95 it asks for. A write queue of 32 words instead of 16 gave 0.92, so the
+cycles are lost to bank conflicts rather than to buffering. In that test a 1x1 convolution with INT16 outputs
+holds back the accumulator unit on 2.5% of its beats.
 
 Pooling
 ~~~~~~~
@@ -544,8 +615,14 @@ A pooled layer takes one window update a cycle, so the post-processor handles a 
 for a pixel in ``n`` windows. That is 1 for 2x2 windows at stride 2, up to 4 for 2x2 at stride 1 or 3x3
 at stride 2, and up to 9 for 3x3 at stride 1. The stage adds 11 cycles of latency.
 
-Validation still refuses every pooled layer with sub-code POOL (``POOLING_BUILT`` is 0), because the
-top-level pooling tests have not passed yet. The stage itself passes ``make test T=vpu``.
+Mode W tiles leave the accumulator SRAM pixel by pixel in tile order, and the tiles of a block are cut in
+pixel order, so every channel group still sees its pixels block by block and row by row within a block.
+High-first tiles are committed in order as well. Bands therefore arrive in order in every mode.
+
+``make test T="top_pool_int4 top_pool_int8 top_pool_int16 top_pool_types top_layer_pool"`` checks pooled
+layers against the reference model: 2x2 and 3x3 windows at stride 1 and 2, max and average, every output
+precision, padding and odd shapes over several tiles, depthwise and matrix multiply layers, a pooled output
+read by the next layer, and pooled layers in forced mode W and high-first order.
 
 DMA
 ---
@@ -610,10 +687,15 @@ requantization multiply is split into partial products reduced over several stag
 registered before any logic, and the SECDED decode has its own stage. No divide operator is used on signals.
 
 The 16 by 19-bit multiply of descriptor validation is split into two registered partial products, which are
-summed in the next stage. The products whose results feed later ones are issued first, so validation takes
-as many cycles as before. The 64-bit counters of the register file never chain the low add into the high
-word. JOB_CYCLES takes the carry from a flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the
-carry out of the low word in a register that the high word adds a cycle later.
+summed in the next stage. The products whose results feed later ones are issued first, so validation takes as
+many cycles as before. In the PE, the skip map and residue fault of a queue word are decoded as the word is
+written, the scheduler reads the head word from a register, and the two ring rows it may free are tested with
+slice masks that move with the row count. The accumulate stage receives its addend already shifted and a copy
+of the bank select per accumulator byte. The monitor shifts its partial products and divisor by one place a
+step instead of by the step number, and it picks the operand of each estimate a cycle ahead. The 64-bit
+counters of the register file never chain the low add into the high word. JOB_CYCLES takes the carry from a
+flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the carry out of the low word in a register
+that the high word adds a cycle later.
 
 The reset input arrives late in the cycle, so we keep it out of arbitration and accept logic. The scratchpad
 arbiters see only the registered initialization flag, and ``rst_n`` masks the port readies at the output.

@@ -26,8 +26,8 @@ named here passes in ``make test``, and a row says plainly what is not covered y
      - high
      - One layout per tensor; the broadcast operand always passes the transposer and the streamed operand
        goes to the queues as read.
-     - ``top_modes_matmul_w`` (K = 16 and N = 64 in mode W, merged and high-first order, bit-exact). It is a
-       known failure until mode W is built, because the tiles still count in TILES_MODE_A
+     - ``top_modes_matmul_w`` (K = 16 and N = 64 in mode W, merged and high-first order, bit-exact, with the
+       tile counters checked against the reference model)
    * - INT4 x INT4 with 50% zero activation slices ran at the dense cycle count because rings took one row a
        cycle; INT16 activations in high-first order needed 8 queue words a cycle.
      - medium
@@ -35,21 +35,23 @@ named here passes in ``make test``, and a row says plainly what is not covered y
        repacked by slice position, and a monitor that compares estimated cycles.
      - ``pe_rate`` (two rows a cycle into the rings), ``top_modes_int4_sparse`` (INT4 x INT4 with half-zero
        activations below the dense cycle count) and ``top_modes_high_first`` (INT16 x INT8 high-first within
-       MONITOR_MARGIN/64 of merged order), a known failure until high-first order is built. The INT4 layer
-       passes by 3 cycles only (2,705 against 2,708 dense, ``make test T=top_modes_int4_sparse``), so the
+       the 4.0 times merged order that the specification guarantees, 2.23 times measured). The INT4 layer
+       passes by 4 cycles only (2,695 against 2,699 dense, ``make test T=top_modes_int4_sparse``), so the
        skipped slices do not yet shorten it
    * - 1x1 conv with K = 64 at INT8 and depthwise 3x3 sent every output through the single-port
        accumulator SRAM, capping them at 50% and 7% of the MAC rate.
      - high
      - Merged-order tiles bypass the SRAM when no tile waits; the budgets state the MACs per output needed for
        full rate.
-     - ``acc_bypass`` and ``acc_backpressure`` (bypass and SRAM path with the post-processor stalled); the
-       cycle counts of a 1x1 K = 64 layer and of depthwise 3x3 are not yet measured
+     - ``acc_bypass`` and ``acc_backpressure`` (bypass and SRAM path with the post-processor stalled), and
+       ``top_perf_feed`` (1x1 K = 64 at 92.1% and depthwise 3x3 at 16.2% of the MAC rate, the latter bound
+       by its patch fetch)
    * - ReLU speculation with P = -4000, R = 3000 and bias +2000: the group was dropped although the full sum
        gives a positive output, because the accumulator unit had no bias.
      - medium
      - The post-processor forwards each channel's bias and multiplier sign before the top pass ends.
-     - not yet covered: speculation is not built; the case is in the test plan of the verification notes
+     - ``acc_spec_fixed`` (unit, the accumulator unit's decision: no drop, and a drop at the tie with bias
+       +1000); not yet covered at the top level, because speculation is not enabled in ``jnp_top``
    * - A double-bit error in a word no job uses made every job longer than one scrub sweep fail.
      - high
      - The scrubber reports such a word once and writes it back poisoned; poisoned words are not reported
@@ -104,8 +106,8 @@ Second review of the plan
        wraps to a large positive value while the dropped partial gives 0.
      - high
      - The worst-case accumulator magnitude plus ``|bias|`` must be below 2^31 before any drop.
-     - not yet covered: speculation is not built; the rule is in the specification and the case in the test
-       plan of the verification notes
+     - ``acc_spec_fixed`` (unit, no drop with bias -2,147,483,600 and a drop with -2,147,480,000); not yet
+       covered at the top level, because speculation is not enabled in ``jnp_top``
    * - The residue lane used the same popped slice as the multipliers, so a corrupted queue slice or zero
        map bit changed both sides and passed the check.
      - medium

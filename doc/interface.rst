@@ -499,8 +499,7 @@ descriptor's address in ERR_ADDR. Layers of the job that are still running are a
      - POOL
      - POOL_MODE 3, or pooling with POOL_SIZE not 2 or 3, POOL_STRIDE not 1 or 2, or ``OUT_H`` or ``OUT_W``
        below POOL_SIZE, or pooling with ``R * OW * ceil(OUT_C/16)`` above 640, where ``OW`` is the pooled
-       width and ``R`` is 9 for 2x2 and 10 for 3x3 windows at stride 1, 4 for 2x2 and 5 for 3x3 at stride 2;
-       in this release also any POOL_MODE other than 0, because the pooling stage is not built
+       width and ``R`` is 9 for 2x2 and 10 for 3x3 windows at stride 1, 4 for 2x2 and 5 for 3x3 at stride 2
    * - 9
      - OPTION
      - SKIP_MODE 3 or SLICE_ORDER 3
@@ -644,21 +643,104 @@ Every array tile counts once in TILES_MODE_A or TILES_MODE_W and once in TILES_M
 A super-tile of ``C`` channels has ``ceil(C/E_w)`` array tiles of 64 pixels in mode A, and ``64/E_a`` array
 tiles of ``E_a`` pixels and all ``C`` channels in mode W, whether or not their pixels lie inside the output.
 Speculation may drop the low-slice work of an output only when ReLU or max pooling provably makes it
-irrelevant, the channel's multiplier is positive, and the worst-case accumulator magnitude plus the
-magnitude of the channel's bias is below 2^31, so that neither the accumulation nor the bias add can wrap.
-In this release the sparsity monitor selects mode A (activations skipped) and merged order for every tile, and
-the forced values 2 of SKIP_MODE and SLICE_ORDER run as mode A and merged order. TILES_MODE_W,
-TILES_HIGH_FIRST and GROUPS_DROPPED therefore stay 0. The rule by which the monitor will choose once both
-are enabled is given below.
+irrelevant, by the rule given under Speculation below.
+The sparsity monitor chooses the skip mode and the slice order of every super-tile by the rule given
+below, and follows the fields wherever they force a value.
 
 High-first order fetches both operands again for every slice position of the streamed operand, so it can
 be bound by the fetch ports where merged order is not. The block guarantees that a layer of INT16
 activations and INT8 weights takes at most 4.0 times the cycles of the same layer in merged order, in
 either skip mode (the passes of a streamed operand of ``k`` slices cost at most ``k`` times merged order).
 
-The accumulator unit and the PE array already run high-first tiles, and the accumulator unit runs mode W
-tiles. In high-first order the residue check also covers the add that combines the top pass with the lower
+In high-first order the residue check also covers the add that combines the top pass with the lower
 passes, and a mismatch there is reported as RESIDUE with the tile's ERR_ADDR.
+
+Speculation
+~~~~~~~~~~~
+
+Speculation works on high-first tiles. After the top pass the accumulator unit knows a partial sum of every
+output of the tile and a bound on what the lower passes can still add. An output group whose outputs are
+all irrelevant to the result is dropped: its lower passes are not computed, and the top-pass partial
+stands in for the full sum. The outputs stay bit-exact, because a dropped output either gives 0 after ReLU
+whatever its lower passes add, or never decides the maximum of a pooling window.
+
+Speculation is applied to a tile when all of the following hold. In every other tile nothing is dropped.
+
+* The layer is a 2-D convolution or a matrix multiply (depthwise layers always run in merged order).
+* SPEC_EN is 1, TABLE_EN is 0, and RELU_EN is 1 or POOL_MODE is 1 (max).
+* The tile runs in high-first order, so its streamed operand is INT8 or INT16.
+
+The streamed operand ``x`` (the activations in mode A, the weights in mode W) has ``N = B/4`` digits, and
+the top pass takes digit ``N-1`` of every element. The broadcast operand is ``w``. For an output with
+reduction entries ``e`` (tap and input channel):
+
+* ``P = sum over e of d_{N-1}(x_e) * 16^(N-1) * w_e`` is the top-pass partial, with ``d`` the digits of
+  the recoding above.
+* ``S`` is the magnitude sum of the broadcast operand over the output's reduction. In mode A it belongs to
+  the output channel ``o`` and is the sum of ``|W[o][ky][kx][c]|`` over every tap and input channel (for
+  matrix multiply, of ``|B[n][k]|``). In mode W it belongs to the output pixel and is the sum, over every
+  tap whose input position lies inside the input, of the magnitudes of all elements of the ``cw(IN_C)``
+  activation words at that position, padding elements included as stored. Padded positions add 0.
+* ``R = 8 * (16^m - 1) / 15 * S`` bounds the lower passes, with ``m = N - 1`` remaining positions, because
+  every digit lies in [-8, 8]. The full sum lies in ``[P - R, P + R]``.
+* ``M = 2^(B-1) * S`` bounds the magnitude of the full sum, of ``P`` and of every partial sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Streamed operand
+     - Positions ``N``
+     - Remaining ``m``
+     - Bound ``R``
+     - Bound ``M``
+   * - INT8 (INT4, INT8 or INT16 broadcast)
+     - 2
+     - 1
+     - ``8 * S``
+     - ``128 * S``
+   * - INT16 (INT4, INT8 or INT16 broadcast)
+     - 4
+     - 3
+     - ``2184 * S``
+     - ``32768 * S``
+
+An output qualifies when its channel's multiplier ``mult`` is above 0 and ``M + |b| < 2^31``, where ``b`` is
+the channel's bias when BIAS_EN is 1 and 0 otherwise. Then neither the accumulation nor the bias add can
+wrap, ``P`` is exact, and bias, requantization, ReLU and saturation are non-decreasing in the sum. An
+output that does not qualify is never irrelevant, and it never decides another output's drop.
+
+An output is irrelevant when one of the following holds.
+
+* ReLU. RELU_EN is 1, the output qualifies and ``P + b + R <= 0``. The full sum plus ``b`` and the
+  stand-in ``P + b`` are then both at most 0, so both give 0.
+* Max pooling. POOL_MODE is 1, and either the output lies in no pooling window, or every window that holds
+  it lies wholly inside the tile and holds another output ``o'`` of the same channel such that both
+  qualify and ``P' - R' >= P + R``. The bias is the same on both sides and cancels.
+
+Ties are included on purpose, in both rules (``P + b + R = 0``, ``P' - R' = P + R``). The stand-in of a
+dropped output is at most ``P + R``, so it never exceeds the window's maximum. If a dropped output holds
+the maximum, its dominating ``o'`` has ``P' - R' = P + R``, which equals the maximum, so ``o'`` holds it
+too. Should ``o'`` be dropped as well, its output is still exact, by the ReLU rule or because dominating it
+needs ``R' = 0``. The window's maximum is therefore unchanged even when two outputs dominate each other.
+
+The sequencer cuts the output into blocks of 64 pixels, ``2^w`` columns wide and ``64/2^w`` rows high,
+starting at pixel (0, 0). It picks ``w`` once per layer: 3 (8 by 8) unless the output is fewer than 8
+rows high or fewer than 8 columns wide, or the input patch of such a block does not fit half the patch
+buffer. Pixel ``i`` of a block lies at row ``i >> w`` and column ``i mod 2^w`` of the block. A mode A tile
+holds the 64 pixels of its block, and a mode W tile holds ``E_a`` consecutive pixels of it (``i`` from
+``k * E_a`` to ``k * E_a + E_a - 1``). A window that reaches a pixel outside the tile never lets an output
+be dropped, because the rest of the window is computed in another tile.
+
+The decision is made per PE output group. In mode A a group is one pixel of the tile with the ``E_w``
+channels of the tile that lie below OUT_C, and in mode W it is one channel below OUT_C with the pixels of
+the tile that lie inside the output. A group is dropped when it holds at least one output and every output
+it holds is irrelevant. The post-processor then receives the 32-bit top-pass partial ``P`` in place of the
+accumulator of every output of the group, and the output words are the same as without speculation. A
+tile whose groups are all dropped ends after its top pass.
+
+GROUPS_DROPPED counts every dropped group once. With SPEC_EN 0 a high-first tile drops nothing, and SPEC_EN
+also allows the monitor to choose high-first order (see Sparsity monitor). In this release speculation
+is not built, so no group is dropped and GROUPS_DROPPED stays 0.
 
 Sparsity monitor
 ~~~~~~~~~~~~~~~~
@@ -695,14 +777,23 @@ A mode W super-tile therefore counts ``64 * W * K * max(1, E_w/E_a)`` activation
 both operands are sent once per slice position, and only the words of the first pass are counted. ``c``
 below depends only on the layer and the super-tile's channels, so it is the same in every mode and order.
 
-The sequencer and the distribution network can hold a patch (the parameter ``HOLD_PATCH``, which is 0 in
+The sequencer and the distribution network can hold a patch (the parameter ``HOLD_PATCH``, which is 1 in
 this release). A held patch is used by a mode A super-tile in merged order of a layer other than depthwise
 when ``B * P <= 512``, where ``P`` is the patch size in words. With ``R`` rows and ``Q`` columns in the
 patch given above, ``P = R * p`` for STRIDE 1 and ``P = 2 * R * p`` for STRIDE 2, and the pitch ``p`` is
 ``ceil(Q/STRIDE)``, raised for tiles narrower than 8 columns by ``(TW - ceil(Q/STRIDE)) mod 8``. The first
 tile of such a super-tile sends the activation words of all blocks once and the other tiles send none, so
 MONITOR_ZEROS_ACT and the activation counts hold the words of one array tile instead of ``T``. The weight
-counts and ``c`` do not change.
+counts and ``c`` do not change. Every tile of a mode A super-tile streams the same activation words, so
+MONITOR_ESTIMATE_A equals that of a fetched patch when ``T`` is a power of two, and otherwise differs only by
+the truncation of ``q``.
+
+The sequencer and the distribution network can also hold the weights of a mode W super-tile (the
+parameter ``HOLD_WEIGHTS``, which is 0 in this release). Held weights are used by a mode W super-tile in
+merged order of a layer other than depthwise when ``64 * W * K <= 4096``. The first tile of such a
+super-tile sends its weight words once and the other tiles send none, so MONITOR_ZEROS_WGT and the weight
+counts hold the words of one array tile instead of ``64/E_a``. That factor is a power of two, so
+MONITOR_ESTIMATE_W does not change. The activation counts and ``c`` do not change.
 
 For an operand with ``n`` words and ``z`` zero slices, let ``d = 32n`` and ``s = max(0, L - 16)``, where
 ``L`` is the bit length of ``d``. The nonzero fraction is ``q = floor(256 * floor((d - z) / 2^s) /
@@ -741,9 +832,8 @@ When a field is automatic, the choice for super-tile ``t+1`` is offered about 15
 ``t`` is reported, and the sequencer waits for it at the super-tile edge. Otherwise it is offered when the
 sequencer ends super-tile ``t``. MARGIN and THRESHOLD are read when the decision is made.
 
-In this release the monitor is built with mode W and high-first order disabled, so every super-tile runs in
-mode A and merged order whatever the fields, as stated above. The rule is checked by the monitor unit
-tests (``make test T="monitor_choice monitor_auto monitor_flush"``).
+The rule is checked by the monitor unit tests (``make test T="monitor_choice monitor_auto monitor_flush"``)
+and, from the counters of every job, by the top-level tests.
 
 Errors and recovery
 -------------------

@@ -18,6 +18,12 @@ It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID rang
 AW, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
 arrives after the instance's job was reported failed. A cycle watchdog ends every test.
 
+A test that drives only the first instance carries ``+one_instance`` in ``dv/tests.list`` and is built
+with ``INSTANCES`` set to 1, which takes about a third of the CPU time. In such a build every access to the
+second instance stops the test. The half-zero test compares its cycles with the MAC-bound minimum of the
+dense layer (``PERF_MACS`` / 512) rather than with a dense run of its own, which is a stricter check.
+``make test`` starts the longest tests first (``FIRST_TESTS`` in the Makefile).
+
 The reference model (``dv/model``, C99 through DPI-C) keeps its own memory and scratchpad images and
 computes each job from its descriptors: validation, transfers, the four layer types, every precision
 pairing and every post-processing step, pooling included. ``dv/python/check_model.py`` compares its int32
@@ -25,11 +31,9 @@ accumulators with NumPy, and with onnxruntime's ConvInteger and MatMulInteger wh
 It also compares the model's output words with a NumPy implementation of the post-processing, whose pooling
 works on sliding-window views rather than loops. It runs first in ``make test`` (``make model-check``).
 
-Pooling is not built in this release, so the model's validation refuses pooled layers as the design does
-(``JNP_POOLING_BUILT`` in ``jnp_model.c``, ``POOLING_BUILT`` in ``tb_layer_pkg.sv``). Both constants go to 1
-in the same change that turns pooling on in the design's validation. The pooling tests and
-``check_model.py`` switch the refusal off in the model at run time, so they check pooled layers against the
-specification either way.
+The model's validation accepts pooled layers as the design does (``JNP_POOLING_BUILT`` in ``jnp_model.c``
+and ``POOLING_BUILT`` in ``tb_layer_pkg.sv`` are 1, like ``POOLING_BUILT`` in ``jnp_cmd_check.sv``).
+``check_model.py`` also runs the validation cases with the refusal switched on at run time.
 
 Tests and results
 -----------------
@@ -67,10 +71,11 @@ tests.
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
        residue and ECC errors, requantization corners, elementwise add
    * - pooling
-     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``
+     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``
      - max and average pooling, 2x2 and 3x3, stride 1 and 2, at each output precision on a 23x19 output of 37
-       channels with padding, pooled depthwise and matrix multiply layers, average windows that tie, and a
-       pooled output read by the next layer of the job, on both instances
+       channels with padding, pooled depthwise and matrix multiply layers, average windows that tie, pooled
+       layers in forced mode W and high-first order, and a pooled output read by the next layer of the job, on
+       both instances
    * - random ring
      - ``top_random_ring_s1`` to ``_s3``
      - jobs of one to four random layers on both instances at once, with random memory latency, reordering
@@ -79,7 +84,9 @@ tests.
      - ``top_err_residue``, ``top_err_watchdog_acc``, ``top_err_later``
      - a residue mismatch from a product forced wrong for one cycle in PE 0, on one instance while the other
        runs, a watchdog expiry followed one cycle later by an accumulator double-bit error, and two scrubber
-       findings in one job (ERR_CODE.LATER of 1)
+       findings in one job (ERR_CODE.LATER of 1). The accumulator error tests force the ready of the output
+       beats low on every other cycle of a window, so tiles wait in the accumulator SRAM while its bits are
+       flipped.
    * - skip mode, slice order, monitor
      - ``top_modes_*``
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
@@ -105,7 +112,7 @@ tests.
      - ``make test T=top_perf_conv``
    * - same layer with half the activation slices zero, at most 65% of the dense cycles
      - 53.7%
-     - ``make test T=top_perf_conv``
+     - ``make test T=top_perf_conv_half_zero``
    * - DMA read from a 300-cycle memory, at least 10 GB/s
      - 12.5 GB/s (top level), 12.3 GB/s (unit)
      - ``make test T=top_perf_dma_read``, ``make test T=dma_bandwidth``
@@ -123,7 +130,7 @@ accepts:
 - the four layer types, kernels of 1 to 7 on each axis, stride 1 or 2 and any padding below the kernel size,
 - inputs of up to 24x24 pixels (or rows of up to 120 pixels) with 1 to 80 channels, in all 27 precision
   pairings,
-- bias, ReLU and the table, with scaled, unit or random requantization entries, and pooling once it is built,
+- bias, ReLU and the table, with scaled, unit or random requantization entries, and pooling,
 - SKIP_MODE and SLICE_ORDER 0 to 2, SPEC_EN and the three fence bits.
 
 A layer reads fresh operands, the output region of the previous layer, or the previous layer's stored output
@@ -159,25 +166,24 @@ Every failed job of a top-level test goes through the same checks once its inter
 Mode counters
 ~~~~~~~~~~~~~
 
-The ``top_modes_*`` tests check the counters of every layer against the rules of the specification. Every
-tile counts once by mode and once by order. From the index of the last super-tile we get the number of pixel
-blocks, and from it the tile counts of a forced mode: ``ceil(C/E_w)`` tiles per super-tile in mode A and
-``64/E_a`` in mode W. Depthwise layers must run in mode A and merged order, and an INT4 streamed operand in
-merged order. SKIP_ACT must match the model when no tile ran in mode W. SKIP_WGT must be 0 when no tile ran in
-mode W, and in forced mode W it must be the zero slices of every weight word of the channels below OUT_C,
-once for every mode W tile of a block. The MONITOR registers are computed from the model's scratchpad by the
-formulas of the specification, for every tile shape, and must match one of them.
+Every finished job has its TILES, SKIP and MONITOR registers compared with the reference model, which
+applies the monitor's choice rule of the specification to its own zero-slice counts for each super-tile.
+The specification leaves the tile shape of a layer and the issue order of super-tiles to the design, so the
+model tries every tile shape of each layer, four issue orders and the held patch on and off for each job,
+and the registers must match one of these combinations exactly. On a mismatch the testbench prints the
+nearest one. Depthwise layers must run in mode A and merged order, and an INT4 streamed operand in merged
+order. The ``top_modes_*`` tests force each mode and order, run auto on layers whose sparsity changes
+between super-tiles, and check the high-first cycle bound of the specification.
 
 What is not checked yet:
 
 - SKIP_ACT is modelled for convolution and matrix multiply only.
-- The MONITOR values are compared only for layers of one super-tile. For larger layers only the index of the
-  last super-tile is checked, because the tile shape and the issue order are not specified.
-- Elementwise add is run under every SKIP_MODE and SLICE_ORDER, but the specification does not say whether
-  its tiles count in the TILES registers, so only the sums are checked for it.
-- The backdoor tasks do not work in Verilator builds, so the testbench compiles there but the error tests
-  that flip RAM bits cannot run. Line and branch coverage, formal proofs, synthesis and layout have not been
-  run.
+- The specification does not say whether elementwise add tiles count in the TILES registers, so an add
+  layer may add the same count to TILES_MODE_A and TILES_MERGED.
+- GROUPS_DROPPED is checked to be 0 only for jobs in which no layer meets the conditions of speculation,
+  which is not enabled in ``jnp_top``.
+- Line and branch coverage has been measured over a part of the suite only, and formal proofs and layout
+  have not been run.
 
 Simulators and coverage
 -----------------------
@@ -199,7 +205,10 @@ The Verilator build differs from the simulator's in a few points:
   verdict is the same.
 - Verilator inlines a task at each of its call sites. In Verilator builds the top-level testbench therefore
   serves its scratchpad and accumulator backdoor calls from one process per instance, a few delta cycles
-  after the call and in the same time step. The simulator keeps the direct calls.
+  after the call and in the same time step. The simulator keeps the direct calls. The most used tasks of
+  ``tb_lib.svh`` are also marked ``no_inline_task``, which cuts the main test process from about 229,000
+  to 83,000 lines of C++. Those tasks read testbench state, which Verilator reports as IMPURE, so the
+  warning is switched off for simulation builds.
 - The RAM wrappers' backdoor (``rtl/common/jnp_ram_backdoor.svh``) runs in both. Its tile chain names every
   path from ``g_map`` down, because Verilator 5.052 crashes on a shorter path from a function in a
   generate block.
@@ -233,12 +242,58 @@ Since that run, the RAM wrapper benches and the recoder bench pass under Verilat
 table through a function and draw random words into a padded variable. The recoder bench drives on the
 falling edge and takes handshakes on the rising edge. ``tb_feed`` and ``tb_jnp_cmd`` now pass the Verilator
 front end, and their C++ had not compiled when these notes were written, so their lines in
-``dv/xfail_verilator.list`` stay. ``tb_acc`` does not build for the reason given there.
+``dv/xfail_verilator.list`` stay. The accumulator backdoor is now kept in Verilator builds as well,
+and ``tb_acc`` translates, but its tests had not finished under Verilator when these notes were written, so
+their lines stay.
 
-The top-level testbench is also translated by Verilator now. Its C++ holds one function of about 229,000
-lines, the main test process with every task inlined, and 10 of its 383 objects had compiled after
-34 minutes on a loaded machine. We stopped that build. The scratchpad bench has the same problem, with one
-process of about 300,000 lines that had not compiled after 18 minutes.
+The top-level testbench builds and runs under Verilator now. Its C++ is about 280 MB in 380 files, because
+each of the 128 PEs of the two instances gets its own copy of the PE's code. With the testbench tasks kept
+out of line, the largest function is the main test process of about 83,000 lines. We measured on a machine
+loaded 50 to 70 processes deep:
+
+- translation took 4.6 minutes, and the C++ compiled in 16 minutes with three jobs at ``-O0``, one file at
+  a time;
+- the coverage build of ``tb_top`` took 49 minutes, 15 of them in translation, because the coverage points
+  make the C++ larger and Verilator grouped it into six files for its three jobs;
+- one PE file compiles in 4.7 s at ``-O0`` and 6.6 s at ``-O1``, and the 229,000-line process of the
+  previous build alone took 12 minutes at ``-O0``;
+- the binary runs about 85 cycles a second, so a top-level test of 4,000 to 21,000 cycles takes 1 to
+  4 minutes of CPU time.
+
+On that binary ``top_regs_reset``, ``top_regs_first_cycle``, ``top_job_doorbell``, ``top_conv_int8``,
+``top_err_abort``, ``top_err_load_slverr``, ``top_err_watchdog``, ``top_layer_add``, ``top_layer_matmul``,
+``top_err_spad_ded``, ``top_err_residue``, ``top_reset_mid_traffic``, ``top_dual_instance`` and
+``top_random_init`` passed.
+The tests that flip accumulator bits (``top_err_acc_ded``, ``top_err_watchdog_acc``, ``top_ecc_correct`` and
+``top_modes_high_first_errors``) have not been run since the accumulator backdoor was added to Verilator
+builds. The other top-level tests have not been run under Verilator either, and all are listed in
+``dv/xfail_verilator.list``.
+
+``make coverage T="top_regs_reset top_regs_first_cycle top_job_doorbell top_conv_int8 top_err_abort
+top_err_load_slverr top_err_watchdog top_layer_add top_layer_matmul top_err_spad_ded"`` ran ten tests, which
+all passed, and printed the coverage below. The top-level tests reach every unit.
+
+======= ==================== ====================
+Unit    Lines hit            Branches hit
+======= ==================== ====================
+acc     65 of 79 (82.3%)     87 of 134 (64.9%)
+cmd     115 of 139 (82.7%)   134 of 154 (87.0%)
+common  42 of 91 (46.2%)     52 of 80 (65.0%)
+dist    94 of 103 (91.3%)    158 of 180 (87.8%)
+dma     101 of 102 (99.0%)   168 of 174 (96.6%)
+monitor 59 of 64 (92.2%)     82 of 94 (87.2%)
+pe      95 of 103 (92.2%)    119 of 132 (90.2%)
+recoder 23 of 26 (88.5%)     26 of 26 (100%)
+regs    69 of 69 (100%)      58 of 60 (96.7%)
+seq     88 of 103 (85.4%)    173 of 218 (79.4%)
+spad    52 of 87 (59.8%)     67 of 74 (90.5%)
+vpu     198 of 209 (94.7%)   260 of 328 (79.3%)
+all     1001 of 1175 (85.2%) 1384 of 1654 (83.7%)
+======= ==================== ====================
+
+These tests do not run mode W, high-first order, pooling or the accumulator error paths.
+
+The scratchpad bench still has one process of about 300,000 lines, which had not compiled after 18 minutes.
 
 Test plan for parts not built
 -----------------------------
@@ -256,8 +311,6 @@ reference model, when its feature lands.
 - Mode W, high-first order and the monitor's choice are covered by the ``top_modes_*`` tests. The outputs
   already match, and the tests that check the tile counters, SKIP_WGT or the cycle counts of these modes are
   known failures until the modes are built (``dv/xfail.list``).
-- Pooling layers are covered by the ``top_pool_*`` tests, which are known failures until the pooling stage
-  exists. ``top_layer_pool`` passes today only because the design and the model both refuse its layers.
 
 Mutants
 -------
