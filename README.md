@@ -88,8 +88,10 @@ Each figure is printed by the make target named beside it. The targets are the s
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 49 rows: 46 killed, 3 proved equivalent, none waived | `make mutants` |
 
 `make test` ran 142 simulation tests (139 passed, 3 known failures) and the model cross-check (432 cases)
-in 977 s on 8 cores that a mutant run and a Verilator build shared. Tests that use one instance of
-`jnp_top` are built with one (`+one_instance`), and the longest tests start first.
+in 924 s on 8 cores, above the ten minutes the flow aims at, and the whole of `.ci/run` on a clean clone
+took about 22 minutes. Tests that use one instance of `jnp_top` are built with one (`+one_instance`), and
+the longest tests start first. The forced mode W run of the 3x3 layer (`top_perf_conv_mode_w`, 759 s)
+and the random ring tests (up to 645 s) set the tail.
 
 The synthesis figures are for the design as it stands. The run before the last timing fixes of the PE,
 the monitor, the post-processor and the accumulator unit gave -1,388 ps unbuffered and -169 ps with the
@@ -156,6 +158,7 @@ corner have not been run.
   builds and translates there, but the tests that use it (the `acc_*` unit tests and four top-level tests)
   have not run under Verilator yet and stay listed. The new benches of this release (`acc_spec_*`,
   `pe_spec_*`, `feed_hold_mode_w_perf`) have not been run under Verilator either.
-- The longest tests (`top_perf_conv_mode_w`, about 480,000 cycles, the random ring tests and
-  `top_pool_types`) exceed the 900 s `TEST_TIMEOUT` on a heavily loaded machine.
+- `make test` takes about 15 minutes on 8 cores, above the ten minutes the flow aims at. The longest tests
+  (`top_perf_conv_mode_w`, about 467,000 cycles, the random ring tests and `top_pool_types`) set the tail
+  and exceed the 900 s `TEST_TIMEOUT` on a heavily loaded machine.
 - `make formal` and `make pnr` do not exist yet.
