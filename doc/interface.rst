@@ -714,8 +714,8 @@ An output is irrelevant when one of the following holds.
 * ReLU. RELU_EN is 1, the output qualifies and ``P + b + R <= 0``. The full sum plus ``b`` and the
   stand-in ``P + b`` are then both at most 0, so both give 0.
 * Max pooling. POOL_MODE is 1, and either the output lies in no pooling window, or every window that holds
-  it lies wholly inside the tile and holds another output ``o'`` of the same channel such that both
-  qualify and ``P' - R' >= P + R``. The bias is the same on both sides and cancels.
+  it lies wholly inside the output's PE group (defined below) and holds another output ``o'`` of the same
+  channel such that both qualify and ``P' - R' >= P + R``. The bias is the same on both sides and cancels.
 
 Ties are included on purpose, in both rules (``P + b + R = 0``, ``P' - R' = P + R``). The stand-in of a
 dropped output is at most ``P + R``, so it never exceeds the window's maximum. If a dropped output holds
@@ -728,15 +728,19 @@ starting at pixel (0, 0). It picks ``w`` once per layer: 3 (8 by 8) unless the o
 rows high or fewer than 8 columns wide, or the input patch of such a block does not fit half the patch
 buffer. Pixel ``i`` of a block lies at row ``i >> w`` and column ``i mod 2^w`` of the block. A mode A tile
 holds the 64 pixels of its block, and a mode W tile holds ``E_a`` consecutive pixels of it (``i`` from
-``k * E_a`` to ``k * E_a + E_a - 1``). A window that reaches a pixel outside the tile never lets an output
-be dropped, because the rest of the window is computed in another tile.
+``k * E_a`` to ``k * E_a + E_a - 1``). A window that reaches a pixel outside the group never lets an output
+be dropped, because the rest of the window is decided in another group or tile.
 
 The decision is made per PE output group. In mode A a group is one pixel of the tile with the ``E_w``
 channels of the tile that lie below OUT_C, and in mode W it is one channel below OUT_C with the pixels of
-the tile that lie inside the output. A group is dropped when it holds at least one output and every output
-it holds is irrelevant. The post-processor then receives the 32-bit top-pass partial ``P`` in place of the
+the tile that lie inside the output. A mode A group holds a single pixel, so in mode A the max-pooling
+rule drops only outputs that lie in no window. A group is dropped when it holds at least one output and
+every output it holds is irrelevant. The post-processor then receives the 32-bit top-pass partial ``P`` in place of the
 accumulator of every output of the group, and the output words are the same as without speculation. A
 tile whose groups are all dropped ends after its top pass.
+
+SKIP_ACT and SKIP_WGT of a job that drops a group depend on when the decision reaches the PEs. They lie
+between the count without the lower passes of the dropped groups and the count without speculation.
 
 GROUPS_DROPPED counts every dropped group once. With SPEC_EN 0 a high-first tile drops nothing, and SPEC_EN
 also allows the monitor to choose high-first order (see Sparsity monitor). In this release speculation

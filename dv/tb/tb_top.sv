@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
 
 module tb_top #(
-    parameter int INSTANCES = 2
+    parameter int INSTANCES = 2,
+    parameter bit SPEC_BUILT = 1'b0
 );
   import tb_pkg::*;
   import tb_mem_pkg::*;
@@ -87,7 +88,8 @@ module tb_top #(
     bit           output_x_seen = 1'b0;
 
     jnp_top #(
-        .INSTANCE_ID(8'(i + 1))
+        .INSTANCE_ID(8'(i + 1)),
+        .SPEC_BUILT (SPEC_BUILT)
     ) u_dut (
         .clk           (clk),
         .rst_n         (rst_n[i]),

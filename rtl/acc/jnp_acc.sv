@@ -708,8 +708,7 @@ module jnp_acc
         .fwd_valid        (bias.valid),
         .fwd_channel      (bias.fwd.channel),
         .fwd_bias         (bias.fwd.bias),
-        // The forward carries only the sign, so a multiplier of 0 passes as positive here.
-        .fwd_mult_positive(!bias.fwd.mult_negative),
+        .fwd_mult_positive(bias.fwd.mult_positive),
         .beat_take        (beat_pop),
         .beat             (beat),
         .tile             (rec.tile),
@@ -719,7 +718,13 @@ module jnp_acc
         .drop             (spec.drop),
         .dropped          (stats.groups_dropped)
     );
+    assign spec.tile_dropped = 1'b0;
+    assign bias.req_valid = 1'b0;
+    assign bias.req_window = '0;
   end else begin : gen_no_spec
+    assign spec.tile_dropped = 1'b0;
+    assign bias.req_valid = 1'b0;
+    assign bias.req_window = '0;
     assign spec_hold = 1'b0;
     assign mag.ready = 1'b1;
     assign spec.drop_valid = 1'b0;

@@ -295,7 +295,7 @@ package jnp_pkg;
   typedef struct packed {
     logic [DIM_W-1:0]         channel;
     logic signed [31:0]       bias;
-    logic                     mult_negative;
+    logic                     mult_positive;  // multiplier above 0
   } bias_fwd_t;
 
   // SCRATCHPAD BANK HASH

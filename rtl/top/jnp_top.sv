@@ -2,7 +2,8 @@
 module jnp_top
   import jnp_pkg::*;
 #(
-    parameter logic [7:0] INSTANCE_ID = 8'd0
+    parameter logic [7:0] INSTANCE_ID = 8'd0,
+    parameter bit         SPEC_BUILT  = 1'b0
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -274,7 +275,7 @@ module jnp_top
 
   // PE ARRAY
   jnp_pe_array #(
-      .SPEC_BUILT(1'b0)
+      .SPEC_BUILT(SPEC_BUILT)
   ) u_pe_array (
       .clk  (clk),
       .rst_n(rst_n),
@@ -285,10 +286,8 @@ module jnp_top
   );
 
   // SPECULATION AND ACCUMULATORS
-  // Speculation stays off until the post-processor forwards biases ahead of the top pass and
-  // the distribution network holds its magnitude sums while the accumulator unit is not ready.
   jnp_acc #(
-      .SPEC_BUILT(1'b0)
+      .SPEC_BUILT(SPEC_BUILT)
   ) u_acc (
       .clk  (clk),
       .rst_n(rst_n),

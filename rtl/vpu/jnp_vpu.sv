@@ -223,6 +223,9 @@ module jnp_vpu
       .fwd                 (bias.fwd)
   );
 
+  assign bias.req_ready = 1'b0;
+  assign bias.last = 1'b0;
+
   // ELEMENTWISE OPERANDS
   logic      elt_beat_valid;
   out_beat_t elt_beat;

@@ -245,7 +245,7 @@ module jnp_vpu_param
     if (fetch_response) begin
       fwd.channel       <= {fetch_window, fetch_received[5:0]};
       fwd.bias          <= rsp_data[31:0];
-      fwd.mult_negative <= rsp_data[63];
+      fwd.mult_positive <= !rsp_data[63] && rsp_data[63:32] != '0;
     end
   end
 
