@@ -46,10 +46,13 @@ module jnp_pe
   localparam int SLICE_IDX_W = $clog2(LANES);
   localparam int CURSOR_W = SLICE_IDX_W + 1;
 
-  // A queue word with its skip map and residue fault, both decoded on the way in.
+  // A queue word with its skip map, the occupancy of its first two rows and its residue fault, all
+  // decoded on the way in.
   typedef struct packed {
     queue_word_t      word;
     logic [LANES-1:0] nonzero;
+    logic [1:0]       row_live;      // row 0 and row 1 hold a nonzero slice
+    logic [1:0]       row_multiple;  // and hold two or more
     logic             fault;
   } queue_entry_t;
 
@@ -81,6 +84,7 @@ module jnp_pe
   logic group_open;
   logic top_pass;  // a high-first group is still in its top pass
   logic skip;  // lower passes of a dropped group, freed without work
+  logic rows_ended;  // a skipping group has freed its last row
   logic [1:0] undecided;  // groups past their top pass without a decision
   logic [1:0] bank_release;
 
@@ -90,11 +94,20 @@ module jnp_pe
   logic [1:0] step_mask;
   logic high_first;
   logic [LANES-1:0] remaining_after;
+  logic [LANES-1:0] remaining_kept;  // remaining map after this cycle's pop
   logic [SLICE_IDX_W-1:0] slice_first;
   logic [LANES-1:0] first_row_mask;  // slices of row word_row of the head word
   logic [LANES-1:0] second_row_mask;
+  logic [LANES-1:0] third_row_mask;
+  logic [LANES-1:0] fourth_row_mask;
   logic [LANES-1:0] load_first_mask;  // slices of rows 0 and 1 of the next head word
   logic [LANES-1:0] load_second_mask;
+  logic first_live;  // remaining slices in the two window rows, kept in flops
+  logic second_live;
+  logic first_multiple;
+  logic second_multiple;
+  logic [3:0] kept_live;  // the same for four rows from word_row after this cycle's pop
+  logic [3:0] kept_multiple;
   logic in_first;  // a remaining slice lies in the first row of the window
   logic in_second;
   logic left_first;  // and is still there after this cycle's pop
@@ -102,6 +115,10 @@ module jnp_pe
   logic can_run;
   logic pop;
   logic pop_ahead;  // popped slice belongs to the second row of the window
+  logic run_first;  // rows freed by a working group
+  logic run_second;
+  logic skip_first;  // rows freed by a skipping group
+  logic skip_second;
   logic free_first;
   logic free_second;
   logic [1:0] rows_freed;
@@ -275,12 +292,13 @@ module jnp_pe
 
   // SLICE SELECTION
   // Rows before word_row hold no remaining slice, so the window of two rows is tested with masks
-  // of their slices rather than by comparing slice indices.
+  // of their slices rather than by comparing slice indices. The popped slice is the lowest one,
+  // so it comes from the first row whenever that row holds one.
   assign remaining_after = remaining & (prefix_or(remaining) << 1);
   assign slice_first = first_set(remaining);
 
-  assign in_first = !skip && (remaining & first_row_mask) != '0;
-  assign in_second = !skip && (remaining & second_row_mask) != '0;
+  assign in_first = !skip && first_live;
+  assign in_second = !skip && second_live;
 
   // Rows are freed in order, at most two a cycle, and only after they have arrived.
   // Flush is left out, because it clears every register that a pop or a finished word sets.
@@ -289,19 +307,22 @@ module jnp_pe
   assign pop = can_run && (in_first ? ring_count >= COUNT_W'(1) :
       in_second && ring_count >= COUNT_W'(2));
 
-  assign left_first = pop ? (remaining_after & first_row_mask) != '0 : in_first;
-  assign left_second = pop ? (remaining_after & second_row_mask) != '0 : in_second;
+  assign left_first = in_first && (!pop || first_multiple);
+  assign left_second = in_second && (!pop || in_first || second_multiple);
 
-  assign free_first = can_run && word_row < CURSOR_W'(head.rows) && ring_count >= COUNT_W'(1) &&
-      !left_first;
-  assign free_second = free_first && word_row + 1'b1 < CURSOR_W'(head.rows) &&
+  assign run_first = can_run && !skip && word_row < CURSOR_W'(head.rows) &&
+      ring_count >= COUNT_W'(1) && !left_first;
+  assign run_second = run_first && word_row + 1'b1 < CURSOR_W'(head.rows) &&
       ring_count >= COUNT_W'(2) && !left_second;
+  assign free_first = run_first || skip_first;
+  assign free_second = run_second || skip_second;
   assign rows_freed = 2'(free_first) + 2'(free_second);
 
   // The three possible ends are compared ahead of the late row frees.
   always_comb begin
-    if (free_second) word_done = can_run && word_row + CURSOR_W'(2) == CURSOR_W'(head.rows);
-    else if (free_first) word_done = can_run && word_row + 1'b1 == CURSOR_W'(head.rows);
+    if (skip) word_done = can_run && (!head.group_last || rows_ended);
+    else if (run_second) word_done = can_run && word_row + CURSOR_W'(2) == CURSOR_W'(head.rows);
+    else if (run_first) word_done = can_run && word_row + 1'b1 == CURSOR_W'(head.rows);
     else word_done = can_run && word_row == CURSOR_W'(head.rows);
   end
   assign close = word_done && head.group_last;
@@ -322,20 +343,43 @@ module jnp_pe
   // credits, and its rows are freed as they arrive. The group end closes the bank as usual, and
   // the array drains it as zeros. The next group can finish its top pass before the decision on
   // this one arrives, so a decision stops the lower passes only when it is for the open group.
+  //
+  // The sequencer may cut the lower passes of a dropped tile short, so words and rows are
+  // discarded apart, each up to the one that carries group_last, and the last word waits for the
+  // last row. Their counts need not match.
   if (SPEC_BUILT) begin : gen_spec
+    logic [RING_DEPTH-1:0] group_ends;  // group_last of every row in the ring
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !flush && row_valid[0]) begin
+        group_ends[ring_wptr] <= row[0].group_last;
+        if (row_valid[1]) group_ends[ring_wptr+1'b1] <= row[1].group_last;
+      end
+    end
+
+    assign skip_first  = skip && !rows_ended && ring_count >= COUNT_W'(1);
+    assign skip_second = skip_first && !group_ends[ring_rptr] && ring_count >= COUNT_W'(2);
+
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
-        skip      <= 1'b0;
-        undecided <= '0;
+        skip       <= 1'b0;
+        rows_ended <= 1'b0;
+        undecided  <= '0;
       end else begin
         if (close) skip <= 1'b0;
         else if (decision && drop && !top_pass && undecided == 2'd1) skip <= 1'b1;
+        if (close) rows_ended <= 1'b0;
+        else if (skip_second) rows_ended <= group_ends[ring_rptr+1'b1];
+        else if (skip_first) rows_ended <= group_ends[ring_rptr];
         undecided <= undecided + 2'(close_top) - 2'(decision);
       end
     end
   end else begin : gen_no_spec
-    assign skip      = 1'b0;
-    assign undecided = '0;
+    assign skip        = 1'b0;
+    assign rows_ended  = 1'b0;
+    assign undecided   = '0;
+    assign skip_first  = 1'b0;
+    assign skip_second = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -360,9 +404,11 @@ module jnp_pe
   end
 
   // A popped slice leaves the map. A new head brings its own map.
+  assign remaining_kept = pop ? remaining_after : remaining;
+
   always_ff @(posedge clk) begin
     if (head_take) remaining <= next_entry.nonzero;
-    else if (pop) remaining <= remaining_after;
+    else remaining <= remaining_kept;
   end
 
   // ROW MASKS
@@ -374,16 +420,48 @@ module jnp_pe
     load_second_mask = load_first_mask << (1 << next_lg);
   end
 
+  assign third_row_mask  = second_row_mask << (1 << queue_lg);
+  assign fourth_row_mask = second_row_mask << (2 << queue_lg);
+
   always_ff @(posedge clk) begin
     if (head_take) begin
       first_row_mask  <= load_first_mask;
       second_row_mask <= load_second_mask;
     end else if (free_second) begin
-      first_row_mask  <= second_row_mask << (1 << queue_lg);
-      second_row_mask <= second_row_mask << (2 << queue_lg);
+      first_row_mask  <= third_row_mask;
+      second_row_mask <= fourth_row_mask;
     end else if (free_first) begin
       first_row_mask  <= second_row_mask;
-      second_row_mask <= second_row_mask << (1 << queue_lg);
+      second_row_mask <= third_row_mask;
+    end
+  end
+
+  // WINDOW OCCUPANCY
+  // The occupancy of the window rows is kept in flops and its next value is formed for every
+  // number of freed rows at once, so the map reduction runs beside the free and load decisions
+  // instead of in front of them.
+  always_comb begin
+    logic [3:0][LANES-1:0] masks;
+    masks = {fourth_row_mask, third_row_mask, second_row_mask, first_row_mask};
+    for (int r = 0; r < 4; r++) begin
+      kept_live[r]     = (remaining_kept & masks[r]) != '0;
+      kept_multiple[r] = several(remaining_kept & masks[r]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take) begin
+      {second_live, first_live}         <= next_entry.row_live;
+      {second_multiple, first_multiple} <= next_entry.row_multiple;
+    end else if (free_second) begin
+      {second_live, first_live}         <= kept_live[3:2];
+      {second_multiple, first_multiple} <= kept_multiple[3:2];
+    end else if (free_first) begin
+      {second_live, first_live}         <= kept_live[2:1];
+      {second_multiple, first_multiple} <= kept_multiple[2:1];
+    end else begin
+      {second_live, first_live}         <= kept_live[1:0];
+      {second_multiple, first_multiple} <= kept_multiple[1:0];
     end
   end
 
@@ -487,6 +565,22 @@ module jnp_pe
     return index_level[0];
   endfunction
 
+  // Two or more bits set, by a tree that carries any and several per node.
+  function automatic logic several(input logic [LANES-1:0] bits);
+    logic [LANES-1:0] any_level;
+    logic [LANES-1:0] several_level;
+    any_level = bits;
+    several_level = '0;
+    for (int level = 0; level < SLICE_IDX_W; level++) begin
+      for (int i = 0; i < (LANES >> (level + 1)); i++) begin
+        several_level[i] = several_level[2*i] || several_level[2*i+1] ||
+            (any_level[2*i] && any_level[2*i+1]);
+        any_level[i] = any_level[2*i] || any_level[2*i+1];
+      end
+    end
+    return several_level[0];
+  endfunction
+
   // Bit i is set when any bit from 0 to i is, in log2(LANES) levels.
   function automatic logic [LANES-1:0] prefix_or(input logic [LANES-1:0] bits);
     logic [LANES-1:0] result;
@@ -509,6 +603,7 @@ module jnp_pe
     logic [1:0] mask;
     logic [LANES-1:0] steps;
     logic [LANES-1:0] span;
+    logic [7:0] rows_low;  // slices of rows 0 and 1, four places each
     queue_entry_t entry;
     lg = queue_log(word.mode.high_first, word.mode.queue_prec);
     mask = {lg == 2'd2, lg != 2'd0};
@@ -520,6 +615,21 @@ module jnp_pe
     if ((32'(word.rows) << lg) < LANES) span = ~(LANES'('1) << (32'(word.rows) << lg));
     entry.word = word;
     entry.nonzero = word.mode.diagonal ? steps : ~word.zero_map & span;
+
+    // The first two rows lie in the low eight slices, so their occupancy is taken from the zero
+    // map and the row count rather than through the span shift.
+    case (lg)
+      2'd0: rows_low = {3'b000, ~word.zero_map[1], 3'b000, ~word.zero_map[0]};
+      2'd1: rows_low = {2'b00, ~word.zero_map[3:2], 2'b00, ~word.zero_map[1:0]};
+      default: rows_low = ~word.zero_map[7:0];
+    endcase
+    if (word.mode.diagonal) rows_low = {4'b0000, steps[3:0]};
+    if (word.rows == '0) rows_low[3:0] = '0;
+    if (word.rows < 6'd2) rows_low[7:4] = '0;
+    for (int r = 0; r < 2; r++) begin
+      entry.row_live[r] = rows_low[4*r+:4] != '0;
+      entry.row_multiple[r] = several(LANES'(rows_low[4*r+:4]));
+    end
     entry.fault = 1'b0;
     for (int s = 0; s < LANES; s++) begin
       if (word.zero_map[s] && word.slice_res[s] != 2'd0) entry.fault = 1'b1;

@@ -198,9 +198,13 @@ module jnp_pe_array
   // The lower round of a high-first tile is held until the decision arrives, because a PE may
   // have finished the lower passes of a dropped group before it learns of the drop. The accumulator
   // unit decides on every high-first tile, so the hold always ends.
+  //
+  // A tile whose groups all drop is cut short by the sequencer, so a group that holds no output
+  // and keeps its lower passes would see a broken stream. Every group of such a tile is dropped
+  // here. Its zeros leave the combine and the residue sums consistent.
   if (SPEC_BUILT) begin : gen_spec
     assign spec_decision = spec.drop_valid;
-    assign pe_drop = spec.drop;
+    assign pe_drop = spec.drop | {NUM_PE{spec.tile_dropped}};
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
@@ -210,7 +214,7 @@ module jnp_pe_array
       end else if (spec.drop_valid) begin
         decision_wait <= 1'b0;
         lower_round   <= 1'b1;
-        lower_drop    <= spec.drop;
+        lower_drop    <= pe_drop;
       end else if (grant && grant_tile_last) begin
         decision_wait <= pe_top[pick];
         lower_round   <= 1'b0;
@@ -225,7 +229,7 @@ module jnp_pe_array
     assign lower_drop    = '0;
   end
 
-  assign spec.top_pass_done = 1'b0;
+  assign spec.top_pass_done = decision_wait;
 
   // IDLE
   assign ctl.pe_idle = &pe_idle && !take_valid && out_count == '0;

@@ -21,10 +21,19 @@ module jnp_pe_sva
     input logic                                acc_bank,
     input logic        [                  1:0] bank_held,
     input logic                                q_pop,
+    input logic                                group_last,
     input logic                                top_pass,
     input logic                                skip,
+    input logic                                rows_ended,
     input logic                                decision,
-    input logic        [                  1:0] undecided
+    input logic        [                  1:0] undecided,
+    input logic        [            LANES-1:0] remaining,
+    input logic        [            LANES-1:0] first_row_mask,
+    input logic        [            LANES-1:0] second_row_mask,
+    input logic                                first_live,
+    input logic                                second_live,
+    input logic                                first_multiple,
+    input logic                                second_multiple
 );
 
   localparam int CREDIT_W = $clog2(QUEUE_DEPTH) + 2;
@@ -106,6 +115,25 @@ module jnp_pe_sva
     $error("diagonal word with different row and queue precisions");
   end
 
+  // The window occupancy flops must always equal the reduction of the map they replace.
+  logic [1:0] expect_live;
+  logic [1:0] expect_multiple;
+
+  always_comb begin
+    expect_live[0] = (remaining & first_row_mask) != '0;
+    expect_live[1] = (remaining & second_row_mask) != '0;
+    expect_multiple[0] = $countones(remaining & first_row_mask) >= 2;
+    expect_multiple[1] = $countones(remaining & second_row_mask) >= 2;
+  end
+
+  a_window_occupancy :
+  assert property (head_valid |-> {second_live, first_live} == expect_live &&
+      {second_multiple, first_multiple} == expect_multiple)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("window occupancy flops disagree with the remaining map");
+  end
+
   a_pop_into_free_bank :
   assert property (pop |-> !bank_held[acc_bank])
   else begin
@@ -158,6 +186,20 @@ module jnp_pe_sva
     $error("dropped group still marked in its top pass");
   end
 
+  a_rows_ended_skipping :
+  assert property (rows_ended |-> skip)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("last row of a group marked freed outside a dropped group");
+  end
+
+  a_last_word_after_last_row :
+  assert property (skip && word_done |-> !group_last || rows_ended)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("dropped group closed before its last row was freed");
+  end
+
   function automatic int prec_lg(input prec_e prec);
     return prec == PREC_INT4 ? 0 : prec == PREC_INT8 ? 1 : 2;
   endfunction
@@ -207,7 +249,8 @@ module jnp_pe_array_sva
     input logic                                        drain_ready,
     input drain_beat_t                                 drain_beat,
     input logic                                        drop_valid,
-    input logic        [     NUM_PE-1:0]               drop
+    input logic        [     NUM_PE-1:0]               drop,
+    input logic                                        tile_dropped
 );
 
   logic [NUM_PE-1:0] drained;  // PEs whose group of the current tile has fully drained
@@ -306,7 +349,7 @@ module jnp_pe_array_sva
 
   // SPECULATION
   // The decision follows the top round of a high-first tile, and the lower round that comes
-  // after it drains every dropped group as zeros.
+  // after it drains every dropped group as zeros, and every group of an all-dropped tile.
   logic              await_decision;
   logic              decided;
   logic [NUM_PE-1:0] dropped;
@@ -319,7 +362,7 @@ module jnp_pe_array_sva
     end else if (drop_valid) begin
       await_decision <= 1'b0;
       decided        <= 1'b1;
-      dropped        <= drop;
+      dropped        <= drop | {NUM_PE{tile_dropped}};
     end else if (accept && drain_beat.tile_last) begin
       await_decision <= drain_beat.top_pass;
       decided        <= 1'b0;
@@ -347,29 +390,38 @@ endmodule
 
 // PROCESSING ELEMENT
 bind jnp_pe jnp_pe_sva u_pe_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .row_valid  (row_valid),
-    .ring_count (ring_count),
-    .row_writes (row_writes),
-    .rows_freed (rows_freed),
-    .q_valid    (q_valid),
-    .queue_count(queue_count),
-    .word_done  (word_done),
-    .pop        (pop),
-    .head_valid (head_valid),
-    .zero_map   (head.zero_map),
-    .mode       (head.mode),
-    .rows       (head.rows),
-    .slice_first(slice_first),
-    .acc_bank   (acc_bank),
-    .bank_held  (bank_held),
-    .q_pop      (q_pop),
-    .top_pass   (top_pass),
-    .skip       (skip),
-    .decision   (decision),
-    .undecided  (undecided)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .row_valid      (row_valid),
+    .ring_count     (ring_count),
+    .row_writes     (row_writes),
+    .rows_freed     (rows_freed),
+    .q_valid        (q_valid),
+    .queue_count    (queue_count),
+    .word_done      (word_done),
+    .pop            (pop),
+    .head_valid     (head_valid),
+    .zero_map       (head.zero_map),
+    .mode           (head.mode),
+    .rows           (head.rows),
+    .slice_first    (slice_first),
+    .acc_bank       (acc_bank),
+    .bank_held      (bank_held),
+    .q_pop          (q_pop),
+    .group_last     (head.group_last),
+    .top_pass       (top_pass),
+    .skip           (skip),
+    .rows_ended     (rows_ended),
+    .decision       (decision),
+    .undecided      (undecided),
+    .remaining      (remaining),
+    .first_row_mask (first_row_mask),
+    .second_row_mask(second_row_mask),
+    .first_live     (first_live),
+    .second_live    (second_live),
+    .first_multiple (first_multiple),
+    .second_multiple(second_multiple)
 );
 
 bind jnp_pe_mac jnp_pe_mac_sva u_mac_sva (
@@ -385,16 +437,17 @@ bind jnp_pe_mac jnp_pe_mac_sva u_mac_sva (
 
 // PE ARRAY
 bind jnp_pe_array jnp_pe_array_sva u_array_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .row_valid  (ring.row_valid),
-    .ring_ok    (ring.ring_ok),
-    .q_valid    (ring.q_valid),
-    .q_pe       (ring.q_pe),
-    .drain_valid(drain.valid),
-    .drain_ready(drain.ready),
-    .drain_beat (drain.beat),
-    .drop_valid (spec.drop_valid),
-    .drop       (spec.drop)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .row_valid   (ring.row_valid),
+    .ring_ok     (ring.ring_ok),
+    .q_valid     (ring.q_valid),
+    .q_pe        (ring.q_pe),
+    .drain_valid (drain.valid),
+    .drain_ready (drain.ready),
+    .drain_beat  (drain.beat),
+    .drop_valid  (spec.drop_valid),
+    .drop        (spec.drop),
+    .tile_dropped(spec.tile_dropped)
 );

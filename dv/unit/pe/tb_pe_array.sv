@@ -30,9 +30,11 @@ module tb_pe_array
   );
 
   logic [NUM_PE-1:0] skipping;
+  logic [NUM_PE-1:0] lower_open;  // the PE is in the lower passes of its oldest undecided group
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_skip
-    assign skipping[p] = u_dut.g_pe[p].u_pe.skip;
+    assign skipping[p]   = u_dut.g_pe[p].u_pe.skip;
+    assign lower_open[p] = !u_dut.g_pe[p].u_pe.top_pass && u_dut.g_pe[p].u_pe.undecided == 2'd1;
   end
 
   // SCENARIO
@@ -45,8 +47,14 @@ module tb_pe_array
   int cycle = 0;
 
   // STREAMS
+  // Every row and word carries the lower round it belongs to (-1 outside lower passes) and whether
+  // it is one of the closing words that a cut tile still sends.
   ring_row_t rows[$];
+  int row_tile[$];
+  bit row_closing[$];
   queue_word_t words[NUM_PE][$];
+  int word_tile[NUM_PE][$];
+  bit word_closing[NUM_PE][$];
   int row_sent;
   int word_sent[NUM_PE];
   int credits[NUM_PE];
@@ -67,11 +75,36 @@ module tb_pe_array
   longint cycle_bound;  // pops at one a cycle and rows at two a cycle, slowest PE per tile
 
   // SPECULATION
+  typedef enum int {
+    PHASE_DURING,  // decision at a random delay after the top round
+    PHASE_BEFORE,  // lower passes held back until the decision
+    PHASE_AFTER    // decision once every lower word has been sent and taken
+  } phase_e;
+
   int decision_at;  // cycle the pending decision is driven, or -1
+  int decision_tile;  // lower round of the pending decision, or -1
   logic [NUM_PE-1:0] decision_drop;
+  bit decision_all;  // tile_dropped
+  int all_drop_pct;
+  bit truncate;
+  bit phases;
+  phase_e tile_phase[int];
+  bit tile_decided[int];
+  int rows_left[int];  // lower rows and words of a round not yet sent
+  int words_left[int];
+  int settle_at;  // cycle an after-phase decision may go once everything has been sent
+  int cut_tile;
+  int row_cut_at;
+  int word_cut_at;
   int decisions;
+  int all_decisions;
   int groups_dropped;
   int skip_cycles;
+  int rows_cut;
+  int words_cut;
+  int phase_count[3];
+  int decided_open;  // groups still in their lower passes when the decision came
+  int decided_closed;
 
   // ELEMENT ARITHMETIC
   function automatic int slices_of(input int prec);
@@ -205,7 +238,7 @@ module tb_pe_array
       int style;
       style = $urandom_range(style_max, 1);
       for (int g = 0; g < OUTPUTS; g++) weight[r][g] = g < outputs ? make_elem(row_prec, style) : 0;
-      rows.push_back(make_row(weight[r], row_prec, r == word_count * elems - 1));
+      push_row(make_row(weight[r], row_prec, r == word_count * elems - 1), -1, 1'b0);
     end
 
     // queue words
@@ -250,7 +283,7 @@ module tb_pe_array
           word.slice_res[victim] = 2'(1 + $urandom_range(1, 0));
           tile_fault[base+p] = 1'b1;
         end
-        words[p].push_back(word);
+        push_word(p, word, -1, 1'b0);
         pe_cycles += word_cycles(word);
 
         // sums
@@ -281,6 +314,8 @@ module tb_pe_array
     int     outputs;
     int     top_base;
     int     rest_base;
+    int     lower;
+    int     closing_rows;
     longint weight   []        [OUTPUTS];
     longint elem     [];
     bit     active   [NUM_PE];
@@ -308,8 +343,17 @@ module tb_pe_array
       end
     end
     for (int p = 0; p < NUM_PE; p++) active[p] = $urandom_range(9, 0) != 0;
+    lower = kq > 1 ? rest_base / NUM_PE : -1;
+    if (lower >= 0) begin
+      tile_phase[lower]   = phases ? phase_e'($urandom_range(2, 0)) : PHASE_DURING;
+      tile_decided[lower] = 1'b0;
+      rows_left[lower]    = 0;
+      words_left[lower]   = 0;
+    end
 
     // rows, sent again for every pass
+    // A cut tile still sends the last rows of pass 0, as many as a closing broadcast word holds.
+    closing_rows = $urandom_range(entries < LANES ? entries : LANES, 1);
     weight = new[entries];
     for (int e = 0; e < entries; e++) begin
       int style;
@@ -322,7 +366,7 @@ module tb_pe_array
         row = make_row(weight[e], row_prec, 1'b0);
         row.pass_last = e == entries - 1;
         row.group_last = q == 0 && e == entries - 1;
-        rows.push_back(row);
+        push_row(row, q == kq - 1 ? -1 : lower, q == 0 && e >= entries - closing_rows);
       end
     end
 
@@ -358,7 +402,7 @@ module tb_pe_array
           word.mode.queue_prec = prec_e'(queue_prec);
           word.mode.high_first = 1'b1;
           word.group_last      = q == 0 && first + LANES >= entries;
-          words[p].push_back(word);
+          push_word(p, word, q == kq - 1 ? -1 : lower, word.group_last);
           pe_cycles += word_cycles(word);
         end
       end
@@ -366,6 +410,26 @@ module tb_pe_array
     end
     cycle_bound += slowest;
   endtask
+
+  function automatic void push_row(input ring_row_t row, input int tile, input bit closing);
+    rows.push_back(row);
+    row_tile.push_back(tile);
+    row_closing.push_back(closing);
+    if (tile >= 0) rows_left[tile]++;
+  endfunction
+
+  function automatic void push_word(input int p, input queue_word_t word, input int tile,
+                                    input bit closing);
+    words[p].push_back(word);
+    word_tile[p].push_back(tile);
+    word_closing[p].push_back(closing);
+    if (tile >= 0) words_left[tile]++;
+  endfunction
+
+  // A lower-pass entry of an undecided before-phase round waits for the decision.
+  function automatic bit held(input int tile);
+    return tile >= 0 && tile_phase[tile] == PHASE_BEFORE && !tile_decided[tile];
+  endfunction
 
   function automatic int word_cycles(input queue_word_t word);
     int pops;
@@ -389,46 +453,102 @@ module tb_pe_array
   task automatic drive_cycle(input bit feed);
     int lane;
     int start;
-    ring_if.row_valid  = '0;
-    ring_if.q_valid    = '0;
-    ring_if.q_pe       = '0;
-    ring_if.row        = '0;
-    ring_if.q_word     = '0;
-    drain_if.ready     = $urandom_range(99, 0) < drain_ready_pct;
-    spec_if.drop_valid = 1'b0;
-    spec_if.drop       = '0;
+    ring_if.row_valid    = '0;
+    ring_if.q_valid      = '0;
+    ring_if.q_pe         = '0;
+    ring_if.row          = '0;
+    ring_if.q_word       = '0;
+    drain_if.ready       = $urandom_range(99, 0) < drain_ready_pct;
+    spec_if.drop_valid   = 1'b0;
+    spec_if.drop         = '0;
+    spec_if.tile_dropped = 1'b0;
     if (!feed) return;
-    if (cycle == decision_at) begin
-      spec_if.drop_valid = 1'b1;
-      spec_if.drop       = decision_drop;
-      decision_at        = -1;
+    if (decision_tile >= 0 && tile_phase[decision_tile] == PHASE_AFTER && decision_at < 0 &&
+        rows_left[decision_tile] == 0 && words_left[decision_tile] == 0) begin
+      if (settle_at < 0) settle_at = cycle + 100 + int'($urandom_range(200, 0));
+      else if (cycle >= settle_at) decision_at = cycle;
     end
+    if (decision_tile >= 0 && cycle == decision_at) begin
+      spec_if.drop_valid          = 1'b1;
+      spec_if.drop                = decision_drop;
+      spec_if.tile_dropped        = decision_all;
+      tile_decided[decision_tile] = 1'b1;
+      phase_count[tile_phase[decision_tile]]++;
+      decided_open += $countones(lower_open);
+      decided_closed += NUM_PE - $countones(lower_open);
+      if (decision_all && truncate) begin
+        cut_tile    = decision_tile;
+        row_cut_at  = cycle + int'($urandom_range(40, 0));
+        word_cut_at = cycle + int'($urandom_range(40, 0));
+      end
+      decision_at   = -1;
+      decision_tile = -1;
+      settle_at     = -1;
+    end
+    cut_streams();
     if (ring_if.ring_ok && $urandom_range(99, 0) < row_pct) begin
       int count;
       count = two_rows ? 2 : $urandom_range(2, 1);
       for (int r = 0; r < count; r++) begin
-        if (row_sent < rows.size()) begin
+        if (row_sent < rows.size() && !held(row_tile[row_sent])) begin
           ring_if.row_valid[r] = 1'b1;
           ring_if.row[r]       = rows[row_sent];
+          if (row_tile[row_sent] >= 0) rows_left[row_tile[row_sent]]--;
           row_sent++;
-        end
+        end else break;
       end
     end
     lane  = 0;
     start = $urandom_range(NUM_PE - 1, 0);
     for (int i = 0; i < NUM_PE && lane < QUEUE_LANES; i++) begin
       int p;
+      bit ready;
       p = (start + i) % NUM_PE;
-      if (credits[p] > 0 && word_sent[p] < words[p].size() && $urandom_range(3, 0) != 0) begin
+      ready = credits[p] > 0 && word_sent[p] < words[p].size();
+      if (ready) ready = !held(word_tile[p][word_sent[p]]);
+      if (ready && $urandom_range(3, 0) != 0) begin
         ring_if.q_valid[lane] = 1'b1;
         ring_if.q_pe[lane]    = PE_IDX_W'(p);
         ring_if.q_word[lane]  = words[p][word_sent[p]];
+        if (word_tile[p][word_sent[p]] >= 0) words_left[word_tile[p][word_sent[p]]]--;
         word_sent[p]++;
         credits[p]--;
         lane++;
       end
     end
   endtask
+
+  // EARLY END
+  // After an all-dropped decision the sequencer stops the lower passes of the tile where it
+  // stands and sends only the closing words. Rows and queue words are cut at separate points.
+  function automatic void cut_streams();
+    if (cut_tile < 0) return;
+    if (cycle == row_cut_at) begin
+      for (int i = rows.size() - 1; i >= row_sent; i--) begin
+        if (row_tile[i] == cut_tile && !row_closing[i]) begin
+          rows.delete(i);
+          row_tile.delete(i);
+          row_closing.delete(i);
+          rows_left[cut_tile]--;
+          rows_cut++;
+        end
+      end
+    end
+    if (cycle == word_cut_at) begin
+      for (int p = 0; p < NUM_PE; p++) begin
+        for (int i = words[p].size() - 1; i >= word_sent[p]; i--) begin
+          if (word_tile[p][i] == cut_tile && !word_closing[p][i]) begin
+            words[p].delete(i);
+            word_tile[p].delete(i);
+            word_closing[p].delete(i);
+            words_left[cut_tile]--;
+            words_cut++;
+          end
+        end
+      end
+    end
+    if (cycle >= row_cut_at && cycle >= word_cut_at) cut_tile = -1;
+  endfunction
 
   // DRAIN CHECK
   task automatic check_beat(input drain_beat_t beat);
@@ -517,19 +637,29 @@ module tb_pe_array
   // DECISION
   // The accumulator unit decides a few cycles after it takes the last beat of a top round, and the
   // delay here is drawn wide enough that some dropped groups are still in their lower passes and
-  // others have already closed.
+  // others have already closed. An all-dropped decision clears the bit of a few groups, as the
+  // accumulator unit does for groups that hold no output, and the array must drain those as zeros
+  // too.
   task automatic plan_decision();
-    if (decision_at >= 0) begin
+    if (decision_tile >= 0 || cut_tile >= 0) begin
       $error("top round %0d drained before the previous decision was driven", tiles_checked - 1);
       errors++;
     end
-    decision_at = cycle + 1 + int'($urandom_range(60, 4));
+    decision_tile = tiles_checked;
+    settle_at = -1;
+    decision_at = -1;
+    if (tile_phase[decision_tile] != PHASE_AFTER) begin
+      decision_at = cycle + 1 + int'($urandom_range(60, 4));
+    end
+    decision_all = $urandom_range(99, 0) < all_drop_pct;
     for (int p = 0; p < NUM_PE; p++) begin
-      decision_drop[p] = $urandom_range(99, 0) < drop_pct;
-      tile_drop[tiles_checked*NUM_PE+p] = decision_drop[p];
+      if (decision_all) decision_drop[p] = $urandom_range(15, 0) != 0;
+      else decision_drop[p] = $urandom_range(99, 0) < drop_pct;
+      tile_drop[tiles_checked*NUM_PE+p] = decision_drop[p] || decision_all;
       if (decision_drop[p]) groups_dropped++;
     end
     decisions++;
+    if (decision_all) all_decisions++;
   endtask
 
   // RUN
@@ -610,7 +740,19 @@ module tb_pe_array
 
   task automatic clear_streams();
     rows.delete();
-    for (int p = 0; p < NUM_PE; p++) words[p].delete();
+    row_tile.delete();
+    row_closing.delete();
+    for (int p = 0; p < NUM_PE; p++) begin
+      words[p].delete();
+      word_tile[p].delete();
+      word_closing[p].delete();
+    end
+    tile_phase.delete();
+    tile_decided.delete();
+    rows_left.delete();
+    words_left.delete();
+    decision_tile = -1;
+    cut_tile = -1;
     tile_outputs.delete();
     tile_exact.delete();
     tile_fault.delete();
@@ -649,25 +791,42 @@ module tb_pe_array
     if (!$value$plusargs("drain_ready=%d", drain_ready_pct)) drain_ready_pct = 70;
     if (!$value$plusargs("row_rate=%d", row_pct)) row_pct = 90;
     if (!$value$plusargs("drop_pct=%d", drop_pct)) drop_pct = 0;
-    if (drop_pct > 0 && !SPEC_BUILT) $fatal(1, "+drop_pct needs the array built with SPEC_BUILT");
+    if (!$value$plusargs("all_drop_pct=%d", all_drop_pct)) all_drop_pct = drop_pct >= 100 ? 100 : 0;
+    truncate = $test$plusargs("truncate");
+    phases   = $test$plusargs("phases");
+    if ((drop_pct > 0 || all_drop_pct > 0) && !SPEC_BUILT) begin
+      $fatal(1, "+drop_pct needs the array built with SPEC_BUILT");
+    end
     decision_at = -1;
+    decision_tile = -1;
+    settle_at = -1;
+    cut_tile = -1;
+    row_cut_at = -1;
+    word_cut_at = -1;
     decisions = 0;
+    all_decisions = 0;
+    rows_cut = 0;
+    words_cut = 0;
+    for (int i = 0; i < 3; i++) phase_count[i] = 0;
+    decided_open = 0;
+    decided_closed = 0;
     groups_dropped = 0;
     single_position = 0;
     cycle_bound = 0;
     two_rows = $test$plusargs("two_rows");
     for (int s = 0; s < LANES; s++) position_count[s] = 0;
-    ctl_if.cfg         = '0;
-    ctl_if.start       = 1'b0;
-    ctl_if.flush       = 1'b0;
-    spec_if.drop_valid = 1'b0;
-    spec_if.drop       = '0;
-    ring_if.row_valid  = '0;
-    ring_if.row        = '0;
-    ring_if.q_valid    = '0;
-    ring_if.q_pe       = '0;
-    ring_if.q_word     = '0;
-    drain_if.ready     = 1'b0;
+    ctl_if.cfg           = '0;
+    ctl_if.start         = 1'b0;
+    ctl_if.flush         = 1'b0;
+    spec_if.drop_valid   = 1'b0;
+    spec_if.drop         = '0;
+    spec_if.tile_dropped = 1'b0;
+    ring_if.row_valid    = '0;
+    ring_if.row          = '0;
+    ring_if.q_valid      = '0;
+    ring_if.q_pe         = '0;
+    ring_if.q_word       = '0;
+    drain_if.ready       = 1'b0;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -758,6 +917,29 @@ module tb_pe_array
         end
         run_streams(0);
       end
+      // all-dropped tiles with the decision before, during and after their lower passes
+      "spec_phases": begin
+        phases = 1'b1;
+        for (int i = 0; i < 12; i++) begin
+          int rp;
+          rp = $urandom_range(2, 0);
+          add_tile_hf(rp, 1 + i % 2, $urandom_range(200, 40), 2);
+          if ($urandom_range(2, 0) == 0) add_tile(rp, 1, 1'b0, 1 + $urandom_range(1, 0), 2, 1'b0);
+        end
+        add_tile_hf(1, 2, $urandom_range(60, 1), 4);
+        run_streams(0);
+        for (int i = 0; i < 3; i++) begin
+          if (phase_count[i] == 0) begin
+            $error("no decision in phase %0d", i);
+            errors++;
+          end
+        end
+        if (decided_open == 0 || decided_closed == 0) begin
+          $error("decisions found %0d groups open and %0d closed, both must occur", decided_open,
+                 decided_closed);
+          errors++;
+        end
+      end
       "high_first_flush": begin
         add_tile_hf(1, 1, 50, 2);
         add_tile_hf(0, 2, 30, 2);
@@ -775,8 +957,18 @@ module tb_pe_array
     if (SPEC_BUILT) begin
       $display("speculation: %0d decisions, %0d groups dropped, %0d PE cycles skipping", decisions,
                groups_dropped, skip_cycles);
+      $display(
+          "early end: %0d all-dropped decisions, %0d rows and %0d words cut, phases %0d %0d %0d",
+          all_decisions, rows_cut, words_cut, phase_count[PHASE_DURING], phase_count[PHASE_BEFORE],
+          phase_count[PHASE_AFTER]);
+      $display("decisions met %0d groups in their lower passes and %0d already closed",
+               decided_open, decided_closed);
       if ($test$plusargs("expect_skip") && (groups_dropped == 0 || skip_cycles == 0)) begin
         $error("no dropped group was stopped in its lower passes");
+        errors++;
+      end
+      if (truncate && all_decisions > 0 && (rows_cut == 0 || words_cut == 0)) begin
+        $error("no lower-pass row or word was cut after an all-dropped decision");
         errors++;
       end
     end
