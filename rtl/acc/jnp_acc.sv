@@ -705,10 +705,16 @@ module jnp_acc
         .mag_value        (mag.mag),
         .mag_last         (mag.last),
         .mag_ready        (mag.ready),
+        .tile_push        (tile.valid && tile.ready),
+        .push_tile        (tile.tile),
+        .req_valid        (bias.req_valid),
+        .req_ready        (bias.req_ready),
+        .req_window       (bias.req_window),
         .fwd_valid        (bias.valid),
         .fwd_channel      (bias.fwd.channel),
         .fwd_bias         (bias.fwd.bias),
         .fwd_mult_positive(bias.fwd.mult_positive),
+        .fwd_last         (bias.last),
         .beat_take        (beat_pop),
         .beat             (beat),
         .tile             (rec.tile),
@@ -716,11 +722,9 @@ module jnp_acc
         .beat_hold        (spec_hold),
         .drop_valid       (spec.drop_valid),
         .drop             (spec.drop),
+        .tile_dropped     (spec.tile_dropped),
         .dropped          (stats.groups_dropped)
     );
-    assign spec.tile_dropped = 1'b0;
-    assign bias.req_valid = 1'b0;
-    assign bias.req_window = '0;
   end else begin : gen_no_spec
     assign spec.tile_dropped = 1'b0;
     assign bias.req_valid = 1'b0;

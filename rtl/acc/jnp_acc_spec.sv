@@ -1,8 +1,10 @@
-// Speculation decisions: lower-pass bounds and the ReLU drop rule per PE output group.
+// Speculation decisions per PE output group under the ReLU and max-pooling rules.
 module jnp_acc_spec
   import jnp_pkg::*;
   import jnp_acc_pkg::*;
-(
+#(
+    parameter int TILE_SLOTS = 4
+) (
     input logic   clk,
     input logic   rst_n,
     input logic   flush,
@@ -18,25 +20,36 @@ module jnp_acc_spec
     input  logic        mag_last,
     output logic        mag_ready,
 
-    // BIAS FORWARD
-    input logic                    fwd_valid,
-    input logic        [DIM_W-1:0] fwd_channel,
-    input logic signed [     31:0] fwd_bias,
-    input logic                    fwd_mult_positive,
+    // TILE INTAKE
+    input logic  tile_push,
+    // verilator lint_off UNUSEDSIGNAL
+    input tile_t push_tile,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // BIAS WINDOWS
+    output logic                    req_valid,
+    input  logic                    req_ready,
+    output logic        [DIM_W-7:0] req_window,
+    input  logic                    fwd_valid,
+    input  logic        [DIM_W-1:0] fwd_channel,
+    input  logic signed [     31:0] fwd_bias,
+    input  logic                    fwd_mult_positive,
+    input  logic                    fwd_last,
 
     // DRAINED BEATS
     input  logic                       beat_take,   // beat accepted by the unit this cycle
     // verilator lint_off UNUSEDSIGNAL
-    // Residues and pixel positions belong to the other stages of the unit.
+    // Residues belong to the other stages of the unit.
     input  drain_beat_t                beat,
     input  tile_t                      tile,        // tile of that beat
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [PIXELS_W-1:0] pixel_mask,  // mode W: pixels inside the output
-    output logic                       beat_hold,   // the tile's magnitude sums are not all in
+    output logic                       beat_hold,   // sums or bias window of the tile missing
 
     // DECISIONS
     output logic              drop_valid,
     output logic [NUM_PE-1:0] drop,
+    output logic              tile_dropped,
     output logic [       6:0] dropped
 );
 
@@ -45,23 +58,38 @@ module jnp_acc_spec
   localparam int SUMS = 2 * DRAIN_LANES;  // outputs of a PE group at most
   localparam int SUM_IDX_W = $clog2(SUMS);
   localparam int BOUND_W = 48;  // P + b + R and M + |b| without overflow
-  localparam int CHANNEL_SLOTS = 64;
-  localparam int SLOT_W = $clog2(CHANNEL_SLOTS);
-  localparam int TAG_W = DIM_W - SLOT_W;
+  localparam int EDGE_W = 34;  // P - R and P + R of a qualified output
+  localparam int COORD_W = DIM_W + 2;
   localparam logic [BOUND_W-1:0] WRAP_LIMIT = BOUND_W'(64'h8000_0000);
 
-  typedef struct packed {
-    logic [DIM_W-1:0]   channel;
-    logic signed [31:0] bias;
-    logic               mult_positive;
-  } channel_entry_t;
-
   // LAYER RULE
-  // Only the ReLU rule is decided here. The max-pooling rule needs the partials of whole windows.
-  logic layer_spec;
+  logic               layer_spec;
+  logic               pool_max;
+  logic               streamed_int4;
+  logic               push_eligible;
+  logic [        1:0] pool_size;
+  logic               pool_step2;
+  logic [COORD_W-1:0] row_last;  // top row of the last window, negative without windows
+  logic [COORD_W-1:0] col_last;
 
+  assign pool_max = cfg.pool_mode == POOL_MAX;
   assign layer_spec = (cfg.layer_type == LAYER_CONV || cfg.layer_type == LAYER_MATMUL) &&
-      cfg.spec_en && !cfg.table_en && cfg.relu_en;
+      cfg.spec_en && !cfg.table_en && (cfg.relu_en || pool_max);
+  assign streamed_int4 = (tile.mode_w ? cfg.wgt_prec : cfg.act_prec) == PREC_INT4;
+  assign push_eligible = layer_spec && push_tile.high_first && push_tile.c0 < cfg.out_c &&
+      (push_tile.mode_w ? cfg.wgt_prec : cfg.act_prec) != PREC_INT4;
+
+  // The layer fields hold from start to done, so the window limits are registered from them.
+  always_ff @(posedge clk) begin
+    logic [COORD_W-1:0] span_h;
+    logic [COORD_W-1:0] span_w;
+    span_h = COORD_W'(cfg.out_h) - COORD_W'(cfg.pool_size);
+    span_w = COORD_W'(cfg.out_w) - COORD_W'(cfg.pool_size);
+    pool_size  <= cfg.pool_size;
+    pool_step2 <= cfg.pool_stride == 2'd2;
+    row_last   <= cfg.pool_stride == 2'd2 && !span_h[COORD_W-1] ? span_h & ~COORD_W'(1) : span_h;
+    col_last   <= cfg.pool_stride == 2'd2 && !span_w[COORD_W-1] ? span_w & ~COORD_W'(1) : span_w;
+  end
 
   // MAGNITUDE SUM QUEUE
   logic [SUM_TILES-1:0][SUMS-1:0][31:0] sums;
@@ -70,7 +98,6 @@ module jnp_acc_spec
   logic [SUM_PTR_W-1:0]                 sums_read;
   logic [SUM_IDX_W-1:0]                 sums_count;
   logic                                 sums_pop;
-
   logic                                 sums_take;
 
   // A slot is written only once its tile has left, so a tile far ahead holds its sums.
@@ -101,63 +128,117 @@ module jnp_acc_spec
   end
 
   // Every tile leaves its sums, the last round of a high-first tile included.
-  assign sums_pop  = beat_take && beat.tile_last && (!tile.high_first || !beat.top_pass);
-  assign beat_hold = !sums_complete[sums_read];
+  assign sums_pop = beat_take && beat.tile_last && (!tile.high_first || !beat.top_pass);
 
-  // CHANNEL TABLE
-  channel_entry_t [CHANNEL_SLOTS-1:0] channels;
-  logic           [CHANNEL_SLOTS-1:0] channel_known;  // forwarded in this layer
+  // BIAS WINDOWS
+  logic                         bias_wait;
+  logic                         head_bank;
+  logic                         read_bank;
+  logic                         read_single;
+  logic [            2:0]       read_group;
+  logic [            5:0]       read_slot;
+  logic [DRAIN_LANES-1:0][31:0] read_bias;
+  logic [DRAIN_LANES-1:0]       read_usable;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) channel_known <= '0;
-    else if (fwd_valid) channel_known[fwd_channel[SLOT_W-1:0]] <= 1'b1;
-  end
+  jnp_acc_bias #(
+      .TILE_SLOTS(TILE_SLOTS)
+  ) u_bias (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .start            (start),
+      .tile_push        (tile_push),
+      .push_eligible    (push_eligible),
+      .push_window      (push_tile.c0[DIM_W-1:6]),
+      .tile_end         (sums_pop),
+      .head_wait        (bias_wait),
+      .head_bank        (head_bank),
+      .req_valid        (req_valid),
+      .req_ready        (req_ready),
+      .req_window       (req_window),
+      .fwd_valid        (fwd_valid),
+      .fwd_channel      (fwd_channel),
+      .fwd_bias         (fwd_bias),
+      .fwd_mult_positive(fwd_mult_positive),
+      .fwd_last         (fwd_last),
+      .read_bank        (read_bank),
+      .read_single      (read_single),
+      .read_group       (read_group),
+      .read_slot        (read_slot),
+      .read_bias        (read_bias),
+      .read_usable      (read_usable)
+  );
 
-  always_ff @(posedge clk) begin
-    if (fwd_valid) begin
-      channels[fwd_channel[SLOT_W-1:0]] <= '{
-          channel: fwd_channel,
-          bias: fwd_bias,
-          mult_positive: fwd_mult_positive
-      };
+  // A tile that may drop waits for its window as it waits for its sums. Other tiles wait only
+  // for their sums.
+  assign beat_hold = !sums_complete[sums_read] || bias_wait;
+
+  // FIRST HALVES
+  // A mode W group of 32 pixels drains in two beats, and the drain of other PEs may fall between
+  // them. The first beat's partials are kept per PE until the second beat comes.
+  logic                              split_group;
+  logic                              half_write;
+  logic                              half_read;
+  logic [DRAIN_LANES-1:0][ACC_W-1:0] half_values;
+
+  assign split_group = tile.mode_w && tile.pixels > 7'(DRAIN_LANES);
+  assign half_write  = beat_take && beat.top_pass && tile.high_first && split_group && !beat.upper;
+  assign half_read   = beat_take && beat.top_pass && tile.high_first && split_group && beat.upper;
+
+  jnp_ram_1r1w #(
+      .WIDTH(DRAIN_LANES * ACC_W),
+      .DEPTH(NUM_PE)
+  ) u_halves (
+      .clk  (clk),
+      .we   (half_write),
+      .waddr(beat.pe),
+      .wdata(beat.values),
+      .re   (half_read),
+      .raddr(beat.pe),
+      .rdata(half_values)
+  );
+
+  // LANES OF A BEAT
+  // A group's outputs take lanes 0 to 31: channels of the PE's pixel in mode A, pixels of the
+  // PE's channel in mode W. The first beat of a split group carries no lane, because its
+  // outputs are judged with the second. Channels are checked against OUT_C a stage later,
+  // because the tile fields arrive late.
+  logic [SUMS-1:0] lane_valid;
+
+  always_comb begin
+    for (int k = 0; k < SUMS; k++) begin
+      if (tile.mode_w) begin
+        lane_valid[k] = 7'(k) < tile.pixels && pixel_mask[k] &&
+            (split_group ? beat.upper : k < DRAIN_LANES);
+      end else begin
+        lane_valid[k] = 7'(k) < tile.channels && beat.upper == (k >= DRAIN_LANES);
+      end
     end
   end
 
   // STAGE 0: BEAT
-  // The beat is registered before the channel table is read, because the take decision and the
-  // lane channels arrive late.
-  logic                                s0_valid;
-  logic                                s0_spec;
-  logic                                s0_int16;
-  logic  [   PE_IDX_W-1:0]             s0_pe;
-  logic                                s0_active;
-  logic                                s0_pe_last;
-  logic                                s0_tile_last;
-  logic  [DRAIN_LANES-1:0]             s0_lane_valid;
-  logic  [DRAIN_LANES-1:0][SLOT_W-1:0] s0_slot;
-  logic  [DRAIN_LANES-1:0][ TAG_W-1:0] s0_tag;
-  logic  [DRAIN_LANES-1:0][      31:0] s0_partial;
-  logic  [DRAIN_LANES-1:0][      31:0] s0_sum;
-
-  prec_e                               streamed_prec;
-  logic  [DRAIN_LANES-1:0]             lane_valid;
-  logic  [DRAIN_LANES-1:0][ DIM_W-1:0] lane_channel;
-
-  assign streamed_prec = tile.mode_w ? cfg.wgt_prec : cfg.act_prec;
-
-  always_comb begin
-    for (int j = 0; j < DRAIN_LANES; j++) begin
-      logic [6:0] position;
-      position = {beat.upper, 6'(j)};
-      if (tile.mode_w) begin
-        lane_channel[j] = tile.c0 + DIM_W'(beat.pe);
-        lane_valid[j]   = position < tile.pixels && pixel_mask[position[4:0]];
-      end else begin
-        lane_channel[j] = tile.c0 + DIM_W'(position);
-        lane_valid[j]   = position < tile.channels && lane_channel[j] < cfg.out_c;
-      end
-    end
-  end
+  // The beat is registered before the table is read, because the take decision arrives late.
+  logic                              s0_valid;
+  logic                              s0_spec;
+  logic                              s0_int16;
+  logic                              s0_mode_w;
+  logic                              s0_split;
+  logic [   PE_IDX_W-1:0]            s0_pe;
+  logic                              s0_active;
+  logic                              s0_pe_last;
+  logic                              s0_tile_last;
+  logic [      DIM_W-1:0]            s0_c0;
+  logic [            1:0]            s0_y0_near;  // first row, at most 2
+  logic [            1:0]            s0_x0_near;
+  logic                              s0_y0_odd;
+  logic                              s0_x0_odd;
+  logic [    COORD_W-1:0]            s0_row_room;  // rows from the first to the last window's top
+  logic [    COORD_W-1:0]            s0_col_room;
+  logic [            2:0]            s0_width_log2;
+  logic [            6:0]            s0_pixels;
+  logic [       SUMS-1:0]            s0_lane_valid;
+  logic [DRAIN_LANES-1:0][ACC_W-1:0] s0_values;
+  logic [       SUMS-1:0][     31:0] s0_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) s0_valid <= 1'b0;
@@ -166,37 +247,85 @@ module jnp_acc_spec
 
   always_ff @(posedge clk) begin
     if (beat_take) begin
-      s0_spec <= layer_spec && streamed_prec != PREC_INT4;
-      s0_int16 <= streamed_prec == PREC_INT16;
+      s0_spec <= layer_spec && !streamed_int4;
+      s0_int16 <= (tile.mode_w ? cfg.wgt_prec : cfg.act_prec) == PREC_INT16;
+      s0_mode_w <= tile.mode_w;
+      s0_split <= split_group;
       s0_pe <= beat.pe;
       s0_active <= tile.pe_active[beat.pe];
       s0_pe_last <= beat.pe_last;
       s0_tile_last <= beat.tile_last;
+      s0_c0 <= tile.c0;
+      s0_y0_near <= tile.y0 > DIM_W'(2) ? 2'd2 : tile.y0[1:0];
+      s0_x0_near <= tile.x0 > DIM_W'(2) ? 2'd2 : tile.x0[1:0];
+      s0_y0_odd <= tile.y0[0];
+      s0_x0_odd <= tile.x0[0];
+      s0_row_room <= row_last - COORD_W'(tile.y0);
+      s0_col_room <= col_last - COORD_W'(tile.x0);
+      s0_width_log2 <= tile.width_log2;
+      s0_pixels <= tile.pixels;
       s0_lane_valid <= lane_valid;
-      for (int j = 0; j < DRAIN_LANES; j++) begin
-        s0_slot[j] <= lane_channel[j][SLOT_W-1:0];
-        s0_tag[j] <= lane_channel[j][DIM_W-1:SLOT_W];
-        s0_partial[j] <= beat.values[j];
-        s0_sum[j] <= sums[sums_read][{beat.upper, 4'(j)}];
+      s0_values <= beat.values;
+      s0_sum <= sums[sums_read];
+      read_bank <= head_bank;
+      read_single <= tile.mode_w;
+      read_group <= 3'((tile.c0[5:0] + {beat.upper, 4'd0}) >> 3);
+      read_slot <= tile.c0[5:0] + 6'(beat.pe);
+    end
+  end
+
+  // WINDOW GEOMETRY
+  // For lane k and offsets a, b below the window size, window (a, b) is the one whose top left
+  // pixel lies a rows and b columns before the lane's pixel. It exists when that pixel starts a
+  // pooling window, and it lies inside the group when every pixel of it is a lane of the group.
+  // The lane's offset in the tile is compared with distances taken once per beat, to keep wide
+  // adds off the lanes.
+  logic [SUMS-1:0][2:0] row_open;
+  logic [SUMS-1:0][2:0] col_open;
+  logic [SUMS-1:0][2:0] row_inside;
+  logic [SUMS-1:0][2:0] col_inside;
+
+  always_comb begin
+    logic [6:0] group_rows;
+    logic [6:0] group_cols;
+    group_rows = s0_pixels >> s0_width_log2;
+    group_cols = 7'(1) << s0_width_log2;
+    for (int k = 0; k < SUMS; k++) begin
+      logic [6:0] index;
+      logic [6:0] row;
+      logic [6:0] col;
+      index = s0_mode_w ? 7'(k) : 7'(s0_pe);
+      row   = index >> s0_width_log2;
+      col   = index & (group_cols - 1'b1);
+      for (int a = 0; a < 3; a++) begin
+        row_open[k][a] = 2'(a) < pool_size && row + 7'(s0_y0_near) >= 7'(a) &&
+            (!pool_step2 || (row[0] ^ s0_y0_odd) == a[0]) &&
+            $signed(COORD_W'(row) - COORD_W'(a)) <= $signed(s0_row_room);
+        col_open[k][a] = 2'(a) < pool_size && col + 7'(s0_x0_near) >= 7'(a) &&
+            (!pool_step2 || (col[0] ^ s0_x0_odd) == a[0]) &&
+            $signed(COORD_W'(col) - COORD_W'(a)) <= $signed(s0_col_room);
+        row_inside[k][a] = s0_mode_w && row >= 7'(a) && row + 7'(pool_size) <= group_rows + 7'(a);
+        col_inside[k][a] = s0_mode_w && col >= 7'(a) && col + 7'(pool_size) <= group_cols + 7'(a);
       end
     end
   end
 
   // STAGE 1: OPERANDS
-  logic                              s1_valid;
-  logic                              s1_spec;
-  logic                              s1_int16;
-  logic [   PE_IDX_W-1:0]            s1_pe;
-  logic                              s1_active;
-  logic                              s1_pe_last;
-  logic                              s1_tile_last;
-  logic [DRAIN_LANES-1:0]            s1_lane_valid;
-  logic [DRAIN_LANES-1:0]            s1_usable;  // forwarded with a positive multiplier
-  logic [DRAIN_LANES-1:0][TAG_W-1:0] s1_entry_tag;
-  logic [DRAIN_LANES-1:0][TAG_W-1:0] s1_lane_tag;
-  logic [DRAIN_LANES-1:0][     31:0] s1_partial;
-  logic [DRAIN_LANES-1:0][     31:0] s1_bias;
-  logic [DRAIN_LANES-1:0][     31:0] s1_sum;
+  logic                      s1_valid;
+  logic                      s1_spec;
+  logic                      s1_int16;
+  logic [PE_IDX_W-1:0]       s1_pe;
+  logic                      s1_active;
+  logic                      s1_pe_last;
+  logic                      s1_tile_last;
+  logic [         2:0]       s1_width_log2;
+  logic [    SUMS-1:0]       s1_lane_valid;
+  logic [    SUMS-1:0]       s1_usable;
+  logic [    SUMS-1:0][31:0] s1_partial;
+  logic [    SUMS-1:0][31:0] s1_bias;
+  logic [    SUMS-1:0][31:0] s1_sum;
+  logic [    SUMS-1:0][ 8:0] s1_open;  // window (a, b) at bit 3a + b
+  logic [    SUMS-1:0][ 8:0] s1_inside;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) s1_valid <= 1'b0;
@@ -211,16 +340,23 @@ module jnp_acc_spec
       s1_active <= s0_active;
       s1_pe_last <= s0_pe_last;
       s1_tile_last <= s0_tile_last;
-      s1_lane_valid <= s0_lane_valid;
-      s1_partial <= s0_partial;
+      s1_width_log2 <= s0_width_log2;
       s1_sum <= s0_sum;
-      s1_lane_tag <= s0_tag;
-      for (int j = 0; j < DRAIN_LANES; j++) begin
-        channel_entry_t entry;
-        entry = channels[s0_slot[j]];
-        s1_bias[j] <= cfg.bias_en ? entry.bias : '0;
-        s1_usable[j] <= channel_known[s0_slot[j]] && entry.mult_positive;
-        s1_entry_tag[j] <= entry.channel[DIM_W-1:SLOT_W];
+      for (int k = 0; k < SUMS; k++) begin
+        logic [3:0] j;
+        j = 4'(k);
+        if (k >= DRAIN_LANES) s1_partial[k] <= s0_values[j];
+        else s1_partial[k] <= s0_split ? half_values[j] : s0_values[j];
+        s1_bias[k] <= cfg.bias_en ? read_bias[j] : '0;
+        s1_usable[k] <= read_usable[j];
+        s1_lane_valid[k] <= s0_lane_valid[k] &&
+            s0_c0 + (s0_mode_w ? DIM_W'(s0_pe) : DIM_W'(k)) < cfg.out_c;
+        for (int a = 0; a < 3; a++) begin
+          for (int b = 0; b < 3; b++) begin
+            s1_open[k][3*a+b]   <= row_open[k][a] && col_open[k][b];
+            s1_inside[k][3*a+b] <= row_inside[k][a] && col_inside[k][b];
+          end
+        end
       end
     end
   end
@@ -228,17 +364,21 @@ module jnp_acc_spec
   // STAGE 2: BOUNDS
   // R = 8 * (16^m - 1) / 15 * S is 8 S for one remaining position and 2184 S for three, and
   // M = 2^(B-1) * S bounds every partial sum of the output.
-  logic                                s2_valid;
-  logic                                s2_spec;
-  logic [   PE_IDX_W-1:0]              s2_pe;
-  logic                                s2_active;
-  logic                                s2_pe_last;
-  logic                                s2_tile_last;
-  logic [DRAIN_LANES-1:0]              s2_lane_valid;
-  logic [DRAIN_LANES-1:0]              s2_usable;
-  logic [DRAIN_LANES-1:0][BOUND_W-1:0] s2_shifted;  // P + b
-  logic [DRAIN_LANES-1:0][BOUND_W-1:0] s2_remaining;  // R
-  logic [DRAIN_LANES-1:0][BOUND_W-1:0] s2_worst;  // M + |b|
+  logic                             s2_valid;
+  logic                             s2_spec;
+  logic [PE_IDX_W-1:0]              s2_pe;
+  logic                             s2_active;
+  logic                             s2_pe_last;
+  logic                             s2_tile_last;
+  logic [         2:0]              s2_width_log2;
+  logic [    SUMS-1:0]              s2_lane_valid;
+  logic [    SUMS-1:0]              s2_usable;
+  logic [    SUMS-1:0][       31:0] s2_partial;
+  logic [    SUMS-1:0][BOUND_W-1:0] s2_shifted;  // P + b
+  logic [    SUMS-1:0][BOUND_W-1:0] s2_remaining;  // R
+  logic [    SUMS-1:0][BOUND_W-1:0] s2_worst;  // M + |b|
+  logic [    SUMS-1:0][        8:0] s2_open;
+  logic [    SUMS-1:0][        8:0] s2_inside;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) s2_valid <= 1'b0;
@@ -252,35 +392,46 @@ module jnp_acc_spec
       s2_active <= s1_active;
       s2_pe_last <= s1_pe_last;
       s2_tile_last <= s1_tile_last;
+      s2_width_log2 <= s1_width_log2;
       s2_lane_valid <= s1_lane_valid;
-      for (int j = 0; j < DRAIN_LANES; j++) begin
+      s2_usable <= s1_usable;
+      s2_partial <= s1_partial;
+      s2_open <= s1_open;
+      s2_inside <= s1_inside;
+      for (int k = 0; k < SUMS; k++) begin
         logic [BOUND_W-1:0] sum;
         logic [BOUND_W-1:0] bias_size;
-        // The slot is the low bits of the channel, and the rest tells this channel's entry from one
-        // of another window.
-        s2_usable[j] <= s1_usable[j] && s1_entry_tag[j] == s1_lane_tag[j];
-        sum = BOUND_W'(s1_sum[j]);
-        bias_size = s1_bias[j][31] ? BOUND_W'(-$signed({1'b1, s1_bias[j]})) : BOUND_W'(s1_bias[j]);
-        s2_shifted[j] <= BOUND_W'($signed(s1_partial[j])) + BOUND_W'($signed(s1_bias[j]));
+        sum = BOUND_W'(s1_sum[k]);
+        bias_size = s1_bias[k][31] ? BOUND_W'(-$signed({1'b1, s1_bias[k]})) : BOUND_W'(s1_bias[k]);
+        s2_shifted[k] <= BOUND_W'($signed(s1_partial[k])) + BOUND_W'($signed(s1_bias[k]));
         if (s1_int16) begin
-          s2_remaining[j] <= (sum << 11) + (sum << 7) + (sum << 3);
-          s2_worst[j] <= (sum << 15) + bias_size;
+          s2_remaining[k] <= (sum << 11) + (sum << 7) + (sum << 3);
+          s2_worst[k] <= (sum << 15) + bias_size;
         end else begin
-          s2_remaining[j] <= sum << 3;
-          s2_worst[j] <= (sum << 7) + bias_size;
+          s2_remaining[k] <= sum << 3;
+          s2_worst[k] <= (sum << 7) + bias_size;
         end
       end
     end
   end
 
-  // STAGE 3: LANE RULE
-  logic                s3_valid;
-  logic                s3_drop_ok;  // every valid output of the beat is irrelevant
-  logic                s3_holds;  // the beat holds a valid output
-  logic [PE_IDX_W-1:0] s3_pe;
-  logic                s3_active;
-  logic                s3_pe_last;
-  logic                s3_tile_last;
+  // STAGE 3: LANE BOUNDS
+  // A qualified output has |P| and R below 2^31, so P - R and P + R fit in 34 bits. The window
+  // compares use only qualified outputs.
+  logic                            s3_valid;
+  logic                            s3_spec;
+  logic [PE_IDX_W-1:0]             s3_pe;
+  logic                            s3_active;
+  logic                            s3_pe_last;
+  logic                            s3_tile_last;
+  logic [         2:0]             s3_width_log2;
+  logic [    SUMS-1:0]             s3_lane_valid;
+  logic [    SUMS-1:0]             s3_qualified;
+  logic [    SUMS-1:0]             s3_relu;  // irrelevant by the ReLU rule
+  logic [    SUMS-1:0][EDGE_W-1:0] s3_low;  // P - R
+  logic [    SUMS-1:0][EDGE_W-1:0] s3_high;  // P + R
+  logic [    SUMS-1:0][       8:0] s3_open;
+  logic [    SUMS-1:0][       8:0] s3_inside;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) s3_valid <= 1'b0;
@@ -289,34 +440,177 @@ module jnp_acc_spec
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      logic [DRAIN_LANES-1:0] lane_ok;
-      for (int j = 0; j < DRAIN_LANES; j++) begin
-        logic qualified;
-        logic signed [BOUND_W-1:0] upper;
-        qualified = s2_usable[j] && s2_worst[j] < WRAP_LIMIT;
-        upper = $signed(s2_shifted[j]) + $signed(s2_remaining[j]);
-        lane_ok[j] = !s2_lane_valid[j] || (qualified && upper <= 0);
-      end
-      s3_drop_ok <= s2_spec && &lane_ok;
-      s3_holds <= |s2_lane_valid;
+      s3_spec <= s2_spec;
       s3_pe <= s2_pe;
       s3_active <= s2_active;
       s3_pe_last <= s2_pe_last;
       s3_tile_last <= s2_tile_last;
+      s3_width_log2 <= s2_width_log2;
+      s3_lane_valid <= s2_lane_valid;
+      s3_open <= s2_open;
+      s3_inside <= s2_inside;
+      for (int k = 0; k < SUMS; k++) begin
+        logic qualified;
+        logic signed [BOUND_W-1:0] upper;
+        logic [BOUND_W-1:0] partial;
+        qualified = s2_usable[k] && s2_worst[k] < WRAP_LIMIT;
+        upper = $signed(s2_shifted[k]) + $signed(s2_remaining[k]);
+        partial = BOUND_W'($signed(s2_partial[k]));
+        s3_qualified[k] <= qualified;
+        s3_relu[k] <= cfg.relu_en && qualified && upper <= 0;
+        s3_low[k] <= EDGE_W'(partial - s2_remaining[k]);
+        s3_high[k] <= EDGE_W'(partial + s2_remaining[k]);
+      end
     end
   end
 
-  // STAGE 4: GROUPS
+  // STAGE 4: PAIR COMPARES
+  // Lane j dominates lane i when j qualifies and P' - R' >= P + R. Only pairs that can share a
+  // window in some group shape are compared.
+  function automatic logic neighbours(input int i, input int j);
+    for (int stride = 2; stride <= 16; stride = stride * 2) begin
+      int row_i;
+      int row_j;
+      int col_i;
+      int col_j;
+      row_i = i / stride;
+      row_j = j / stride;
+      col_i = i % stride;
+      col_j = j % stride;
+      if (i != j && row_j - row_i <= 2 && row_i - row_j <= 2 && col_j - col_i <= 2 &&
+          col_i - col_j <= 2) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic                     s4_valid;
+  logic                     s4_spec;
+  logic [PE_IDX_W-1:0]      s4_pe;
+  logic                     s4_active;
+  logic                     s4_pe_last;
+  logic                     s4_tile_last;
+  logic [         2:0]      s4_width_log2;
+  logic [    SUMS-1:0]      s4_lane_valid;
+  logic [    SUMS-1:0]      s4_qualified;
+  logic [    SUMS-1:0]      s4_relu;
+  logic                     s4_dominated  [SUMS][SUMS];  // [i][j]: lane j dominates lane i
+  logic [    SUMS-1:0][8:0] s4_open;
+  logic [    SUMS-1:0][8:0] s4_inside;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) s4_valid <= 1'b0;
+    else s4_valid <= s3_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      s4_spec <= s3_spec;
+      s4_pe <= s3_pe;
+      s4_active <= s3_active;
+      s4_pe_last <= s3_pe_last;
+      s4_tile_last <= s3_tile_last;
+      s4_width_log2 <= s3_width_log2;
+      s4_lane_valid <= s3_lane_valid;
+      s4_qualified <= s3_qualified;
+      s4_relu <= s3_relu;
+      s4_open <= s3_open;
+      s4_inside <= s3_inside;
+    end
+  end
+
+  for (genvar i = 0; i < SUMS; i++) begin : g_pair_row
+    for (genvar j = 0; j < SUMS; j++) begin : g_pair
+      if (neighbours(i, j)) begin : g_compare
+        always_ff @(posedge clk) begin
+          if (s3_valid) begin
+            s4_dominated[i][j] <= s3_qualified[j] && $signed(s3_low[j]) >= $signed(s3_high[i]);
+          end
+        end
+      end else begin : g_none
+        assign s4_dominated[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // STAGE 5: LANE RULE
+  // In a mode W group of 2^w columns the pixel du rows and dv columns away from lane i is lane
+  // i + du * 2^w + dv. A window inside the group keeps every such lane within 0 to 31.
+  logic                s5_valid;
+  logic                s5_drop_ok;  // every valid output of the beat is irrelevant
+  logic                s5_holds;  // the beat holds a valid output
+  logic [PE_IDX_W-1:0] s5_pe;
+  logic                s5_active;
+  logic                s5_pe_last;
+  logic                s5_tile_last;
+
+  function automatic logic neighbour_dominates(
+      input logic row[SUMS], input int i, input logic [2:0] width_log2, input int du, input int dv);
+    int stride;
+    int j;
+    logic [SUM_IDX_W-1:0] index;
+    stride = 1 << width_log2;
+    j = i + du * stride + dv;
+    index = j[SUM_IDX_W-1:0];
+    if (width_log2 == 3'd0 || width_log2 > 3'd4 || j < 0 || j >= SUMS) return 1'b0;
+    return row[index];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) s5_valid <= 1'b0;
+    else s5_valid <= s4_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      logic [SUMS-1:0] lane_ok;
+      for (int i = 0; i < SUMS; i++) begin
+        logic pooled;
+        pooled = pool_max && s4_qualified[i];
+        for (int a = 0; a < 3; a++) begin
+          for (int b = 0; b < 3; b++) begin
+            logic covered;
+            covered = 1'b0;
+            for (int u = 0; u < 3; u++) begin
+              for (int v = 0; v < 3; v++) begin
+                if ((u != a || v != b) && 2'(u) < pool_size && 2'(v) < pool_size) begin
+                  covered |= neighbour_dominates(s4_dominated[i], i, s4_width_log2, u - a, v - b);
+                end
+              end
+            end
+            if (s4_open[i][3*a+b]) begin
+              pooled &= s4_inside[i][3*a+b] && covered;
+            end
+          end
+        end
+        lane_ok[i] = !s4_lane_valid[i] || s4_relu[i] || pooled;
+      end
+      s5_drop_ok <= s4_spec && &lane_ok;
+      s5_holds <= |s4_lane_valid;
+      s5_pe <= s4_pe;
+      s5_active <= s4_active;
+      s5_pe_last <= s4_pe_last;
+      s5_tile_last <= s4_tile_last;
+    end
+  end
+
+  // STAGE 6: GROUPS
   logic [NUM_PE-1:0] group_ok;  // beats of the PE so far allow a drop
   logic [NUM_PE-1:0] group_holds;
   logic [NUM_PE-1:0] group_drop;
+  logic [NUM_PE-1:0] group_kept;  // groups that hold an output and stay
   logic [NUM_PE-1:0] final_drop;
+  logic [NUM_PE-1:0] final_kept;
 
   always_comb begin
+    logic holds;
     final_drop = group_drop;
-    if (s3_pe_last) begin
-      final_drop[s3_pe] = group_ok[s3_pe] && s3_drop_ok && s3_active &&
-          (group_holds[s3_pe] || s3_holds);
+    final_kept = group_kept;
+    holds = s5_active && (group_holds[s5_pe] || s5_holds);
+    if (s5_pe_last) begin
+      final_drop[s5_pe] = group_ok[s5_pe] && s5_drop_ok && holds;
+      final_kept[s5_pe] = holds && !final_drop[s5_pe];
     end
   end
 
@@ -325,15 +619,18 @@ module jnp_acc_spec
       group_ok <= '1;
       group_holds <= '0;
       group_drop <= '0;
-    end else if (s3_valid) begin
-      if (s3_tile_last) begin
+      group_kept <= '0;
+    end else if (s5_valid) begin
+      if (s5_tile_last) begin
         group_ok <= '1;
         group_holds <= '0;
         group_drop <= '0;
+        group_kept <= '0;
       end else begin
-        group_ok[s3_pe] <= s3_pe_last || (group_ok[s3_pe] && s3_drop_ok);
-        group_holds[s3_pe] <= !s3_pe_last && (group_holds[s3_pe] || s3_holds);
+        group_ok[s5_pe] <= s5_pe_last || (group_ok[s5_pe] && s5_drop_ok);
+        group_holds[s5_pe] <= !s5_pe_last && (group_holds[s5_pe] || s5_holds);
         group_drop <= final_drop;
+        group_kept <= final_kept;
       end
     end
   end
@@ -342,15 +639,17 @@ module jnp_acc_spec
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       drop_valid <= 1'b0;
+      tile_dropped <= 1'b0;
       dropped <= '0;
     end else begin
-      drop_valid <= s3_valid && s3_tile_last;
-      dropped <= s3_valid && s3_tile_last ? 7'($countones(final_drop)) : '0;
+      drop_valid <= s5_valid && s5_tile_last;
+      tile_dropped <= s5_valid && s5_tile_last && final_drop != '0 && final_kept == '0;
+      dropped <= s5_valid && s5_tile_last ? 7'($countones(final_drop)) : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid && s3_tile_last) drop <= final_drop;
+    if (s5_valid && s5_tile_last) drop <= final_drop;
   end
 
 endmodule

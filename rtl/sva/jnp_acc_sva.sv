@@ -275,7 +275,10 @@ module jnp_acc_spec_sva
     input logic              beat_hold,
     input logic              drop_valid,
     input logic [NUM_PE-1:0] drop,
-    input logic [       6:0] dropped
+    input logic [       6:0] dropped,
+    input logic              tile_dropped,
+    input logic              mode_a_take,  // a mode A beat taken
+    input logic [       2:0] c0_low        // low bits of that tile's first channel
 );
 
   default clocking cb @(posedge clk);
@@ -284,23 +287,54 @@ module jnp_acc_spec_sva
   default disable iff (!rst_n || flush);
 
   sums_refused : assert property (mag_valid && sums_full |-> !mag_ready)
-  else $error("magnitude sum taken with every slot in use");
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("magnitude sum taken with every slot in use");
+  end
 
   mag_hold : assert property (mag_valid && !mag_ready |=>
                               mag_valid && $stable(mag_value) && $stable(mag_last))
-  else $error("magnitude sum changed while held");
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("magnitude sum changed while held");
+  end
 
   sums_underflow : assert property (sums_pop |-> !sums_empty)
-  else $error("tile ended without magnitude sums");
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile ended without magnitude sums");
+  end
 
   held_take : assert property (beat_take |-> !beat_hold)
-  else $error("beat taken while its sums were missing");
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("beat taken while its sums were missing");
+  end
 
   drop_count : assert property (drop_valid |-> dropped == 7'($countones(drop)))
-  else $error("GROUPS_DROPPED increment differs from the decision");
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("GROUPS_DROPPED increment differs from the decision");
+  end
+
+  whole_tile_decided : assert property (tile_dropped |-> drop_valid && drop != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile_dropped without a dropped group");
+  end
+
+  // Mode A lanes read the bias table in runs of eight channels.
+  mode_a_aligned : assert property (mode_a_take |-> c0_low == '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("mode A tile starts at channel offset %0d", c0_low);
+  end
 
   count_only_on_decision : assert property (!drop_valid |-> dropped == '0)
-  else $error("GROUPS_DROPPED increment without a decision");
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("GROUPS_DROPPED increment without a decision");
+  end
 
 endmodule
 
@@ -319,7 +353,69 @@ bind jnp_acc_spec jnp_acc_spec_sva u_spec_sva (
     .beat_hold (beat_hold),
     .drop_valid(drop_valid),
     .drop      (drop),
-    .dropped   (dropped)
+    .dropped   (dropped),
+    .tile_dropped(tile_dropped),
+    .mode_a_take(beat_take && !tile.mode_w && tile.high_first),
+    .c0_low    (tile.c0[2:0])
+);
+
+// Assertions on the bias windows.
+module jnp_acc_bias_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       req_valid,
+    input logic       req_ready,
+    input logic [9:0] req_window,
+    input logic       fwd_valid,
+    input logic       load_active,
+    input logic       slots_full,
+    input logic       tile_push,
+    input logic       release_empty  // a tile leaves a bank that has no users
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  req_held : assert property (req_valid && !req_ready |=> req_valid && $stable(req_window))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("bias window request withdrawn or changed before ready");
+  end
+
+  response_requested : assert property (fwd_valid |-> load_active)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("bias entry without an outstanding request");
+  end
+
+  slot_room : assert property (tile_push |-> !slots_full)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile accepted with every tile slot in use");
+  end
+
+  users_counted : assert property (!release_empty)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("tile released a bank without users");
+  end
+
+endmodule
+
+bind jnp_acc_bias jnp_acc_bias_sva u_bias_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .req_valid    (req_valid),
+    .req_ready    (req_ready),
+    .req_window   (req_window),
+    .fwd_valid    (fwd_valid),
+    .load_active  (load_active),
+    .slots_full   (write_ptr - read_ptr == (PTR_W + 1)'(TILE_SLOTS)),
+    .tile_push    (tile_push),
+    .release_empty(head_end && head_eligible && bank_users[head_bank] == '0)
 );
 
 // ACCUMULATOR UNIT

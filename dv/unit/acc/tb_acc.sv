@@ -70,6 +70,11 @@ module tb_acc #(
   int beat_limit;  // drained beats stop here when not negative
   bit flush_q;  // flush was high at the last clock edge
   logic mag_ready_q;
+  int   bias_requests = 0;
+
+  always @(posedge clk) begin
+    if (bias_if.req_valid === 1'b1 && bias_if.req_ready) bias_requests++;
+  end
   int mag_sets;  // tiles whose sums have all left
   int mag_count;
   int decisions;
@@ -585,6 +590,8 @@ module tb_acc #(
     mag_if.last           = 1'b0;
     bias_if.valid         = 1'b0;
     bias_if.fwd           = '0;
+    bias_if.last          = 1'b0;
+    bias_if.req_ready     = 1'b1;
 
     case (scenario)
       "bypass": add_layer(12, 10, 40, 1, 1, 1'b0, 1'b1, -1, -1);
@@ -769,6 +776,11 @@ module tb_acc #(
     end
     $display("tiles %0d: %0d through the SRAM, %0d bypassed, %0d cycles", tiles.size(), sram_tiles,
              bypass_tiles, cycle);
+    // No layer of this bench enables speculation, so no bias window is ever requested.
+    if (bias_requests != 0) begin
+      $error("%0d bias window requests without speculation", bias_requests);
+      errors++;
+    end
     // Without forwarded biases no output qualifies, but every high-first tile since the last flush
     // gets its decision.
     if (SPEC_BUILT) begin
