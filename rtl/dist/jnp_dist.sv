@@ -83,6 +83,7 @@ module jnp_dist
       .mag_index (mag.index),
       .mag_value (mag.mag),
       .mag_last  (mag.last),
+      .mag_ready (mag.ready),
       .idle      (rows_idle)
   );
 

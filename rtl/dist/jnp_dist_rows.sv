@@ -25,6 +25,7 @@ module jnp_dist_rows
     output logic [ 5:0] mag_index,
     output logic [31:0] mag_value,
     output logic        mag_last,
+    input  logic        mag_ready,
 
     output logic idle
 );
@@ -72,7 +73,7 @@ module jnp_dist_rows
   // WRITE SIDE
   logic        live;
   logic        take;
-  logic        tile_done;
+  logic        sums_end;  // the word closes the pass that is summed
   logic        count_mag;
   logic        room;
 
@@ -80,11 +81,6 @@ module jnp_dist_rows
     if (!rst_n) live <= 1'b0;
     else live <= 1'b1;
   end
-
-  assign tile_done = row_in.meta.last && row_in.meta.tag[TAG_TILE_END];
-  assign room = plan_ready && !full[write_buf] && !(tile_done && mag_busy);
-  assign row_in.ready = live && (flush || room);
-  assign take = row_in.valid && row_in.ready && !flush;
 
   // A word shared by several blocks is summed once, on its first block, and a high-first
   // tile only on its first pass.
@@ -94,6 +90,13 @@ module jnp_dist_rows
       word_mode_w ? plan.wgt_elems_log2 : plan.act_elems_log2
   );
   assign count_mag = first_pass && (plan.depthwise || row_in.meta.tag[TAG_PART_W-1:0] == '0);
+
+  // The sums of a high-first tile leave after its top pass, so the accumulator unit has them
+  // before the first drain round. The stream stalls on the next pass end while a set waits.
+  assign sums_end = row_in.meta.last && row_in.meta.pass_end && first_pass;
+  assign room = plan_ready && !full[write_buf] && !(sums_end && mag_busy);
+  assign row_in.ready = live && (flush || room);
+  assign take = row_in.valid && row_in.ready && !flush;
 
   // column of every row that the incoming word fills, by slices per weight element
   slice_t [LANES-1:0]      column_slices[LANES];
@@ -254,25 +257,29 @@ module jnp_dist_rows
     end
   end
 
+  // Sums saturate at 2^32-1, which only makes the bound looser.
+  logic [32:0] mag_add;
+  logic [31:0] mag_final;
+
+  assign mag_add = 33'(mag_acc[lane[4:0]]) + (count_mag ? 33'(row_in.word.mag_sum) : '0);
+  assign mag_final = mag_add[32] ? '1 : mag_add[31:0];
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int g = 0; g < LANES; g++) mag_acc[g] <= '0;
     end else if (take) begin
-      if (tile_done) begin
+      if (sums_end) begin
         for (int g = 0; g < LANES; g++) mag_acc[g] <= '0;
       end else if (count_mag) begin
-        mag_acc[lane[4:0]] <= mag_acc[lane[4:0]] + 32'(row_in.word.mag_sum);
+        mag_acc[lane[4:0]] <= mag_final;
       end
     end
   end
 
   // A depthwise word holds one tap of every channel of the group, so its sum bounds each
   // of them and every channel gets the group's total.
-  logic [31:0] mag_final;
-  assign mag_final = mag_acc[lane[4:0]] + (count_mag ? 32'(row_in.word.mag_sum) : '0);
-
   always_ff @(posedge clk) begin
-    if (take && tile_done) begin
+    if (take && sums_end) begin
       for (int g = 0; g < LANES; g++) mag_out[g] <= plan.depthwise ? mag_final : mag_acc[g];
       mag_out[lane[4:0]] <= mag_final;
       mag_base <= 6'(tile_in_super << word_elems_log2);
@@ -280,16 +287,15 @@ module jnp_dist_rows
     end
   end
 
-  // One sum a cycle leaves after the tile's last broadcast word, and the next tile end
-  // waits if they have not all left.
+  // SUM OUTPUT
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       mag_busy  <= 1'b0;
       mag_count <= '0;
-    end else if (take && tile_done) begin
+    end else if (take && sums_end) begin
       mag_busy  <= 1'b1;
       mag_count <= '0;
-    end else if (mag_busy) begin
+    end else if (mag_busy && mag_ready) begin
       mag_count <= mag_count + 1'b1;
       if (mag_count == mag_size - 1'b1) mag_busy <= 1'b0;
     end

@@ -218,9 +218,13 @@ module jnp_dist_rows_sva (
     input logic [5:0] lane,
     input logic [5:0] group_size,
     input logic [5:0] mag_size,
-    input logic       mag_valid,
-    input logic [5:0] mag_index,
-    input logic       mag_last
+    input logic        mag_valid,
+    input logic [ 5:0] mag_index,
+    input logic [31:0] mag_value,
+    input logic        mag_last,
+    input logic        mag_ready,
+    input logic        sums_end,
+    input logic        tile_end
 );
 
   default clocking cb @(posedge clk);
@@ -234,7 +238,7 @@ module jnp_dist_rows_sva (
 
   mag_index_a :
   assert property (mag_valid && $past(
-      mag_valid && !mag_last
+      mag_valid && mag_ready && !mag_last
   ) |-> mag_index == $past(
       mag_index
   ) + 1'b1)
@@ -248,6 +252,58 @@ module jnp_dist_rows_sva (
   else begin
     jnp_sva_pkg::failures++;
     $error("magnitude sum %0d marked last %b", mag_index, mag_last);
+  end
+
+  mag_hold_a :
+  assert property (mag_valid && !mag_ready |=> mag_valid && $stable(
+      {mag_index, mag_value, mag_last}
+  ))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("magnitude sum %0d changed while held", $past(mag_index));
+  end
+
+  // ONE SET PER TILE
+  logic summed;  // the open tile has started its set
+  logic set_out;  // a set is still leaving
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      summed  <= 1'b0;
+      set_out <= 1'b0;
+    end else begin
+      if (take) summed <= (summed || sums_end) && !tile_end;
+      if (take && sums_end) set_out <= 1'b1;
+      else if (mag_valid && mag_ready && mag_last) set_out <= 1'b0;
+    end
+  end
+
+  one_set_per_tile_a :
+  assert property (take && sums_end |-> !summed)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a second set of magnitude sums in one tile");
+  end
+
+  set_before_tile_end_a :
+  assert property (take && tile_end |-> summed || sums_end)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a tile ended without its magnitude sums");
+  end
+
+  set_started_a :
+  assert property (take && sums_end |-> !set_out || mag_valid && mag_ready && mag_last)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a set of magnitude sums started over one still leaving");
+  end
+
+  sums_only_in_set_a :
+  assert property (mag_valid |-> set_out)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a magnitude sum outside a set");
   end
 
 endmodule
@@ -320,5 +376,9 @@ bind jnp_dist_rows jnp_dist_rows_sva u_rows_sva (
     .mag_size  (mag_size),
     .mag_valid (mag_valid),
     .mag_index (mag_index),
-    .mag_last  (mag_last)
+    .mag_value (mag_value),
+    .mag_last  (mag_last),
+    .mag_ready (mag_ready),
+    .sums_end  (sums_end),
+    .tile_end  (row_in.meta.last && row_in.meta.tag[TAG_TILE_END])
 );
