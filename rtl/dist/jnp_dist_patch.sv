@@ -363,10 +363,6 @@ module jnp_dist_patch
   assign last_replay = !held || replay == replays;
   assign last_issue = last_tap && group == 3'(GROUPS - 1) && last_read_block && last_replay;
 
-  always_comb begin
-    for (int p = 0; p < NUM_PE; p++) has_credit[p] = credit[p] != '0;
-  end
-
   assign block_ready = half_full[read_half] || blocks_written > read_block;
   assign issue = state == READ_ISSUE && block_ready
       && &has_credit[int'(group)*QUEUE_LANES+:QUEUE_LANES];
@@ -427,12 +423,24 @@ module jnp_dist_patch
   end
 
   // CREDITS
+  // has_credit is registered beside the count rather than decoded from it, because it gates
+  // the ready of the word port.
+  logic [CREDIT_W-1:0] credit_next[NUM_PE];
+
+  always_comb begin
+    for (int p = 0; p < NUM_PE; p++) begin
+      credit_next[p] = credit[p] - CREDIT_W'(spend[p]) + CREDIT_W'(q_pop[p]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int p = 0; p < NUM_PE; p++) credit[p] <= CREDIT_W'(QUEUE_DEPTH);
+      has_credit <= '1;
     end else begin
       for (int p = 0; p < NUM_PE; p++) begin
-        credit[p] <= credit[p] - CREDIT_W'(spend[p]) + CREDIT_W'(q_pop[p]);
+        credit[p] <= credit_next[p];
+        has_credit[p] <= credit_next[p] != '0;
       end
     end
   end
@@ -440,7 +448,6 @@ module jnp_dist_patch
   // READ PIPELINE
   // Issue, bank addresses and RAM read, RAM output register, lane assembly.
   logic   [             2:0] issue_group;
-  logic   [PATCH_ADDR_W-1:0] issue_base;
   logic                      issue_last;
   logic                      issue_high_first;
   logic   [             1:0] issue_position;
@@ -451,7 +458,9 @@ module jnp_dist_patch
   logic                      pipe_last        [2];
   logic                      pipe_high_first  [2];
   logic   [             1:0] pipe_position    [2];
+  logic   [PATCH_ADDR_W-1:0] group_word;  // first word of the group being issued
   logic   [PATCH_ADDR_W-1:0] first_word;
+  logic   [ PATCH_BANKS-1:0][PATCH_ADDR_W-1:0] bank_offset;  // lane offset read by each bank
   entry_t [ PATCH_BANKS-1:0] read_data;
   logic                      data_valid;
 
@@ -465,10 +474,18 @@ module jnp_dist_patch
     else data_valid <= pipe_valid[1];
   end
 
+  // Lane l of a group reads word first_word + lane_offset[l], which sits in bank
+  // (first_word + l) mod 8 by the choice of pitch. The first word and the offset that each
+  // bank reads are formed at the issue, so the read cycle holds a single add before the RAM.
+  assign group_word = tap_base + plan.group_offset[group];
+
   always_ff @(posedge clk) begin
     if (issue) begin
       issue_group <= group;
-      issue_base <= tap_base;
+      first_word <= group_word;
+      for (int k = 0; k < PATCH_BANKS; k++) begin
+        bank_offset[k] <= plan.lane_offset[PATCH_BANK_W'(k)-group_word[PATCH_BANK_W-1:0]];
+      end
       issue_last <= half_info[read_half].tile_end && last_tap && last_read_block;
       issue_high_first <= half_info[read_half].high_first;
       issue_position <= half_info[read_half].position;
@@ -477,16 +494,13 @@ module jnp_dist_patch
     end
   end
 
-  assign first_word = issue_base + plan.group_offset[issue_group];
   assign bank_re = pipe_valid[0];
 
-  // Lane l of a group reads word first_word + lane_offset[l], which sits in bank
-  // (first_word + l) mod 8 by the choice of pitch.
   logic [PATCH_BANKS-1:0][PATCH_ADDR_W-1:0] lane_word;
 
   always_comb begin
     for (int k = 0; k < PATCH_BANKS; k++) begin
-      lane_word[k]  = first_word + plan.lane_offset[PATCH_BANK_W'(k)-first_word[PATCH_BANK_W-1:0]];
+      lane_word[k]  = first_word + bank_offset[k];
       bank_raddr[k] = {issue_half, lane_word[k][PATCH_ADDR_W-1:PATCH_BANK_W]};
     end
   end
@@ -524,8 +538,19 @@ module jnp_dist_patch
   end
 
   // DIRECT WORDS
-  assign patch_empty = state == READ_IDLE && half_full == '0 && !write_done && pipe_valid == '0
-      && !data_valid;
+  // patch_empty is registered from the next state of the read side: no issue, no word in the
+  // read pipeline, no half about to fill and the read side staying idle.
+  logic patch_empty_next;
+
+  assign patch_empty_next = state == READ_IDLE && half_full == '0 && !write_done
+      && pipe_valid == '0 && !(streaming && write_half == read_half && weights_idle)
+      && !(take && word_in.meta.last);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) patch_empty <= 1'b1;
+    else patch_empty <= patch_empty_next;
+  end
+
   assign direct_ok = patch_empty && weights_idle && has_credit[direct_pe];
   assign fill_ok = patch_empty && weights_ready;
 
@@ -605,26 +630,49 @@ module jnp_dist_patch
     held_word.group_last = weights_last;
   end
 
+  // A direct word waits a cycle in its own register, which is loaded every cycle, so the take
+  // steers only the lane flags on its way to the queue words. Mode A and held words reach the
+  // lanes at least three cycles after the patch was last empty, so the slot is free.
+  logic [QUEUE_LANES-1:0] direct_lanes;  // lane of the waiting direct word
+  logic                   direct_valid;
+  logic [   PE_IDX_W-1:0] direct_word_pe;
+  logic                   direct_active;
+  queue_word_t            direct_word_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) direct_lanes <= '0;
+    else direct_lanes <= direct_take ? QUEUE_LANES'(1) << direct_pe[PATCH_BANK_W-1:0] : '0;
+  end
+
+  assign direct_valid = direct_lanes != '0;
+
+  always_ff @(posedge clk) begin
+    direct_word_pe <= direct_pe;
+    direct_active <= word_in.meta.tag[TAG_CHANNEL];
+    direct_word_held <= direct_word;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) q_valid <= '0;
-    else if (direct_take) q_valid <= QUEUE_LANES'(1) << direct_pe[PATCH_BANK_W-1:0];
+    else if (direct_valid) q_valid <= direct_lanes;
     else q_valid <= {QUEUE_LANES{data_valid || weights_valid}};
   end
 
   always_ff @(posedge clk) begin
-    if (direct_take || weights_valid) q_mode_w <= 1'b1;
+    if (direct_valid || weights_valid) q_mode_w <= 1'b1;
     else if (data_valid) q_mode_w <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
-    if (direct_take) begin
-      q_pe[direct_pe[PATCH_BANK_W-1:0]] <= direct_pe;
-      q_active[direct_pe[PATCH_BANK_W-1:0]] <= word_in.meta.tag[TAG_CHANNEL];
-      q_word[direct_pe[PATCH_BANK_W-1:0]] <= direct_word;
-    end else if (weights_valid) begin
-      for (int l = 0; l < QUEUE_LANES; l++) begin
-        entry_t      entry;
-        queue_word_t word;
+    for (int l = 0; l < QUEUE_LANES; l++) begin
+      entry_t      entry;
+      queue_word_t word;
+      logic        pixel;
+      if (direct_lanes[l]) begin
+        q_pe[l] <= direct_word_pe;
+        q_active[l] <= direct_active;
+        q_word[l] <= direct_word_held;
+      end else if (weights_valid) begin
         entry = weights_entry[l];
         word = held_word;
         word.slices = entry.slices;
@@ -633,12 +681,7 @@ module jnp_dist_patch
         q_pe[l] <= PE_IDX_W'(int'(weights_group) * QUEUE_LANES + l);
         q_active[l] <= weights_active[l];
         q_word[l] <= word;
-      end
-    end else if (data_valid) begin
-      for (int l = 0; l < QUEUE_LANES; l++) begin
-        entry_t      entry;
-        queue_word_t word;
-        logic        pixel;
+      end else if (data_valid) begin
         entry = read_data[PATCH_BANK_W'(l)+pipe_rotate[1]];
         pixel = active[int'(pipe_group[1])*QUEUE_LANES+l];
         if (pipe_high_first[1]) entry = digits(entry, plan.act_elems_log2, pipe_position[1]);
@@ -654,6 +697,6 @@ module jnp_dist_patch
   end
 
   assign idle = half_full == '0 && state == READ_IDLE && pipe_valid == '0 && !data_valid
-      && q_valid == '0 && plane == '0 && row == '0 && col == '0 && weights_idle;
+      && !direct_valid && q_valid == '0 && plane == '0 && row == '0 && col == '0 && weights_idle;
 
 endmodule

@@ -20,6 +20,14 @@ module jnp_monitor
   localparam int EST_W = 32;
   localparam int DEN_W = 16;  // divisor width after normalization
   localparam int FRACTION_W = 8;  // density in 1/256
+  localparam int SCALE_W = EST_W + FRACTION_W + 1;
+
+  // Long sums are split in two, and the carry of the lower part is added to the upper part a
+  // cycle later, to keep each adder short. A final carry is settled in the following state.
+  localparam int DENSE_LOW_W = COUNT_W / 2;
+  localparam int SCALE_LOW_W = (SCALE_W + 1) / 2;
+  localparam int SLICES_W = COUNT_W + 6;
+  localparam int SLICES_LOW_W = SLICES_W / 2;
 
   logic flush;
   logic clear;
@@ -31,8 +39,8 @@ module jnp_monitor
   // The dense cycles of a super-tile are 32 x T x B x K, or T x K x 32/E for depthwise layers,
   // with T the array tiles of its channels, B the input-channel blocks and K the taps. B x K is
   // formed once per layer, a bit a cycle, and T is applied per super-tile.
-  localparam int BASE_W = COUNT_W;
   localparam int TAPS_W = 8;
+  localparam int BASE_W = DIM_W + TAPS_W;  // B x K never needs more
 
   logic                depthwise;
   logic [         2:0] act_log2;
@@ -179,6 +187,7 @@ module jnp_monitor
     EST_IDLE,
     EST_DENSE,
     EST_LOAD,
+    EST_SETTLE,
     EST_NORMALIZE,
     EST_DIVIDE,
     EST_SCALE,
@@ -188,6 +197,7 @@ module jnp_monitor
   est_state_e                      state;
   logic                            second;  // working on the weight estimate
   logic       [       COUNT_W-1:0] dense;
+  logic                            dense_carry;  // owed to the upper half of dense
   logic       [       COUNT_W+5:0] numerator;
   logic       [       COUNT_W+5:0] denominator;
   logic       [DEN_W+FRACTION_W:0] remainder;
@@ -195,12 +205,16 @@ module jnp_monitor
   logic       [               3:0] step;
   logic       [       COUNT_W-1:0] dense_addend;  // dense cycles of one tile, shifted per step
   logic       [               7:0] tile_bits;  // chunk_tiles, shifted per step
+  logic                            numerator_borrow;  // owed by the upper half of numerator
   logic       [       COUNT_W-1:0] load_words;  // operand of the next load
   logic       [       COUNT_W-1:0] load_zeros;
   logic       [DEN_W+FRACTION_W:0] divisor;  // denominator shifted to the bit of this step
-  logic       [           EST_W:0] product;
+  logic       [       SCALE_W-1:0] product;
+  logic                            product_carry;  // owed to the upper part of product
+  logic       [       SCALE_W-1:0] scale_addend;  // dense, shifted to the density bit of this step
   logic       [         EST_W-1:0] estimate_act;  // mode A, merged order
   logic       [         EST_W-1:0] estimate_wgt;  // mode W, merged order
+  logic       [         EST_W-1:0] scaled_estimate;
   logic                            estimate_start;
   logic                            estimate_end;
 
@@ -221,7 +235,8 @@ module jnp_monitor
       case (state)
         EST_IDLE: if (estimate_start) state <= EST_DENSE;
         EST_DENSE: if (step == 4'd6) state <= EST_LOAD;
-        EST_LOAD: state <= EST_NORMALIZE;
+        EST_LOAD: state <= EST_SETTLE;
+        EST_SETTLE: state <= EST_NORMALIZE;
         EST_NORMALIZE: if (denominator < (COUNT_W + 6)'(1 << DEN_W)) state <= EST_DIVIDE;
         EST_DIVIDE: if (step == '0) state <= EST_SCALE;
         EST_SCALE: if (step == 4'(FRACTION_W)) state <= EST_STORE;
@@ -236,6 +251,10 @@ module jnp_monitor
 
   // The operand of each load is picked a cycle ahead, in the last dense step for the activations
   // and in the store of the first estimate for the weights.
+  logic [SLICES_W-1:0] load_slices;
+
+  assign load_slices = SLICES_W'(load_words) << 5;
+
   always_ff @(posedge clk) begin
     load_words <= state == EST_STORE ? wgt_words : act_words;
     load_zeros <= state == EST_STORE ? wgt_zeros : act_zeros;
@@ -245,19 +264,35 @@ module jnp_monitor
     case (state)
       EST_IDLE: begin
         dense        <= '0;
+        dense_carry  <= 1'b0;
         step         <= '0;
-        dense_addend <= base << layer_dense_log2;
+        dense_addend <= COUNT_W'(base) << layer_dense_log2;
         tile_bits    <= chunk_tiles;
       end
       EST_DENSE: begin
-        if (tile_bits[0]) dense <= dense + dense_addend;
+        {dense_carry, dense[DENSE_LOW_W-1:0]} <= {1'b0, dense[DENSE_LOW_W-1:0]}
+            + {1'b0, tile_bits[0] ? dense_addend[DENSE_LOW_W-1:0] : '0};
+        dense[COUNT_W-1:DENSE_LOW_W] <= dense[COUNT_W-1:DENSE_LOW_W]
+            + (tile_bits[0] ? dense_addend[COUNT_W-1:DENSE_LOW_W] : '0)
+            + (COUNT_W - DENSE_LOW_W)'(dense_carry);
         dense_addend <= dense_addend << 1;
         tile_bits <= tile_bits >> 1;
         step <= step + 1'b1;
       end
       EST_LOAD: begin
-        denominator <= (COUNT_W + 6)'(load_words) << 5;
-        numerator   <= ((COUNT_W + 6)'(load_words) << 5) - (COUNT_W + 6)'(load_zeros);
+        dense[COUNT_W-1:DENSE_LOW_W] <= dense[COUNT_W-1:DENSE_LOW_W]
+            + (COUNT_W - DENSE_LOW_W)'(dense_carry);
+        dense_carry <= 1'b0;
+        denominator <= load_slices;
+        {numerator_borrow, numerator[SLICES_LOW_W-1:0]} <= {1'b0, load_slices[SLICES_LOW_W-1:0]}
+            - {1'b0, load_zeros[SLICES_LOW_W-1:0]};
+        numerator[SLICES_W-1:SLICES_LOW_W] <= load_slices[SLICES_W-1:SLICES_LOW_W]
+            - (SLICES_W - SLICES_LOW_W)'(load_zeros[COUNT_W-1:SLICES_LOW_W]);
+      end
+      EST_SETTLE: begin
+        numerator[SLICES_W-1:SLICES_LOW_W] <= numerator[SLICES_W-1:SLICES_LOW_W]
+            - (SLICES_W - SLICES_LOW_W)'(numerator_borrow);
+        numerator_borrow <= 1'b0;
       end
       EST_NORMALIZE: begin
         if (denominator >= (COUNT_W + 6)'(1 << DEN_W)) begin
@@ -277,22 +312,37 @@ module jnp_monitor
         step <= step - 1'b1;
         if (step == '0) begin
           product <= '0;
+          product_carry <= 1'b0;
+          scale_addend <= SCALE_W'(dense);
           step <= '0;
         end
       end
       EST_SCALE: begin
-        // least significant bit first, halving as we go, so the sum never exceeds 2 x dense
-        product <= (product + (density[0] ? (EST_W + 1)'(dense) : '0)) >> 1;
+        // dense x density, least significant bit first, and the fraction is dropped at the store
+        {product_carry, product[SCALE_LOW_W-1:0]} <= {1'b0, product[SCALE_LOW_W-1:0]}
+            + {1'b0, density[0] ? scale_addend[SCALE_LOW_W-1:0] : '0};
+        product[SCALE_W-1:SCALE_LOW_W] <= product[SCALE_W-1:SCALE_LOW_W]
+            + (density[0] ? scale_addend[SCALE_W-1:SCALE_LOW_W] : '0)
+            + (SCALE_W - SCALE_LOW_W)'(product_carry);
+        scale_addend <= scale_addend << 1;
         density <= density >> 1;
         step <= step + 1'b1;
       end
       EST_STORE: begin
-        if (second) estimate_wgt <= EST_W'(product << 1);
-        else estimate_act <= EST_W'(product << 1);
+        if (second) estimate_wgt <= scaled_estimate;
+        else estimate_act <= scaled_estimate;
       end
       default: ;
     endcase
   end
+
+  // The estimate is twice dense x density / 512, rounded down before the doubling.
+  localparam int KEPT_W = EST_W + FRACTION_W - SCALE_LOW_W;
+
+  logic [KEPT_W-1:0] product_upper;
+
+  assign product_upper = product[EST_W+FRACTION_W-1:SCALE_LOW_W] + KEPT_W'(product_carry);
+  assign scaled_estimate = {product_upper, product[SCALE_LOW_W-1:FRACTION_W+1], 1'b0};
 
   // NEXT CHANNEL RANGE
   always_ff @(posedge clk) begin

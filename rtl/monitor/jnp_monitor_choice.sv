@@ -33,12 +33,15 @@ module jnp_monitor_choice
   localparam int DIFF_W = COUNT_W + 1;
   localparam int SCALED_W = COUNT_W + 8;
   localparam int MARGIN_SHIFT = 6;  // MARGIN counts 1/64 of the merged estimate
+  localparam int SCALED_LOW_W = SCALED_W / 2;
+  localparam int GAIN_LOW_W = COUNT_W / 2;
 
   typedef enum logic [2:0] {
     DEC_IDLE,
     DEC_COMPARE,
     DEC_MODE,
     DEC_SCALE,
+    DEC_SETTLE,
     DEC_LIMIT,
     DEC_ORDER
   } decide_state_e;
@@ -68,9 +71,14 @@ module jnp_monitor_choice
   logic          [COUNT_W-1:0] held_half;  // ring-row floor of high-first order
   logic          [ DIFF_W-1:0] gain_w;  // cycles saved by moving to mode W
   logic          [ DIFF_W-1:0] gain_a;
+  logic                        gain_w_borrow;  // owed by the upper half of gain_w
+  logic                        gain_a_borrow;
   logic                        next_mode_w;
   logic          [COUNT_W-1:0] merged;  // estimate of the chosen mode
   logic          [SCALED_W-1:0] scaled;
+  logic                         scaled_carry;  // owed to the upper half of scaled
+  logic          [SCALED_W-1:0] margin_term;  // the merged estimate shifted to the bit of this step
+  logic          [SCALED_W-1:0] margin_addend;
   logic          [        2:0] step;
   logic          [ DIFF_W-1:0] limit;
   logic                        next_high_first;
@@ -87,7 +95,8 @@ module jnp_monitor_choice
         DEC_IDLE: if (report && waits) state <= DEC_COMPARE;
         DEC_COMPARE: state <= DEC_MODE;
         DEC_MODE: state <= DEC_SCALE;
-        DEC_SCALE: if (step == 3'd7) state <= DEC_LIMIT;
+        DEC_SCALE: if (step == 3'd7) state <= DEC_SETTLE;
+        DEC_SETTLE: state <= DEC_LIMIT;
         DEC_LIMIT: state <= DEC_ORDER;
         DEC_ORDER: state <= DEC_IDLE;
         default: state <= DEC_IDLE;
@@ -95,16 +104,28 @@ module jnp_monitor_choice
     end
   end
 
+  // The gains and the margin sum are split in two halves, and the borrow or carry of the lower
+  // half reaches the upper half a cycle later, so each adder is short. The lower halves of the
+  // gains are formed from the estimates while the decision waits, and the last carry of the
+  // margin sum is added in DEC_SETTLE.
+  assign margin_term = step == '0 ? SCALED_W'(next_mode_w ? held_wgt : held_act) : margin_addend;
+
   always_ff @(posedge clk) begin
     case (state)
       DEC_IDLE: begin
         held_act  <= estimate_act;
         held_wgt  <= estimate_wgt;
         held_half <= dense >> 1;
+        {gain_w_borrow, gain_w[GAIN_LOW_W-1:0]} <= {1'b0, estimate_act[GAIN_LOW_W-1:0]}
+            - {1'b0, estimate_wgt[GAIN_LOW_W-1:0]};
+        {gain_a_borrow, gain_a[GAIN_LOW_W-1:0]} <= {1'b0, estimate_wgt[GAIN_LOW_W-1:0]}
+            - {1'b0, estimate_act[GAIN_LOW_W-1:0]};
       end
       DEC_COMPARE: begin
-        gain_w <= {1'b0, held_act} - {1'b0, held_wgt};
-        gain_a <= {1'b0, held_wgt} - {1'b0, held_act};
+        gain_w[DIFF_W-1:GAIN_LOW_W] <= {1'b0, held_act[COUNT_W-1:GAIN_LOW_W]}
+            - {1'b0, held_wgt[COUNT_W-1:GAIN_LOW_W]} - (DIFF_W - GAIN_LOW_W)'(gain_w_borrow);
+        gain_a[DIFF_W-1:GAIN_LOW_W] <= {1'b0, held_wgt[COUNT_W-1:GAIN_LOW_W]}
+            - {1'b0, held_act[COUNT_W-1:GAIN_LOW_W]} - (DIFF_W - GAIN_LOW_W)'(gain_a_borrow);
       end
       DEC_MODE: begin
         next_mode_w <= mode_forced_w;
@@ -115,15 +136,24 @@ module jnp_monitor_choice
             next_mode_w <= gain_a[DIFF_W-1] || gain_a == '0 || gain_a < DIFF_W'(threshold);
           end
         end
-        scaled <= '0;
-        step   <= '0;
+        scaled       <= '0;
+        scaled_carry <= 1'b0;
+        step         <= '0;
       end
       DEC_SCALE: begin
         merged <= next_mode_w ? held_wgt : held_act;
-        if (margin[step]) begin
-          scaled <= scaled + (SCALED_W'(next_mode_w ? held_wgt : held_act) << step);
-        end
+        {scaled_carry, scaled[SCALED_LOW_W-1:0]} <= {1'b0, scaled[SCALED_LOW_W-1:0]}
+            + {1'b0, margin[step] ? margin_term[SCALED_LOW_W-1:0] : '0};
+        scaled[SCALED_W-1:SCALED_LOW_W] <= scaled[SCALED_W-1:SCALED_LOW_W]
+            + (margin[step] ? margin_term[SCALED_W-1:SCALED_LOW_W] : '0)
+            + (SCALED_W - SCALED_LOW_W)'(scaled_carry);
+        margin_addend <= margin_term << 1;
         step <= step + 1'b1;
+      end
+      DEC_SETTLE: begin
+        scaled[SCALED_W-1:SCALED_LOW_W] <= scaled[SCALED_W-1:SCALED_LOW_W]
+            + (SCALED_W - SCALED_LOW_W)'(scaled_carry);
+        scaled_carry <= 1'b0;
       end
       DEC_LIMIT: begin
         limit <= {1'b0, merged} + DIFF_W'(scaled >> MARGIN_SHIFT);

@@ -129,23 +129,53 @@ module jnp_seq_fetch
     return prec_e'(2'(prec) + ratio);
   endfunction
 
-  // OUTPUT REGISTER
-  assign pop = slot_count != '0 && (!head.fetch || data_count != '0) && (!out.valid || out.ready)
-               && !flush;
+  // OUTPUT BUFFER
+  // Two words are read through a 2:1 mux rather than held in one output register, so the
+  // ready from the recoder moves only the read pointer and the count. It reaches neither the
+  // word enables nor the pop, which keeps the ready chain of the distribution network short.
+  typedef struct packed {
+    logic [SPAD_WORD_W-1:0] data;
+    prec_e                  prec;
+    word_meta_t             meta;
+  } out_word_t;
+
+  out_word_t       out_mem   [2];
+  logic            out_wr;
+  logic            out_rd;
+  logic      [1:0] out_count;
+  logic            out_pop;
+
+  assign pop = slot_count != '0 && (!head.fetch || data_count != '0) && out_count != 2'd2
+      && !flush;
+  assign out_pop = out.valid && out.ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) out.valid <= 1'b0;
-    else if (!out.valid || out.ready) out.valid <= pop;
+    if (!rst_n || flush) begin
+      out_wr <= 1'b0;
+      out_rd <= 1'b0;
+      out_count <= '0;
+    end else begin
+      if (pop) out_wr <= !out_wr;
+      if (out_pop) out_rd <= !out_rd;
+      out_count <= out_count + 2'(pop) - 2'(out_pop);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      out.data <= head.fetch ? widen(data_mem[data_rd], head.prec, head.widen, head.part) : '0;
-      out.prec <= widened(head.prec, head.widen);
-      out.meta <= head.meta;
+      out_mem[out_wr] <= '{
+          data: head.fetch ? widen(data_mem[data_rd], head.prec, head.widen, head.part) : '0,
+          prec: widened(head.prec, head.widen),
+          meta: head.meta
+      };
     end
   end
 
-  assign idle = slot_count == '0 && in_flight == '0 && !out.valid;
+  assign out.valid = out_count != '0;
+  assign out.data = out_mem[out_rd].data;
+  assign out.prec = out_mem[out_rd].prec;
+  assign out.meta = out_mem[out_rd].meta;
+
+  assign idle = slot_count == '0 && in_flight == '0 && out_count == '0;
 
 endmodule

@@ -18,7 +18,9 @@ module jnp_monitor_sva #(
     input logic       word_operand,
     input logic       row_operand,
     input logic       dividing,
-    input logic [8:0] density
+    input logic [8:0] density,
+    input logic       scaling,
+    input logic       dense_carry
 );
 
   default clocking cb @(posedge clk);
@@ -73,6 +75,13 @@ module jnp_monitor_sva #(
     $error("nonzero fraction %0d/256 above one", density);
   end
 
+  dense_settled_a :
+  assert property (scaling |-> !dense_carry)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("dense cycles scaled before the carry of their lower half was added");
+  end
+
 endmodule
 
 bind jnp_monitor jnp_monitor_sva #(
@@ -94,5 +103,7 @@ bind jnp_monitor jnp_monitor_sva #(
     .word_operand(word_head.operand),
     .row_operand (row_head.operand),
     .dividing    (state == EST_DIVIDE),
-    .density     (density)
+    .density     (density),
+    .scaling     (state == EST_SCALE),
+    .dense_carry (dense_carry)
 );

@@ -49,6 +49,7 @@ module tb_monitor;
   int     cycle = 0;
   int     seed;
   int     layers;
+  int     word_scale;  // multiplies the words of every super-tile
   int     reports_seen = 0;
   int     choices_checked = 0;
   int     switches = 0;
@@ -58,7 +59,9 @@ module tb_monitor;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
+    if (cycle > WATCHDOG_CYCLES * word_scale) begin
+      $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
+    end
   end
 
   always @(posedge clk) begin
@@ -196,7 +199,7 @@ module tb_monitor;
     on_word_port = weights == mode.mode_w;
     words = 0;
     zeros = 0;
-    count = tiles * (weights ? $urandom_range(12, 48) : $urandom_range(24, 64));
+    count = word_scale * tiles * (weights ? $urandom_range(12, 48) : $urandom_range(24, 64));
     for (int pass = passes - 1; pass >= 0; pass--) begin
       for (int w = 0; w < count; w++) begin
         send_word(on_word_port, weights, zero_pct, mode.high_first, pass,
@@ -357,6 +360,7 @@ module tb_monitor;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("layers=%d", layers)) layers = 24;
+    if (!$value$plusargs("word_scale=%d", word_scale)) word_scale = 1;
     void'($urandom(seed));
 
     ctl_if.cfg = '0;
