@@ -37,6 +37,12 @@ module jnp_vpu_sva
     input logic      [   SPAD_WADDR_W-1:0] wr1_req_addr,
     input logic      [    SPAD_WORD_W-1:0] wr1_req_wdata,
     input logic      [SPAD_WORD_BYTES-1:0] wr1_req_wmask,
+    input logic                            bias_req_valid,
+    input logic                            bias_req_ready,
+    input logic      [          DIM_W-7:0] bias_req_window,
+    input logic                            bias_valid,
+    input logic      [          DIM_W-1:0] bias_channel,
+    input logic                            bias_last,
 
     // INTERNAL
     input logic             take,
@@ -89,7 +95,8 @@ module jnp_vpu_sva
 
   // HANDSHAKES
   // The accumulator unit may withdraw a beat when flushed. Scratchpad requests are never
-  // withdrawn.
+  // withdrawn outside reset. The antecedents test the sampled rst_n, because a testbench may
+  // drive rst_n on the active edge, where disable iff sees it late.
   a_in_held :
   assert property (in_valid && !in_ready |=> in_valid || flush)
   else fail("beat offer withdrawn before ready");
@@ -97,39 +104,53 @@ module jnp_vpu_sva
   assert property (in_valid && !in_ready |=> $stable(in_beat) || flush)
   else fail("beat changed while waiting for ready");
   a_rd_held :
-  assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid)
+  assert property (rst_n && rd_req_valid && !rd_req_ready |=> rd_req_valid)
   else fail("read request withdrawn before ready");
   a_rd_stable :
-  assert property (rd_req_valid && !rd_req_ready |=> $stable({rd_req_write, rd_req_addr}))
+  assert property (rst_n && rd_req_valid && !rd_req_ready |=> $stable({rd_req_write, rd_req_addr}))
   else fail("read request changed while waiting for ready");
   a_wr_held :
-  assert property (wr_req_valid && !wr_req_ready |=> wr_req_valid)
+  assert property (rst_n && wr_req_valid && !wr_req_ready |=> wr_req_valid)
   else fail("write request withdrawn before ready");
   a_wr_stable :
-  assert property (wr_req_valid && !wr_req_ready |=> $stable(
+  assert property (rst_n && wr_req_valid && !wr_req_ready |=> $stable(
       {wr_req_write, wr_req_addr, wr_req_wdata, wr_req_wmask}
   ))
   else fail("write request changed while waiting for ready");
 
   a_rd1_held :
-  assert property (rd1_req_valid && !rd1_req_ready |=> rd1_req_valid)
+  assert property (rst_n && rd1_req_valid && !rd1_req_ready |=> rd1_req_valid)
   else fail("second read request withdrawn before ready");
   a_rd1_stable :
-  assert property (rd1_req_valid && !rd1_req_ready |=> $stable({rd1_req_write, rd1_req_addr}))
+  assert property (rst_n && rd1_req_valid && !rd1_req_ready |=> $stable(
+      {rd1_req_write, rd1_req_addr}
+  ))
   else fail("second read request changed while waiting for ready");
   a_wr1_held :
-  assert property (wr1_req_valid && !wr1_req_ready |=> wr1_req_valid)
+  assert property (rst_n && wr1_req_valid && !wr1_req_ready |=> wr1_req_valid)
   else fail("second write request withdrawn before ready");
   a_wr1_stable :
-  assert property (wr1_req_valid && !wr1_req_ready |=> $stable(
+  assert property (rst_n && wr1_req_valid && !wr1_req_ready |=> $stable(
       {wr1_req_write, wr1_req_addr, wr1_req_wdata, wr1_req_wmask}
   ))
   else fail("second write request changed while waiting for ready");
 
+  // RESET
+  // No ready is high in a reset cycle. Requests come from flops with a synchronous reset, so
+  // they are quiet from the first reset edge on.
+  bit clocked;  // 2-state, so it starts at 0
+
+  always @(posedge clk) clocked <= 1'b1;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0)
-      !rst_n |-> !in_ready && !rd_req_valid && !wr_req_valid && !rd1_req_valid && !wr1_req_valid)
-  else fail("port active in reset");
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !in_ready && !bias_req_ready)
+  else fail("ready in reset");
+  a_requests_after_reset_edge :
+  assert property (@(posedge clk) disable iff (1'b0) clocked && $past(
+      !rst_n
+  ) && !rst_n |-> !rd_req_valid && !wr_req_valid && !rd1_req_valid && !wr1_req_valid &&
+      !bias_valid)
+  else fail("request or bias entry after the first reset edge");
   a_read_port_reads :
   assert property (rd_req_valid || rd1_req_valid |-> !(rd_req_valid && rd_req_write) &&
       !(rd1_req_valid && rd1_req_write))
@@ -176,8 +197,59 @@ module jnp_vpu_sva
   else fail("new second read request between flush and idle");
   a_idle_quiet :
   assert property (idle |-> !wr_req_valid && !rd_req_valid && !wr1_req_valid && !rd1_req_valid &&
-      !in_ready)
+      !in_ready && !bias_req_ready && !bias_valid)
   else fail("port active while idle");
+
+  // BIAS RESPONSES
+  // A response holds one entry for every channel of the window below OUT_C, in channel order,
+  // and its last entry carries last. A flush drops an open response.
+  logic             bias_open;
+  logic [DIM_W-7:0] bias_window;
+  logic [      6:0] bias_sent;
+  logic [      6:0] bias_channels;
+  logic [DIM_W-6:0] layer_windows;
+
+  assign layer_windows = (DIM_W - 5)'(({1'b0, out_c} + 17'd63) >> 6);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      bias_open <= 1'b0;
+    end else if (bias_req_valid && bias_req_ready) begin
+      bias_open     <= 1'b1;
+      bias_window   <= bias_req_window;
+      bias_sent     <= '0;
+      bias_channels <= (DIM_W - 5)'(bias_req_window) + 1'b1 == layer_windows && out_c[5:0] != '0 ?
+          {1'b0, out_c[5:0]} : 7'd64;
+    end else if (bias_valid) begin
+      bias_sent <= bias_sent + 1'b1;
+      if (bias_last) bias_open <= 1'b0;
+    end
+  end
+
+  a_bias_req_held :
+  assert property (rst_n && bias_req_valid && !bias_req_ready |=> bias_req_valid || flush)
+  else fail("bias request withdrawn before ready");
+  a_bias_req_stable :
+  assert property (rst_n && bias_req_valid && !bias_req_ready |=> $stable(bias_req_window) || flush)
+  else fail("bias request window changed while waiting for ready");
+  a_bias_req_window :
+  assert property (bias_req_valid |-> (DIM_W - 5)'(bias_req_window) < layer_windows)
+  else fail("bias request for a window past OUT_C");
+  a_bias_one_open :
+  assert property (bias_req_ready |-> !bias_open)
+  else fail("bias request accepted before the previous last entry");
+  a_bias_requested :
+  assert property (bias_valid |-> bias_open)
+  else fail("bias entry without a request");
+  a_bias_order :
+  assert property (bias_valid |-> bias_channel == {bias_window, bias_sent[5:0]})
+  else fail("bias entry out of channel order");
+  a_bias_last :
+  assert property (bias_valid |-> bias_last == (bias_sent + 1'b1 == bias_channels))
+  else fail("last missing on the final bias entry or set early");
+  a_bias_last_valid :
+  assert property (bias_last |-> bias_valid)
+  else fail("bias last without an entry");
 
   // DONE
   logic layer_open;
@@ -321,6 +393,12 @@ bind jnp_vpu jnp_vpu_sva u_vpu_sva (
     .wr1_req_addr        (spad_wr1.req_addr),
     .wr1_req_wdata       (spad_wr1.req_wdata),
     .wr1_req_wmask       (spad_wr1.req_wmask),
+    .bias_req_valid      (bias.req_valid),
+    .bias_req_ready      (bias.req_ready),
+    .bias_req_window     (bias.req_window),
+    .bias_valid          (bias.valid),
+    .bias_channel        (bias.fwd.channel),
+    .bias_last           (bias.last),
     .take                (take),
     .lookup_hit          (lookup_hit),
     .table_loaded        (table_loaded),

@@ -23,7 +23,8 @@ module jnp_vpu
 
   // LAYER CONTROL
   // After the last word is written, the layer waits for a parameter read that was already
-  // offered to the scratchpad, because a request is never withdrawn.
+  // offered to the scratchpad, because a request is never withdrawn, and for an open bias
+  // response to send its last entry.
   state_e    state;
   out_beat_t beat;
   logic      take;
@@ -33,6 +34,7 @@ module jnp_vpu
   logic      issue_en;
   logic      last_taken;
   logic      read_quiet;
+  logic      bias_busy;
   logic      finished;
 
   always_ff @(posedge clk) begin
@@ -42,7 +44,7 @@ module jnp_vpu
         STATE_IDLE:  if (ctl.start) state <= STATE_SETUP;
         STATE_SETUP: state <= STATE_RUN;
         STATE_RUN:   if (layer_done) state <= STATE_FINISH;
-        default:     if (read_quiet) state <= STATE_IDLE;
+        default:     if (read_quiet && !bias_busy) state <= STATE_IDLE;
       endcase
     end
   end
@@ -53,7 +55,7 @@ module jnp_vpu
   // neither looks at the flush, which keeps it off the picks and the lookup.
   assign running     = state == STATE_RUN;
   assign issue_en    = running && !last_taken;
-  assign finished    = state == STATE_FINISH && read_quiet;
+  assign finished    = state == STATE_FINISH && read_quiet && !bias_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.flush) ctl.done <= 1'b0;
@@ -135,13 +137,19 @@ module jnp_vpu
   logic [SPAD_WADDR_W-1:0]                   param_req_addr;
   logic                                      param_take;
   logic                                      param_rsp_valid;
+  logic                                      bias_req_valid;
+  logic [SPAD_WADDR_W-1:0]                   bias_req_addr;
+  logic                                      bias_take;
+  logic                                      bias_rsp_valid;
   logic [  READ_PORTS-1:0]                   act_req_valid;
   logic [  READ_PORTS-1:0][SPAD_WADDR_W-1:0] act_req_addr;
+  logic [  READ_PORTS-1:0][ SPAD_BANK_W-1:0] act_req_bank;
   logic [  READ_PORTS-1:0][  SLOT_IDX_W-1:0] act_req_slot;
   logic [  READ_PORTS-1:0]                   act_take;
   logic [  READ_PORTS-1:0]                   act_rsp_valid;
   logic [  READ_PORTS-1:0]                   second_req_valid;
   logic [  READ_PORTS-1:0][SPAD_WADDR_W-1:0] second_req_addr;
+  logic [  READ_PORTS-1:0][ SPAD_BANK_W-1:0] second_req_bank;
   logic [  READ_PORTS-1:0][  SLOT_IDX_W-1:0] second_req_slot;
   logic [  READ_PORTS-1:0]                   second_take;
   logic [  READ_PORTS-1:0]                   second_rsp_valid;
@@ -164,15 +172,21 @@ module jnp_vpu
       .param_valid     (param_req_valid),
       .param_addr      (param_req_addr),
       .param_take      (param_take),
+      .bias_valid      (bias_req_valid),
+      .bias_addr       (bias_req_addr),
+      .bias_take       (bias_take),
       .act_valid       (act_req_valid),
       .act_addr        (act_req_addr),
+      .act_bank        (act_req_bank),
       .act_slot        (act_req_slot),
       .act_take        (act_take),
       .second_valid    (second_req_valid),
       .second_addr     (second_req_addr),
+      .second_bank     (second_req_bank),
       .second_slot     (second_req_slot),
       .second_take     (second_take),
       .param_rsp_valid (param_rsp_valid),
+      .bias_rsp_valid  (bias_rsp_valid),
       .act_rsp_valid   (act_rsp_valid),
       .second_rsp_valid(second_rsp_valid),
       .rsp_slot        (rsp_slot),
@@ -218,13 +232,33 @@ module jnp_vpu
       .req_addr            (param_req_addr),
       .req_grant           (param_take),
       .rsp_valid           (param_rsp_valid),
-      .rsp_data            (rsp_data[0]),
-      .fwd_valid           (bias.valid),
-      .fwd                 (bias.fwd)
+      .rsp_data            (rsp_data[0])
   );
 
-  assign bias.req_ready = 1'b0;
-  assign bias.last = 1'b0;
+  // BIAS RESPONSES
+  // Requests are served from the scratchpad alone, never from the parameter slots, because
+  // the accumulator unit may hold its beats until the response is in.
+  jnp_vpu_bias u_bias (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (ctl.flush),
+      .accept_en           (running),
+      .windows             (windows),
+      .last_window_channels(last_window_channels),
+      .quant_base          (quant_base),
+      .req_valid           (bias.req_valid),
+      .req_window          (bias.req_window),
+      .req_ready           (bias.req_ready),
+      .read_valid          (bias_req_valid),
+      .read_addr           (bias_req_addr),
+      .read_take           (bias_take),
+      .rsp_valid           (bias_rsp_valid),
+      .rsp_data            (rsp_data[0]),
+      .entry_valid         (bias.valid),
+      .entry               (bias.fwd),
+      .entry_last          (bias.last),
+      .busy                (bias_busy)
+  );
 
   // ELEMENTWISE OPERANDS
   logic      elt_beat_valid;
@@ -248,11 +282,13 @@ module jnp_vpu
       .last_window_channels(last_window_channels),
       .act_req_valid       (act_req_valid),
       .act_req_addr        (act_req_addr),
+      .act_req_bank        (act_req_bank),
       .act_req_slot        (act_req_slot),
       .act_req_take        (act_take),
       .act_rsp_valid       (act_rsp_valid),
       .second_req_valid    (second_req_valid),
       .second_req_addr     (second_req_addr),
+      .second_req_bank     (second_req_bank),
       .second_req_slot     (second_req_slot),
       .second_req_take     (second_take),
       .second_rsp_valid    (second_rsp_valid),
@@ -419,7 +455,7 @@ module jnp_vpu
     if (!rst_n) ctl.vpu_idle <= 1'b1;
     else
       ctl.vpu_idle <= state == STATE_IDLE && !ctl.start && !datapath_busy && !write_busy &&
-        !pool_busy && !elt_busy && !intake_valid && reads_empty;
+        !pool_busy && !elt_busy && !intake_valid && reads_empty && !bias_busy;
   end
 
 endmodule

@@ -20,6 +20,7 @@ module jnp_vpu_operand
     // SCRATCHPAD READS, THE TWO OLDEST FIRST
     output logic [READ_PORTS-1:0]                   req_valid,
     output logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] req_addr,
+    output logic [READ_PORTS-1:0][ SPAD_BANK_W-1:0] req_bank,
     output logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] req_slot,
     input  logic [READ_PORTS-1:0]                   req_take,   // the second only with the first
 
@@ -137,13 +138,23 @@ module jnp_vpu_operand
   // ADDRESS QUEUE
   // The read ports take up to two addresses a cycle, so an operand that lost a bank
   // conflict can catch up while the other operand waits for its words.
-  logic [SPAD_WADDR_W-1:0] queue_addr [ADDR_QUEUE_DEPTH];
-  logic [  SLOT_IDX_W-1:0] queue_slot [ADDR_QUEUE_DEPTH];
-  logic [ QUEUE_IDX_W-1:0] queue_head;
-  logic [ QUEUE_IDX_W-1:0] queue_tail;
-  logic [             1:0] take_count;
+  logic [SPAD_WADDR_W-1:0] queue_addr[ADDR_QUEUE_DEPTH];
+  logic [SPAD_BANK_W-1:0] queue_bank[ADDR_QUEUE_DEPTH];
+  logic [SLOT_IDX_W-1:0] queue_slot[ADDR_QUEUE_DEPTH];
+  logic [QUEUE_IDX_W-1:0] queue_head;
+  logic [QUEUE_IDX_W-1:0] queue_tail;
 
-  assign take_count = 2'(req_take[0]) + 2'(req_take[1]);
+  // The takes arrive last in the cycle, after the read picks, so the head and the count are
+  // formed for every number of takes ahead and only selected by the takes.
+  logic [QUEUE_COUNT_W-1:0] count_after[READ_PORTS+1];
+  logic [QUEUE_IDX_W-1:0] head_after[READ_PORTS+1];
+
+  always_comb begin
+    for (int t = 0; t <= READ_PORTS; t++) begin
+      count_after[t] = queue_count + QUEUE_COUNT_W'(granted) - QUEUE_COUNT_W'(t);
+      head_after[t]  = queue_head + QUEUE_IDX_W'(t);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -152,14 +163,29 @@ module jnp_vpu_operand
       queue_count <= '0;
     end else begin
       if (granted) queue_tail <= queue_tail + 1'b1;
-      queue_head  <= queue_head + QUEUE_IDX_W'(take_count);
-      queue_count <= queue_count + QUEUE_COUNT_W'(granted) - QUEUE_COUNT_W'(take_count);
+      case (req_take)
+        2'b00: begin
+          queue_head  <= head_after[0];
+          queue_count <= count_after[0];
+        end
+        2'b11: begin
+          queue_head  <= head_after[2];
+          queue_count <= count_after[2];
+        end
+        default: begin
+          queue_head  <= head_after[1];
+          queue_count <= count_after[1];
+        end
+      endcase
     end
   end
 
+  // The bank of every queued address is stored with it, which keeps the bank hash off the
+  // read picks.
   always_ff @(posedge clk) begin
     if (granted) begin
       queue_addr[queue_tail] <= walk_addr;
+      queue_bank[queue_tail] <= spad_bank(walk_addr);
       queue_slot[queue_tail] <= alloc_slot;
     end
   end
@@ -168,6 +194,7 @@ module jnp_vpu_operand
     for (int i = 0; i < READ_PORTS; i++) begin
       req_valid[i] = queue_count > QUEUE_COUNT_W'(i);
       req_addr[i]  = queue_addr[queue_head+QUEUE_IDX_W'(i)];
+      req_bank[i]  = queue_bank[queue_head+QUEUE_IDX_W'(i)];
       req_slot[i]  = queue_slot[queue_head+QUEUE_IDX_W'(i)];
     end
   end

@@ -36,12 +36,8 @@ module jnp_vpu_param
     input  logic                    rsp_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Bytes 12 to 15 of table and parameter words are ignored.
-    input  logic [ SPAD_WORD_W-1:0] rsp_data,
+    input  logic [ SPAD_WORD_W-1:0] rsp_data
     // verilator lint_on UNUSEDSIGNAL
-
-    // BIAS FORWARDING
-    output logic      fwd_valid,
-    output bias_fwd_t fwd
 );
 
   localparam int TABLE_COUNT_W = TABLE_IDX_W + 1;
@@ -102,7 +98,6 @@ module jnp_vpu_param
   // waits for one, else with the window after the latest beat's.
   logic                    fetch_busy;
   logic                    fetch_slot;
-  logic [WINDOW_IDX_W-1:0] fetch_window;
   logic [             6:0] fetch_count;
   logic [             6:0] fetch_issued;
   logic [             6:0] fetch_received;
@@ -172,7 +167,6 @@ module jnp_vpu_param
     if (fetch_start) begin
       slot_tag[target_slot] <= wanted_window;
       fetch_slot <= target_slot;
-      fetch_window <= wanted_window;
       fetch_count           <= (WINDOW_IDX_W + 1)'(wanted_window) + 1'b1 == windows ?
           last_window_channels : 7'(WINDOW_CHANNELS);
       fetch_issued <= '0;
@@ -233,20 +227,6 @@ module jnp_vpu_param
   // A beat that starts inside a group takes the rest of the group from lane 0 on.
   always_comb begin
     for (int l = 0; l < LANES_OUT; l++) lane_param[l] = read_row_q[4'(l)+rotate_q];
-  end
-
-  // BIAS FORWARDING
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) fwd_valid <= 1'b0;
-    else fwd_valid <= fetch_response;
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_response) begin
-      fwd.channel       <= {fetch_window, fetch_received[5:0]};
-      fwd.bias          <= rsp_data[31:0];
-      fwd.mult_positive <= !rsp_data[63] && rsp_data[63:32] != '0;
-    end
   end
 
 endmodule

@@ -89,7 +89,8 @@ package jnp_vpu_pkg;
   typedef enum logic [1:0] {
     READ_PARAM  = 2'd0,
     READ_ACT    = 2'd1,
-    READ_SECOND = 2'd2
+    READ_SECOND = 2'd2,
+    READ_BIAS   = 2'd3
   } read_dest_e;
 
   // log2 of the elements per word

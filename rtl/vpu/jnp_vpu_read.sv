@@ -8,23 +8,29 @@ module jnp_vpu_read
     input logic flush,
     input logic clear,  // drops responses still on their way
 
-    // PARAMETER READS, PORT 0 ONLY
+    // PARAMETER AND BIAS READS, PORT 0 ONLY
     input  logic                    param_valid,
     input  logic [SPAD_WADDR_W-1:0] param_addr,
     output logic                    param_take,
+    input  logic                    bias_valid,
+    input  logic [SPAD_WADDR_W-1:0] bias_addr,
+    output logic                    bias_take,
 
     // OPERAND READS, THE TWO OLDEST OF EACH
     input  logic [READ_PORTS-1:0]                   act_valid,
     input  logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] act_addr,
+    input  logic [READ_PORTS-1:0][ SPAD_BANK_W-1:0] act_bank,
     input  logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] act_slot,
     output logic [READ_PORTS-1:0]                   act_take,
     input  logic [READ_PORTS-1:0]                   second_valid,
     input  logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] second_addr,
+    input  logic [READ_PORTS-1:0][ SPAD_BANK_W-1:0] second_bank,
     input  logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] second_slot,
     output logic [READ_PORTS-1:0]                   second_take,
 
     // RESPONSES
     output logic                                   param_rsp_valid,
+    output logic                                   bias_rsp_valid,
     output logic [READ_PORTS-1:0]                  act_rsp_valid,
     output logic [READ_PORTS-1:0]                  second_rsp_valid,
     output logic [READ_PORTS-1:0][ SLOT_IDX_W-1:0] rsp_slot,
@@ -52,15 +58,16 @@ module jnp_vpu_read
 
   // PORT REGISTERS
   // A request is registered before it is offered and stays until it is accepted. One that
-  // was registered but never offered is dropped by a flush.
+  // was registered but never offered is dropped by a flush. The valid carries no reset term,
+  // so the late rst_n stays out of the scratchpad arbiters and out of the ready that comes
+  // back from them. The scratchpad masks its readies in reset, and the held requests are
+  // cleared at the first reset edge.
   logic [READ_PORTS-1:0] held_valid;
   logic [READ_PORTS-1:0] offered;  // offered last cycle and not accepted
   logic [READ_PORTS-1:0] offer;
   logic [READ_PORTS-1:0] req_valid;
   logic [READ_PORTS-1:0] req_ready;
   logic [READ_PORTS-1:0] accept;
-  logic [READ_PORTS-1:0] free;
-  logic [READ_PORTS-1:0] staying;
 
   read_req_t held[READ_PORTS];
 
@@ -72,10 +79,8 @@ module jnp_vpu_read
   always_comb begin
     for (int p = 0; p < READ_PORTS; p++) begin
       offer[p]     = held_valid[p] && (!flush || offered[p]);
-      req_valid[p] = rst_n && offer[p];
+      req_valid[p] = offer[p];
       accept[p]    = offer[p] && req_ready[p];
-      free[p]      = !held_valid[p] || req_ready[p];
-      staying[p]   = held_valid[p] && !req_ready[p];
     end
   end
 
@@ -109,6 +114,8 @@ module jnp_vpu_read
       second_req[i]      = '{dest: READ_SECOND, slot: second_slot[i], addr: second_addr[i]};
       cand[2*i]          = act_first ? act_req[i] : second_req[i];
       cand[2*i+1]        = act_first ? second_req[i] : act_req[i];
+      cand_bank[2*i]     = act_first ? act_bank[i] : second_bank[i];
+      cand_bank[2*i+1]   = act_first ? second_bank[i] : act_bank[i];
       cand_valid[2*i]    = act_first ? act_valid[i] : second_valid[i];
       cand_valid[2*i+1]  = act_first ? second_valid[i] : act_valid[i];
       cand_second[2*i]   = !act_first;
@@ -116,26 +123,49 @@ module jnp_vpu_read
       cand_index[2*i]    = 1'(i);
       cand_index[2*i+1]  = 1'(i);
     end
-    for (int c = 0; c < CANDIDATES; c++) cand_bank[c] = spad_bank(cand[c].addr);
   end
 
   // PICKS
-  // Port 0 goes to a parameter read when one waits, else to the first candidate. Port 1
+  // Port 0 goes to a bias read when one waits, then to a parameter read, else to the first
+  // candidate. Bias reads come first because they never wait for output beats. Port 1
   // goes to the next candidate in another bank than the first, because two reads in one
   // bank cost a cycle that a port saturated by the operands never gets back. The next word
   // of an operand can be picked only together with its oldest.
-  logic                                  pick_param;
-  logic [READ_PORTS-1:0]                 pick_valid;
-  logic [READ_PORTS-1:0][CAND_IDX_W-1:0] pick_cand;
-  logic [CAND_IDX_W-1:0]                 first;
-  logic                                  first_found;
-  logic [CAND_IDX_W-1:0]                 next;
-  logic                                  next_found;
+  typedef struct packed {
+    logic [READ_PORTS-1:0]                 valid;
+    logic [READ_PORTS-1:0][CAND_IDX_W-1:0] cand;
+    logic [READ_PORTS-1:0]                 act_take;
+    logic [READ_PORTS-1:0]                 second_take;
+  } pick_t;
+
+  localparam int FREE_CASES = 1 << READ_PORTS;
+
+  logic                                      service_valid;  // bias or parameter read
+  logic  [SPAD_WADDR_W-1:0]                  service_addr;
+  logic                                      pick_service;
+  logic                                      first_found;
+  logic  [  READ_PORTS-1:0]                  free;  // holds nothing or is accepted
+  logic  [  READ_PORTS-1:0][SPAD_BANK_W-1:0] held_bank;
+  pick_t [  FREE_CASES-1:0]                  case_pick;
+  pick_t                                     pick;
+
+  assign service_valid = bias_valid || param_valid;
+  assign service_addr  = bias_valid ? bias_addr : param_addr;
+  assign first_found   = cand_valid[READ_PORTS-1:0] != '0;
+
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      free[p]      = !held_valid[p] || req_ready[p];
+      held_bank[p] = spad_bank(held[p].addr);
+    end
+  end
+
+  assign pick_service = free[0] && service_valid;
 
   // A bank cannot start a read three cycles after it accepted a write, because that RAM
   // cycle belongs to the write-back. A read offered next cycle therefore avoids the banks
   // written two cycles ago, as far as the candidates allow.
-  logic [CANDIDATES-1:0]                 cand_clear;
+  logic [CANDIDATES-1:0] cand_clear;
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -146,97 +176,98 @@ module jnp_vpu_read
     end
   end
 
-  // The first pick is an oldest word, clear of the written banks and of a read still held
-  // on port 1 when one is.
-  logic                   other_held;
-  logic [SPAD_BANK_W-1:0] other_bank;
-  logic [ READ_PORTS-1:0] first_ok;
+  // The picks are made for both states of each port register, free or still held, and
+  // chosen at the end. The readies come late from the scratchpad arbiters, where rst_n
+  // masks them, so only the free terms and this last mux lie between them and the operand
+  // queue counts.
+  for (genvar k = 0; k < FREE_CASES; k++) begin : g_case
+    localparam logic [READ_PORTS-1:0] CASE_FREE = READ_PORTS'(k);
 
-  assign other_held = staying[1];
-  assign other_bank = spad_bank(held[1].addr);
+    logic  [ CAND_IDX_W-1:0] first;
+    logic  [ READ_PORTS-1:0] first_ok;
+    logic  [ CAND_IDX_W-1:0] next;
+    logic                    next_found;
+    logic                    busy_valid;
+    logic  [SPAD_BANK_W-1:0] busy_bank;
+    logic  [ CANDIDATES-1:0] cand_next_ok;
+    pick_t                   result;
 
-  always_comb begin
-    first = '0;
-    first_found = 1'b0;
-    for (int c = READ_PORTS - 1; c >= 0; c--) begin
-      first_ok[c] = cand_valid[c] && cand_clear[c] && !(other_held && cand_bank[c] == other_bank);
-      if (cand_valid[c]) begin
-        first = CAND_IDX_W'(c);
-        first_found = 1'b1;
+    // The first pick is an oldest word, clear of the written banks and of a read still held
+    // on port 1 when one is.
+    always_comb begin
+      first = '0;
+      for (int c = READ_PORTS - 1; c >= 0; c--) begin
+        first_ok[c] = cand_valid[c] && cand_clear[c] &&
+            !(!CASE_FREE[1] && cand_bank[c] == held_bank[1]);
+        if (cand_valid[c]) first = CAND_IDX_W'(c);
+      end
+      for (int c = READ_PORTS - 1; c >= 0; c--) begin
+        if (first_ok[c]) first = CAND_IDX_W'(c);
       end
     end
-    for (int c = READ_PORTS - 1; c >= 0; c--) begin
-      if (first_ok[c]) first = CAND_IDX_W'(c);
-    end
-  end
 
-  // The next pick avoids the bank of the first pick or of a read still held on port 0.
-  logic                   busy_valid;
-  logic [SPAD_BANK_W-1:0] busy_bank;
-  logic [ CANDIDATES-1:0] cand_next_ok;
-
-  always_comb begin
-    busy_valid = 1'b0;
-    busy_bank  = '0;
-    if (free[0] && !param_valid && first_found) begin
-      busy_valid = 1'b1;
-      busy_bank  = cand_bank[first];
-    end else if (free[0] && param_valid) begin
-      busy_valid = 1'b1;
-      busy_bank  = spad_bank(param_addr);
-    end else if (staying[0]) begin
-      busy_valid = 1'b1;
-      busy_bank  = spad_bank(held[0].addr);
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < CANDIDATES; c++) begin
-      cand_next_ok[c] = cand_valid[c] && !(busy_valid && cand_bank[c] == busy_bank) &&
-          (cand_index[c] == 1'b0 || (cand_second[c] == cand_second[first] &&
-          cand_index[first] == 1'b0 && free[0] && !param_valid));
-    end
-    if (free[0] && !param_valid) cand_next_ok[first] = 1'b0;
-    next = '0;
-    next_found = 1'b0;
-    for (int c = CANDIDATES - 1; c >= 0; c--) begin
-      if (cand_next_ok[c]) begin
-        next = CAND_IDX_W'(c);
-        next_found = 1'b1;
+    // The next pick avoids the bank of the first pick or of a read still held on port 0.
+    always_comb begin
+      busy_valid = 1'b0;
+      busy_bank  = '0;
+      if (CASE_FREE[0] && !service_valid && first_found) begin
+        busy_valid = 1'b1;
+        busy_bank  = cand_bank[first];
+      end else if (CASE_FREE[0] && service_valid) begin
+        busy_valid = 1'b1;
+        busy_bank  = spad_bank(service_addr);
+      end else if (!CASE_FREE[0]) begin
+        busy_valid = 1'b1;
+        busy_bank  = held_bank[0];
       end
     end
-    for (int c = CANDIDATES - 1; c >= 0; c--) begin
-      if (cand_next_ok[c] && cand_clear[c]) next = CAND_IDX_W'(c);
-    end
-  end
 
-  assign pick_param = free[0] && param_valid;
-
-  always_comb begin
-    pick_valid = '0;
-    pick_cand  = '0;
-    if (free[0] && !param_valid && first_found) begin
-      pick_valid[0] = 1'b1;
-      pick_cand[0]  = first;
-    end
-    if (free[1]) begin
-      pick_valid[1] = next_found;
-      pick_cand[1]  = next;
-    end
-  end
-
-  assign param_take = pick_param;
-
-  always_comb begin
-    act_take    = '0;
-    second_take = '0;
-    for (int p = 0; p < READ_PORTS; p++) begin
-      if (pick_valid[p]) begin
-        if (cand_second[pick_cand[p]]) second_take[cand_index[pick_cand[p]]] = 1'b1;
-        else act_take[cand_index[pick_cand[p]]] = 1'b1;
+    always_comb begin
+      for (int c = 0; c < CANDIDATES; c++) begin
+        cand_next_ok[c] = cand_valid[c] && !(busy_valid && cand_bank[c] == busy_bank) &&
+            (cand_index[c] == 1'b0 || (cand_second[c] == cand_second[first] &&
+            cand_index[first] == 1'b0 && CASE_FREE[0] && !service_valid));
+      end
+      if (CASE_FREE[0] && !service_valid) cand_next_ok[first] = 1'b0;
+      next = '0;
+      next_found = 1'b0;
+      for (int c = CANDIDATES - 1; c >= 0; c--) begin
+        if (cand_next_ok[c]) begin
+          next = CAND_IDX_W'(c);
+          next_found = 1'b1;
+        end
+      end
+      for (int c = CANDIDATES - 1; c >= 0; c--) begin
+        if (cand_next_ok[c] && cand_clear[c]) next = CAND_IDX_W'(c);
       end
     end
+
+    always_comb begin
+      result = '0;
+      if (CASE_FREE[0] && !service_valid && first_found) begin
+        result.valid[0] = 1'b1;
+        result.cand[0]  = first;
+      end
+      if (CASE_FREE[1]) begin
+        result.valid[1] = next_found;
+        result.cand[1]  = next;
+      end
+      for (int p = 0; p < READ_PORTS; p++) begin
+        if (result.valid[p]) begin
+          if (cand_second[result.cand[p]]) result.second_take[cand_index[result.cand[p]]] = 1'b1;
+          else result.act_take[cand_index[result.cand[p]]] = 1'b1;
+        end
+      end
+    end
+
+    assign case_pick[k] = result;
   end
+
+  assign pick        = case_pick[free];
+  assign act_take    = pick.act_take;
+  assign second_take = pick.second_take;
+  assign bias_take   = pick_service && bias_valid;
+  assign param_take  = pick_service && !bias_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,21 +278,24 @@ module jnp_vpu_read
       for (int p = 0; p < READ_PORTS; p++) begin
         if (flush) begin
           if (accept[p] || !offered[p]) held_valid[p] <= 1'b0;
-        end else if (pick_valid[p] || (p == 0 && pick_param)) begin
+        end else if (pick.valid[p] || (p == 0 && pick_service)) begin
           held_valid[p] <= 1'b1;
         end else if (accept[p]) begin
           held_valid[p] <= 1'b0;
         end
       end
       offered <= req_valid & ~req_ready;
-      if (pick_valid != '0) act_first <= !act_first;
+      if (pick.valid != '0) act_first <= !act_first;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_param) held[0] <= '{dest: READ_PARAM, slot: '0, addr: param_addr};
-    else if (pick_valid[0]) held[0] <= cand[pick_cand[0]];
-    if (pick_valid[1]) held[1] <= cand[pick_cand[1]];
+    if (pick_service) begin
+      held[0] <= '{dest: bias_valid ? READ_BIAS : READ_PARAM, slot: '0, addr: service_addr};
+    end else if (pick.valid[0]) begin
+      held[0] <= cand[pick.cand[0]];
+    end
+    if (pick.valid[1]) held[1] <= cand[pick.cand[1]];
   end
 
   // RESPONSES
@@ -297,6 +331,7 @@ module jnp_vpu_read
   end
 
   assign param_rsp_valid = arrives[0] && arrival[0].dest == READ_PARAM;
+  assign bias_rsp_valid  = arrives[0] && arrival[0].dest == READ_BIAS;
   assign rsp_data[0]     = port0.rsp_rdata;
   assign rsp_data[1]     = port1.rsp_rdata;
 

@@ -181,7 +181,9 @@ module jnp_vpu_write
   // PORT REGISTERS
   // A word is registered before it is offered. A new word whose bank is read in the same
   // cycle waits while the queue has room to spare, because the reads of an elementwise add
-  // have no spare port to make up a lost cycle and the writes do.
+  // have no spare port to make up a lost cycle and the writes do. The valid carries no reset
+  // term, to keep the late rst_n out of the scratchpad arbiters. The scratchpad masks its
+  // readies in reset, and the port registers clear at the first reset edge.
   logic [WRITE_PORTS-1:0] port_valid;
   logic [WRITE_PORTS-1:0] accept;
   logic [WRITE_PORTS-1:0] free;
@@ -202,7 +204,7 @@ module jnp_vpu_write
           yield[p] = slack && !held[p];
         end
       end
-      req_valid[p] = rst_n && port_valid[p] && (held[p] || (!flush && !yield[p]));
+      req_valid[p] = port_valid[p] && (held[p] || (!flush && !yield[p]));
       req_addr[p]  = port_word[p].addr;
       req_wdata[p] = port_word[p].data;
       req_wmask[p] = port_word[p].mask;

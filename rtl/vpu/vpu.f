@@ -1,6 +1,7 @@
 rtl/vpu/jnp_vpu_pkg.sv
 rtl/vpu/jnp_vpu_lane.sv
 rtl/vpu/jnp_vpu_param.sv
+rtl/vpu/jnp_vpu_bias.sv
 rtl/vpu/jnp_vpu_datapath.sv
 rtl/vpu/jnp_vpu_pool.sv
 rtl/vpu/jnp_vpu_write.sv

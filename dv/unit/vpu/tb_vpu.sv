@@ -95,6 +95,7 @@ module tb_vpu;
   int        gap_pct = 0;
   logic      driver_stop = 1'b0;
   int        beats_taken = 0;
+  bit        bias_hold = 1'b0;  // beats held for a bias response
   int        first_take_cycle = -1;
   int        last_take_cycle = -1;
 
@@ -103,7 +104,7 @@ module tb_vpu;
       out_if.valid <= 1'b0;
     end else begin
       if (!out_if.valid || out_if.ready) begin
-        if (beat_queue.size() != 0 && int'($urandom_range(99)) >= gap_pct) begin
+        if (beat_queue.size() != 0 && !bias_hold && int'($urandom_range(99)) >= gap_pct) begin
           out_if.valid <= 1'b1;
           out_if.beat  <= beat_queue.pop_front();
         end else begin
@@ -123,24 +124,99 @@ module tb_vpu;
     end
   end
 
-  // BIAS FORWARDING MONITOR
-  bit fwd_seen[int];
+  // BIAS REQUESTS
+  // Requests come at random times while a convolution or pooled layer has beats left to send,
+  // one at a time as the accumulator unit makes them. Half of them also stop the beat driver
+  // until the last entry is in, as the accumulator unit may, so a response that waited for
+  // output beats would hang the layer.
+  int bias_hold_pct = 50;
+  bit layer_live = 1'b0;
+  bit bias_open = 1'b0;
+  int bias_wait = 0;
+  int bias_window = 0;
+  int bias_entries = 0;
+  int bias_channels = 0;
+  int bias_accept_cycle = 0;
+  int bias_responses = 0;
+  int bias_checked = 0;
+  int bias_held = 0;
+  int bias_busy_accepts = 0;
+  int bias_dropped = 0;
+  int bias_latency_max = 0;
 
   always @(posedge clk) begin
-    if (rst_n && bias_if.valid) begin
-      int channel;
-      channel = int'(bias_if.fwd.channel);
-      if (channel >= int'(cfg.out_c)) begin
-        $error("bias forwarded for channel %0d of %0d", channel, cfg.out_c);
-        errors++;
-      end else if (bias_if.fwd.bias !== quant[channel].bias ||
-                   bias_if.fwd.mult_negative !== (quant[channel].multiplier < 0)) begin
-        $error("bias forward of channel %0d: bias %0d sign %0b, expected %0d %0b", channel,
-               $signed(bias_if.fwd.bias), bias_if.fwd.mult_negative, quant[channel].bias,
-               quant[channel].multiplier < 0);
+    if (!rst_n || ctl_if.flush || ctl_if.done) layer_live <= 1'b0;
+    else if (ctl_if.start) layer_live <= 1'b1;
+  end
+
+  function automatic void check_bias_entry();
+    int channel;
+    channel = int'(bias_if.fwd.channel);
+    bias_checked++;
+    if (!bias_open) begin
+      $error("bias entry of channel %0d without a request", channel);
+      errors++;
+      return;
+    end
+    if (channel != bias_window * 64 + bias_entries) begin
+      $error("bias entry of channel %0d, expected %0d", channel, bias_window * 64 + bias_entries);
+      errors++;
+    end else if (bias_if.fwd.bias !== quant[channel].bias ||
+                 bias_if.fwd.mult_positive !== (quant[channel].multiplier > 0)) begin
+      $error("bias entry of channel %0d: bias %0d positive %0b, expected %0d %0b", channel,
+             $signed(bias_if.fwd.bias), bias_if.fwd.mult_positive, quant[channel].bias,
+             quant[channel].multiplier > 0);
+      errors++;
+    end
+    if (bias_if.last !== (bias_entries + 1 == bias_channels)) begin
+      $error("bias entry %0d of %0d with last %0b", bias_entries, bias_channels, bias_if.last);
+      errors++;
+    end
+    bias_entries++;
+    if (bias_if.last) begin
+      bias_open = 1'b0;
+      bias_hold = 1'b0;
+      bias_responses++;
+      if (cycle - bias_accept_cycle > bias_latency_max) begin
+        bias_latency_max = cycle - bias_accept_cycle;
+      end
+      bias_wait = rand_range(0, 300);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || ctl_if.flush) begin
+      if (bias_open && rst_n) bias_dropped++;
+      if (!rst_n) bias_wait = 0;
+      bias_if.req_valid <= 1'b0;
+      bias_open = 1'b0;
+      bias_hold = 1'b0;
+    end else begin
+      if (bias_if.valid) check_bias_entry();
+      else if (bias_if.last) begin
+        $error("bias last without an entry");
         errors++;
       end
-      fwd_seen[channel] = 1'b1;
+      if (bias_if.req_valid && bias_if.req_ready) begin
+        bias_if.req_valid <= 1'b0;
+        bias_open = 1'b1;
+        bias_entries = 0;
+        bias_window = int'(bias_if.req_window);
+        bias_channels = int'(cfg.out_c) - bias_window * 64;
+        if (bias_channels > 64) bias_channels = 64;
+        bias_accept_cycle = cycle;
+        bias_hold = int'($urandom_range(99)) < bias_hold_pct;
+        if (bias_hold) bias_held++;
+        if (u_dut.datapath_busy || u_dut.write_busy || u_dut.pool_busy) bias_busy_accepts++;
+      end else if (!bias_if.req_valid && !bias_open && layer_live &&
+                   cfg.layer_type != LAYER_ELTWISE && beat_queue.size() > 2) begin
+        if (bias_wait > 0) begin
+          bias_wait--;
+        end else begin
+          bias_if.req_valid  <= 1'b1;
+          bias_if.req_window <= (DIM_W - 6)'(pick((int'(cfg.out_c) - 1) / 64));
+        end
+      end
     end
   end
 
@@ -568,7 +644,6 @@ module tb_vpu;
 
   // LAYER RUN
   task automatic start_layer();
-    fwd_seen.delete();
     beats_taken = 0;
     first_take_cycle = -1;
     last_take_cycle = -1;
@@ -588,8 +663,10 @@ module tb_vpu;
     done_before = dones;
     while (!ctl_if.done) begin
       @(posedge clk);
-      if (cycle - start_cycle > LAYER_CYCLES)
-        $fatal(1, "%s: no done after %0d cycles", name, LAYER_CYCLES);
+      if (cycle - start_cycle > LAYER_CYCLES) begin
+        $fatal(1, "%s: no done after %0d cycles, %0d beats left, bias entry %0d of %0d open %0b",
+               name, LAYER_CYCLES, beat_queue.size(), bias_entries, bias_channels, bias_open);
+      end
     end
     @(posedge clk);
     if (beat_queue.size() != 0 || out_if.valid) begin
@@ -612,13 +689,6 @@ module tb_vpu;
           $error("%s: word 0x%0h is %h, expected %h", name, w, u_spad.mem[w], expected[w]);
         end
         mismatches++;
-      end
-    end
-    for (int c = 0; c < int'(cfg.out_c); c++) begin
-      if (!fwd_seen.exists(c)) begin
-        $error("%s: bias of channel %0d never forwarded", name, c);
-        errors++;
-        break;
       end
     end
     errors += mismatches;
@@ -782,11 +852,14 @@ module tb_vpu;
     ctl_if.cfg   = '0;
     ctl_if.start = 1'b0;
     ctl_if.flush = 1'b0;
+    bias_if.req_valid = 1'b0;
+    bias_if.req_window = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
     // full rate with a ready scratchpad, prefetch across four windows
+    bias_hold_pct = 0;
     u_spad.read_ready_pct = 100;
     u_spad.write_ready_pct = 100;
     u_spad.write_back_slots = 1'b0;
@@ -804,6 +877,7 @@ module tb_vpu;
     check_rate("rate_eltwise_int16", 0.95);
     tile_width_log2 = -1;
     u_spad.write_back_slots = 1'b1;
+    bias_hold_pct = 50;
 
     // window edges
     u_spad.read_ready_pct = 70;
@@ -901,7 +975,6 @@ module tb_vpu;
       ctl_if.start <= 1'b1;
       @(posedge clk);
       ctl_if.start <= 1'b0;
-      fwd_seen.delete();
       build_beats(16, ORDER_SHUFFLED);
       finish_layer($sformatf("after_reset_%0d", i));
       run_eltwise($sformatf("after_reset_add_%0d", i), 2, 3, 40, PREC_INT8, PREC_INT16);
@@ -960,6 +1033,14 @@ module tb_vpu;
              flush_writes);
     if (flush_reads == 0 || flush_writes == 0) begin
       $error("no flush met a waiting read and a waiting write");
+      errors++;
+    end
+    $display("%0d bias responses (%0d entries): %0d with the beats held, %0d taken while busy",
+             bias_responses, bias_checked, bias_held, bias_busy_accepts);
+    $display("%0d bias responses dropped by a flush, the longest took %0d cycles", bias_dropped,
+             bias_latency_max);
+    if (bias_responses < 100 || bias_held == 0 || bias_busy_accepts == 0 || bias_dropped == 0) begin
+      $error("bias responses not exercised");
       errors++;
     end
     $display("%0d layers, %0d writes (%0d partial), %0d reads", layers, u_spad.writes,

@@ -61,7 +61,7 @@ module vpu_spad_model
   assign req_addr[1] = rd1.req_addr;
   always_comb begin
     for (int p = 0; p < READ_PORTS; p++) begin
-      req_ready[p] = ready_draw[p] &&
+      req_ready[p] = rst_n && ready_draw[p] &&
           !(write_back_slots && written_banks[WRITE_BACK_DELAY-1][spad_bank(req_addr[p])]);
     end
   end
@@ -111,15 +111,20 @@ module vpu_spad_model
     end
   endtask
 
+  // As in the scratchpad, reset masks the readies on their way out.
+  logic [1:0] write_draw;
+
+  assign wr.req_ready  = rst_n && write_draw[0];
+  assign wr1.req_ready = rst_n && write_draw[1];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr.req_ready  <= 1'b0;
-      wr1.req_ready <= 1'b0;
+      write_draw <= '0;
     end else begin
       if (wr.req_valid && wr.req_ready) write_word(wr.req_addr, wr.req_wdata, wr.req_wmask);
       if (wr1.req_valid && wr1.req_ready) write_word(wr1.req_addr, wr1.req_wdata, wr1.req_wmask);
-      wr.req_ready  <= $urandom_range(99) < write_ready_pct;
-      wr1.req_ready <= $urandom_range(99) < write_ready_pct;
+      write_draw[0] <= $urandom_range(99) < write_ready_pct;
+      write_draw[1] <= $urandom_range(99) < write_ready_pct;
     end
   end
 
