@@ -22,8 +22,12 @@ NPROC        := $(shell nproc)
 ALL_TESTS    := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(TESTS_LIST))
 T            ?=
 # The longest simulations start first and the short unit tests last, so the run ends on a short tail.
-FIRST_TESTS  := top_perf_conv_mode_w top_perf_conv top_perf_feed top_random_ring_s3 top_random_ring_s1 \
-                top_random_ring_s2 top_perf_conv_half_zero top_err_watchdog_acc top_err_scrub_ded
+FIRST_TESTS  := top_random_ring_s1 top_pool_types top_random_ring_s2 top_pool_int4 top_random_ring_s3 \
+                top_perf_conv_mode_w top_pool_int8 top_perf_conv top_pool_int16 top_perf_conv_half_zero \
+                top_perf_feed top_modes_precision_w top_random_init top_spec_pool_w top_spec_pool_a \
+                top_spec_relu_w top_spec_cycles top_spec_pool_auto top_spec_errors top_spec_relu_a \
+                top_modes_monitor top_spec_relu_auto top_modes_precision_auto top_regs_reset top_err_scrub_ded \
+                top_err_residue
 OTHER_TESTS  := $(filter-out $(FIRST_TESTS),$(ALL_TESTS))
 SELECTED     := $(if $(T),$(T),$(foreach name,$(FIRST_TESTS),$(filter $(name),$(ALL_TESTS))) \
                   $(filter top_%,$(OTHER_TESTS)) $(filter-out top_%,$(OTHER_TESTS)))
@@ -66,16 +70,22 @@ synth: tools
 	$(SYNTH_RECIPE)
 
 # SIMULATION TESTS
-test: tools $(if $(T),,model-check)
+# The model check of a full run is one more job beside the simulations. The test recipes never fail, so a
+# failed sub-make means a failed model check, which fails the target after the summary.
+test: tools
 	@for name in $(SELECTED); do \
 	  grep -q "^[[:space:]]*$$name[[:space:]]" $(TESTS_LIST) || { echo "error: no test $$name in $(TESTS_LIST)"; exit 1; }; \
 	done
 	@mkdir -p $(TEST_DIR)
-	@rm -f $(foreach name,$(SELECTED),$(TEST_DIR)/$(name).log $(TEST_DIR)/$(name).rc $(TEST_DIR)/$(name).ms)
+	@rm -f $(foreach name,$(SELECTED),$(TEST_DIR)/$(name).log $(TEST_DIR)/$(name).rc $(TEST_DIR)/$(name).ms \
+	  $(TEST_DIR)/$(name).cpu)
 	@start=$$(date +%s%N); \
-	$(MAKE) --no-print-directory -j$(NPROC) test-run; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) test-run $(if $(T),,model-check); \
+	status=$$?; \
+	cat $(foreach name,$(SELECTED),$(TEST_DIR)/$(name).cpu) 2> /dev/null | \
+	  awk '{ total += $$1 } END { if (NR) printf "simulator CPU time %.0f s in %d tests\n", total, NR }'; \
 	python3 tools/test_summary.py --tests $(TESTS_LIST) --xfail $(TEST_XFAIL) --dir $(TEST_DIR) \
-	  --start-ns $$start $(SELECTED)
+	  --start-ns $$start $(SELECTED) && exit $$status
 
 # The reference model against NumPy and onnxruntime, run with the whole suite.
 model-check:
@@ -84,6 +94,11 @@ model-check:
 	@tail -2 build/model_check.log
 
 test-run: $(foreach name,$(SELECTED),$(TEST_DIR)/$(name).log)
+
+# User and system seconds of the recipe's children, from the second line of the shell's times. The
+# builtin is written to a file, because in a pipe it would run in a subshell that has no children.
+CPU_SECONDS := NR == 2 { split($$1, user_time, /[ms]/); split($$2, system_time, /[ms]/); \
+                         printf "%.1f\n", 60 * user_time[1] + user_time[2] + 60 * system_time[1] + system_time[2] }
 
 # The recipe never fails, so every test runs. The summary judges the log and the exit code.
 ifneq ($(SIM),$(VERILATOR))
@@ -96,10 +111,13 @@ $(TEST_DIR)/%.log: FORCE
 	start=$$(date +%s%N); \
 	extra=; case " $$* " in *" +random_init "*) extra="$(SIM_RANDOM_INIT)";; esac; \
 	case " $$* " in *" +one_instance "*) extra="$$extra $(SIM_ONE_INSTANCE)";; esac; \
-	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
+	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_THREADS) $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
 	  > $@ 2>&1; \
 	echo $$? > $(TEST_DIR)/$*.rc; \
-	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms
+	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms; \
+	times > $(TEST_DIR)/$*.times; \
+	awk '$(CPU_SECONDS)' $(TEST_DIR)/$*.times > $(TEST_DIR)/$*.cpu; \
+	rm -f $(TEST_DIR)/$*.times
 else
 # VERILATOR
 # Each top is built once into VERILATOR_DIR and every test of that top runs on its binary. A
@@ -145,7 +163,10 @@ $(TEST_DIR)/%.log: FORCE
 	  echo "error: the build of $$top failed, see $(VERILATOR_DIR)/$$top/build.log" > $@; \
 	  echo 1 > $(TEST_DIR)/$*.rc; \
 	fi; \
-	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms
+	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms; \
+	times > $(TEST_DIR)/$*.times; \
+	awk '$(CPU_SECONDS)' $(TEST_DIR)/$*.times > $(TEST_DIR)/$*.cpu; \
+	rm -f $(TEST_DIR)/$*.times
 endif
 
 FORCE:
