@@ -18,6 +18,10 @@ package jnp_feed_pkg;
   localparam int FETCH_DEPTH = 8;  // reserved slots per fetch port, covers SPAD_RD_LATENCY
   localparam int FETCH_COUNT_W = 4;
 
+  // EARLY TILE END
+  localparam int SPEC_ID_W = 6;  // high-first tiles between issue and decision, wraps
+  localparam int UNIT_W = DIM_W + 2;  // pass and block of a walk, in walk order
+
   // WORD TAGS
   localparam int TAG_SUPER_LSB = 4;  // [7:4] super-tile number, wraps
   localparam int TAG_NEW_BLOCK = 3;  // activation words: the tile starts a new pixel block
@@ -64,16 +68,18 @@ package jnp_feed_pkg;
 
   // tile record from the planner to the address generators
   typedef struct packed {
-    logic             mode_w;
-    logic             high_first;
-    logic [DIM_W-1:0] y0;          // first pixel of the tile
-    logic [DIM_W-1:0] x0;
-    logic [DIM_W-1:0] c0;
-    logic [3:0]       super_id;
-    logic             new_block;   // first tile of its pixel block
-    logic             super_first; // first tile of its super-tile
-    logic             super_last;  // last tile of its super-tile
-    logic [1:0]       order;       // issue count, wraps
+    logic                 mode_w;
+    logic                 high_first;
+    logic [DIM_W-1:0]     y0;           // first pixel of the tile
+    logic [DIM_W-1:0]     x0;
+    logic [DIM_W-1:0]     c0;
+    logic [3:0]           super_id;
+    logic                 new_block;    // first tile of its pixel block
+    logic                 super_first;  // first tile of its super-tile
+    logic                 super_last;   // last tile of its super-tile
+    logic [1:0]           order;        // issue count, wraps
+    logic [SPEC_ID_W-1:0] spec_id;      // high-first tiles issued before this one, wraps
+    logic                 hold_lower;   // predicted to drop, lower passes wait for the decision
   } tile_rec_t;
 
   // Next stride plane that holds words, or 0 when the patch ends. A patch one row high or
@@ -92,6 +98,12 @@ package jnp_feed_pkg;
   // highest slice position of the streamed operand, the first pass of a high-first tile
   function automatic logic [1:0] top_position(input logic [2:0] streamed_elems_log2);
     return 2'((3'd1 << (3'd5 - streamed_elems_log2)) - 3'd1);
+  endfunction
+
+  // Passes run from the top position down, so the inverted pass leads the key.
+  function automatic logic [UNIT_W-1:0] unit_key(input logic [1:0] pass,
+                                                 input logic [DIM_W-1:0] block);
+    return {~pass, block};
   endfunction
 
   function automatic logic [2:0] elems_log2(input prec_e prec);

@@ -4,7 +4,11 @@ module jnp_seq
   import jnp_feed_pkg::*;
 #(
     parameter bit HOLD_PATCH   = 1'b0,  // must match the distribution network
-    parameter bit HOLD_WEIGHTS = 1'b0   // must match the distribution network
+    parameter bit HOLD_WEIGHTS = 1'b0,  // must match the distribution network
+    // Tiles predicted to drop hold their lower passes until their decision. It stays off at
+    // the top, because with it a 1x1 INT16 layer hangs there, and the wait idles the fetch
+    // ports for the whole decision latency, which a pass of few blocks does not win back.
+    parameter bit SPEC_WAIT    = 1'b0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -18,7 +22,8 @@ module jnp_seq
           jnp_spad_if.client spad_word,
           jnp_word_if.src    row_out,
           jnp_word_if.src    word_out,
-          jnp_tile_if.seq    tile
+          jnp_tile_if.seq    tile,
+          jnp_spec_if.seq    spec
 );
 
   typedef enum logic [1:0] {
@@ -47,34 +52,35 @@ module jnp_seq
   );
 
   // TILE LOOPS
-  logic [DIM_W-1:0] y0;
-  logic [DIM_W-1:0] x0;
-  logic [DIM_W-1:0] chunk;  // first channel of the super-tile
-  logic [DIM_W-1:0] c0;
-  logic [      3:0] super_id;
-  logic             chunk_open;  // the choice for this super-tile was taken
-  logic             chunk_mode_w;
-  logic             chunk_high_first;
-  logic [      5:0] pixel_tile;  // mode W tile within the pixel block
-  logic [DIM_W-1:0] pixel_y;  // its offset from the block origin
-  logic [DIM_W-1:0] pixel_x;
-  logic [      1:0] order;
+  logic [    DIM_W-1:0] y0;
+  logic [    DIM_W-1:0] x0;
+  logic [    DIM_W-1:0] chunk;  // first channel of the super-tile
+  logic [    DIM_W-1:0] c0;
+  logic [          3:0] super_id;
+  logic                 chunk_open;  // the choice for this super-tile was taken
+  logic                 chunk_mode_w;
+  logic                 chunk_high_first;
+  logic [          5:0] pixel_tile;  // mode W tile within the pixel block
+  logic [    DIM_W-1:0] pixel_y;  // its offset from the block origin
+  logic [    DIM_W-1:0] pixel_x;
+  logic [          1:0] order;
+  logic [SPEC_ID_W-1:0] spec_issued;
 
-  logic [DIM_W-1:0] group;
-  logic [DIM_W-1:0] tile_height;
-  logic [DIM_W-1:0] tile_width;
-  logic             last_in_chunk;
-  logic             last_chunk;
-  logic             last_col;
-  logic             last_row;
-  logic             act_full;
-  logic             wgt_full;
-  logic             emit;
-  logic             mode_w;
-  logic             high_first;
-  logic             last_pixel_tile;
-  logic [DIM_W-1:0] pixel_rows;
-  logic [DIM_W-1:0] pixel_cols;
+  logic [    DIM_W-1:0] group;
+  logic [    DIM_W-1:0] tile_height;
+  logic [    DIM_W-1:0] tile_width;
+  logic                 last_in_chunk;
+  logic                 last_chunk;
+  logic                 last_col;
+  logic                 last_row;
+  logic                 act_full;
+  logic                 wgt_full;
+  logic                 emit;
+  logic                 mode_w;
+  logic                 high_first;
+  logic                 last_pixel_tile;
+  logic [    DIM_W-1:0] pixel_rows;
+  logic [    DIM_W-1:0] pixel_cols;
 
   assign group = DIM_W'(1) << plan.wgt_elems_log2;
   assign pixel_rows = DIM_W'(1) << plan.pixel_rows_log2;
@@ -176,6 +182,22 @@ module jnp_seq
     end
   end
 
+  // DROP PREDICTION
+  // A high-first tile of a layer that allows speculation is predicted to drop when the
+  // latest decision of the layer dropped its tile, and the first one of a layer always is.
+  // The prediction is taken at issue, so both walkers see the same one.
+  logic spec_allowed;
+  logic predict_drop;
+
+  assign spec_allowed = (ctl.cfg.layer_type == LAYER_CONV || ctl.cfg.layer_type == LAYER_MATMUL)
+      && ctl.cfg.spec_en && !ctl.cfg.table_en
+      && (ctl.cfg.relu_en || ctl.cfg.pool_mode == POOL_MAX);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || state == SEQ_PLAN) predict_drop <= 1'b1;
+    else if (spec.drop_valid) predict_drop <= spec.tile_dropped;
+  end
+
   // TILE RECORDS
   tile_rec_t record;
   logic      act_valid;
@@ -196,6 +218,8 @@ module jnp_seq
     record.super_first = mode_w ? pixel_tile == '0 : c0 == chunk;
     record.super_last = last_in_chunk;
     record.order = order;
+    record.spec_id = spec_issued;
+    record.hold_lower = SPEC_WAIT && spec_allowed && high_first && predict_drop;
   end
 
   jnp_seq_queue u_act_queue (
@@ -221,6 +245,67 @@ module jnp_seq
       .pop     (wgt_pop),
       .head    (wgt_tile)
   );
+
+  // EARLY TILE END
+  // The decisions arrive once per high-first tile in issue order, so counting them names the
+  // tile. A dropped tile is cut only while both walkers are still on it. Reset and flush
+  // clear both counts, and they are equal at every job start because every tile is decided.
+  logic [SPEC_ID_W-1:0] spec_decided;
+  logic                 act_on_tile;
+  logic                 wgt_on_tile;
+  logic                 cut_match;
+  logic                 cut_start;
+  logic                 act_cut;
+  logic                 wgt_cut;
+  logic [   UNIT_W-1:0] act_unit;
+  logic [   UNIT_W-1:0] wgt_unit;
+  logic [   UNIT_W-1:0] cut_unit;
+  logic [   UNIT_W-1:0] cut_target;
+  logic                 act_walk_idle;
+  logic                 wgt_walk_idle;
+  logic                 act_decided;
+  logic                 wgt_decided;
+  logic                 act_waiting;
+  logic                 wgt_waiting;
+
+  assign act_on_tile = act_valid && !act_walk_idle && act_tile.high_first
+      && act_tile.spec_id == spec_decided;
+  assign wgt_on_tile = wgt_valid && !wgt_walk_idle && wgt_tile.high_first
+      && wgt_tile.spec_id == spec_decided;
+  assign cut_match = spec.drop_valid && spec.tile_dropped && act_on_tile && wgt_on_tile
+      && !act_pop && !wgt_pop && !act_tile.hold_lower;
+
+  // A tile that holds its lower passes is ended by the walkers themselves at its top pass
+  // end. Its decision is the latest one while they wait, because no later tile can finish
+  // its top pass before then.
+  assign act_decided = act_tile.spec_id != spec_decided;
+  assign wgt_decided = wgt_tile.spec_id != spec_decided;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      spec_issued  <= '0;
+      spec_decided <= '0;
+      cut_start    <= 1'b0;
+      act_cut      <= 1'b0;
+      wgt_cut      <= 1'b0;
+    end else begin
+      if (emit && high_first) spec_issued <= spec_issued + 1'b1;
+      if (spec.drop_valid) spec_decided <= spec_decided + 1'b1;
+      cut_start <= cut_match;
+      if (cut_match) act_cut <= 1'b1;
+      else if (act_pop) act_cut <= 1'b0;
+      if (cut_match) wgt_cut <= 1'b1;
+      else if (wgt_pop) wgt_cut <= 1'b0;
+    end
+  end
+
+  // The walker that is further on sets the target in the cycle after the decision, and the
+  // other one catches up to it.
+  always_ff @(posedge clk) begin
+    if (cut_start) cut_unit <= cut_target;
+  end
+
+  assign cut_target = !cut_start ? cut_unit : act_unit > wgt_unit ? act_unit : wgt_unit;
 
   // TILE DESCRIPTORS
   always_ff @(posedge clk) begin
@@ -277,7 +362,6 @@ module jnp_seq
   logic       [             1:0] act_item_widen;
   logic       [             1:0] act_item_part;
   word_meta_t                    act_item_meta;
-  logic                          act_walk_idle;
   logic                          wgt_item_valid;
   logic                          wgt_item_ready;
   logic                          wgt_item_fetch;
@@ -286,7 +370,6 @@ module jnp_seq
   logic       [             1:0] wgt_item_widen;
   logic       [             1:0] wgt_item_part;
   word_meta_t                    wgt_item_meta;
-  logic                          wgt_walk_idle;
 
   jnp_seq_act u_act (
       .clk       (clk),
@@ -305,6 +388,12 @@ module jnp_seq
       .item_widen(act_item_widen),
       .item_part (act_item_part),
       .item_meta (act_item_meta),
+      .cut       (act_cut),
+      .cut_target(cut_target),
+      .unit      (act_unit),
+      .decided   (act_decided),
+      .dropped   (predict_drop),
+      .waiting   (act_waiting),
       .idle      (act_walk_idle)
   );
 
@@ -325,6 +414,12 @@ module jnp_seq
       .item_widen(wgt_item_widen),
       .item_part (wgt_item_part),
       .item_meta (wgt_item_meta),
+      .cut       (wgt_cut),
+      .cut_target(cut_target),
+      .unit      (wgt_unit),
+      .decided   (wgt_decided),
+      .dropped   (predict_drop),
+      .waiting   (wgt_waiting),
       .idle      (wgt_walk_idle)
   );
 

@@ -28,13 +28,21 @@ module jnp_seq_act
     output logic       [             1:0] item_part,
     output word_meta_t                    item_meta,
 
+    // EARLY TILE END
+    input  logic              cut,         // the tile was dropped while walked
+    input  logic [UNIT_W-1:0] cut_target,  // last unit walked before the closing one
+    output logic [UNIT_W-1:0] unit,        // pass and block being walked
+    input  logic              decided,     // the decision on the tile has arrived
+    input  logic              dropped,     // and it dropped the tile
+    output logic              waiting,
+
     output logic idle
 );
 
   localparam int CALC_W = 24;  // signed word addresses and positions around padding
   localparam int POS_W = 18;  // signed input rows and columns
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ACT_IDLE,
     ACT_ORIGIN,
     ACT_PRODUCT,
@@ -42,7 +50,8 @@ module jnp_seq_act
     ACT_BASE,
     ACT_PLANE,
     ACT_LIMITS,
-    ACT_WORDS
+    ACT_WORDS,
+    ACT_WAIT
   } act_state_e;
 
   act_state_e                    state;
@@ -137,6 +146,17 @@ module jnp_seq_act
   assign pass_done  = tile.mode_w ? last_group : last_plane && last_block;
   assign pass_group = tile.mode_w ? last_group : last_block;
 
+  // CLOSING UNIT
+  // A cut tile skips from the target unit to the last block of pass 0, which carries the
+  // flags that close the tile. Both walkers stop at the same unit, so rows and queue words
+  // still pair up.
+  logic             jump;
+  logic [DIM_W-1:0] final_block;
+
+  assign unit = unit_key(pass, block);
+  assign final_block = (tile.mode_w ? plan.wgt_words : plan.blocks) - 1'b1;
+  assign jump = cut && unit >= cut_target && !(pass == '0 && block == final_block);
+
   // HELD PATCH
   // When the patches of all blocks fit one half of the patch buffer, the first tile of a
   // mode A super-tile in merged order sends them once and the other tiles send nothing.
@@ -188,9 +208,12 @@ module jnp_seq_act
         ACT_LIMITS:  state <= ACT_WORDS;
         ACT_WORDS: begin
           if (item_ready && last_col && last_row) begin
-            state <= pass_done && pass == '0 ? ACT_IDLE : ACT_PLANE;
+            if (pass_done && pass == '0) state <= ACT_IDLE;
+            else if (pass_done && pass == first_pass && tile.hold_lower) state <= ACT_WAIT;
+            else state <= ACT_PLANE;
           end
         end
+        ACT_WAIT:    if (decided) state <= ACT_PLANE;
         default:     state <= ACT_IDLE;
       endcase
     end
@@ -283,13 +306,27 @@ module jnp_seq_act
                 tap_row_words <= '0;
                 block <= last_group ? '0 : block + 1'b1;
                 if (last_group) pass <= pass - 1'b1;
+                if (jump) begin
+                  block <= final_block;
+                  pass  <= '0;
+                end
               end
             end
           end else begin
             plane <= following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
             if (last_plane) block <= last_block ? '0 : block + 1'b1;
             if (last_plane && last_block) pass <= pass - 1'b1;
+            if (last_plane && jump) begin
+              block <= final_block;
+              pass  <= '0;
+            end
           end
+        end
+      end
+      ACT_WAIT: begin
+        if (decided && dropped) begin
+          block <= final_block;
+          pass  <= '0;
         end
       end
       default:  ;
@@ -341,5 +378,6 @@ module jnp_seq_act
   end
 
   assign idle = state == ACT_IDLE;
+  assign waiting = state == ACT_WAIT;
 
 endmodule

@@ -28,6 +28,14 @@ module jnp_seq_wgt
     output logic       [             1:0] item_part,
     output word_meta_t                    item_meta,
 
+    // EARLY TILE END
+    input  logic              cut,         // the tile was dropped while walked
+    input  logic [UNIT_W-1:0] cut_target,  // last unit walked before the closing one
+    output logic [UNIT_W-1:0] unit,        // pass and block being walked
+    input  logic              decided,     // the decision on the tile has arrived
+    input  logic              dropped,     // and it dropped the tile
+    output logic              waiting,
+
     output logic idle
 );
 
@@ -38,7 +46,8 @@ module jnp_seq_wgt
     WGT_TILE,
     WGT_BASE,
     WGT_GROUP,
-    WGT_WORDS
+    WGT_WORDS,
+    WGT_WAIT
   } wgt_state_e;
 
   wgt_state_e              state;
@@ -82,6 +91,14 @@ module jnp_seq_wgt
       || block == (tile.mode_w ? plan.wgt_words : plan.blocks) - 1'b1;
   assign last_group = last_subgroup && last_tap && last_block;
 
+  // CLOSING UNIT
+  logic             jump;
+  logic [DIM_W-1:0] final_block;
+
+  assign unit = unit_key(pass, block);
+  assign final_block = (tile.mode_w ? plan.wgt_words : plan.blocks) - 1'b1;
+  assign jump = cut && unit >= cut_target && !(pass == '0 && last_block);
+
   // A conv block narrower than a weight word reads the word once per block, and a
   // depthwise group may take half or a quarter of a word when the weights are widened.
   always_comb begin
@@ -120,8 +137,13 @@ module jnp_seq_wgt
         WGT_BASE:  state <= WGT_GROUP;
         WGT_GROUP: state <= WGT_WORDS;
         WGT_WORDS: begin
-          if (item_ready && last_lane) state <= last_group && pass == '0 ? WGT_IDLE : WGT_GROUP;
+          if (item_ready && last_lane) begin
+            if (last_group && pass == '0) state <= WGT_IDLE;
+            else if (last_group && pass == first_pass && tile.hold_lower) state <= WGT_WAIT;
+            else state <= WGT_GROUP;
+          end
         end
+        WGT_WAIT:  if (decided) state <= WGT_GROUP;
         default:   state <= WGT_IDLE;
       endcase
     end
@@ -171,8 +193,18 @@ module jnp_seq_wgt
               tap_base <= tile_base;
               block <= last_block ? '0 : block + 1'b1;
               if (last_block) pass <= pass - 1'b1;
+              if (jump) begin
+                block <= final_block;
+                pass  <= '0;
+              end
             end
           end
+        end
+      end
+      WGT_WAIT: begin
+        if (decided && dropped) begin
+          block <= final_block;
+          pass  <= '0;
         end
       end
       default: ;
@@ -211,5 +243,6 @@ module jnp_seq_wgt
   end
 
   assign idle = state == WGT_IDLE;
+  assign waiting = state == WGT_WAIT;
 
 endmodule

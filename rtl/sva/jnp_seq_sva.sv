@@ -1,6 +1,7 @@
 // Checkers of the loop sequencer: stream handshakes, fetch slots and tile records.
 module jnp_seq_sva
   import jnp_pkg::*;
+  import jnp_feed_pkg::*;
 (
     input logic                          clk,
     input logic                          rst_n,
@@ -31,7 +32,28 @@ module jnp_seq_sva
     input logic                          word_from_act,
     input logic                          word_from_wgt,
     input logic                          act_pop,
-    input logic                          wgt_pop
+    input logic                          wgt_pop,
+    input logic                          drop_valid,
+    input logic       [   SPEC_ID_W-1:0] spec_issued,
+    input logic       [   SPEC_ID_W-1:0] spec_decided,
+    input logic                          act_cut,
+    input logic                          wgt_cut,
+    input logic                          act_high_first,
+    input logic                          wgt_high_first,
+    input logic       [   SPEC_ID_W-1:0] act_spec_id,
+    input logic       [   SPEC_ID_W-1:0] wgt_spec_id,
+    input logic                          act_valid,
+    input logic                          wgt_valid,
+    input logic                          spec_allowed,
+    input logic                          emit,
+    input logic                          emit_high_first,
+    input logic                          emit_hold_lower,
+    input logic                          act_hold_lower,
+    input logic                          wgt_hold_lower,
+    input logic                          act_waiting,
+    input logic                          wgt_waiting,
+    input logic                          act_decided,
+    input logic                          wgt_decided
 );
 
   default clocking cb @(posedge clk);
@@ -132,6 +154,67 @@ module jnp_seq_sva
     $error("the weight walker finished a tile that no port was serving");
   end
 
+  // EARLY TILE END
+  decision_for_issued_tile_a :
+  assert property (drop_valid |-> spec_decided != spec_issued)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a speculation decision arrived for a tile that was never issued");
+  end
+
+  cut_on_high_first_a :
+  assert property ((!act_cut || act_valid && act_high_first)
+                   && (!wgt_cut || wgt_valid && wgt_high_first))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a walker cuts a tile in merged order");
+  end
+
+  cut_same_tile_a :
+  assert property (act_cut && wgt_cut |-> act_spec_id == wgt_spec_id)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("the walkers cut different tiles");
+  end
+
+  // LOWER PASSES HELD
+  hold_only_predicted_a :
+  assert property (emit && emit_hold_lower |-> spec_allowed && emit_high_first)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a tile outside speculation was set to wait for its decision");
+  end
+
+  wait_only_predicted_a :
+  assert property ((!act_waiting || act_valid && act_high_first && act_hold_lower && spec_allowed)
+                   && (!wgt_waiting || wgt_valid && wgt_high_first && wgt_hold_lower
+                       && spec_allowed))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a walker waits on a tile that was not predicted to drop");
+  end
+
+  act_wait_ends_on_decision_a :
+  assert property (act_waiting && !act_decided |=> act_waiting)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("the activation walker left its wait before the tile was decided");
+  end
+
+  wgt_wait_ends_on_decision_a :
+  assert property (wgt_waiting && !wgt_decided |=> wgt_waiting)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("the weight walker left its wait before the tile was decided");
+  end
+
+  no_cut_while_held_a :
+  assert property ((!act_cut || !act_hold_lower) && (!wgt_cut || !wgt_hold_lower))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a tile that holds its lower passes was cut by a late decision");
+  end
+
   tile_has_pixels_a :
   assert property (tile_valid |-> tile.pe_active != '0)
   else begin
@@ -221,36 +304,57 @@ module jnp_seq_queue_sva (
 endmodule
 
 bind jnp_seq jnp_seq_sva u_seq_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .flush         (ctl.flush),
-    .row_valid     (row_out.valid),
-    .row_ready     (row_out.ready),
-    .row_data      (row_out.data),
-    .row_meta      (row_out.meta),
-    .word_valid    (word_out.valid),
-    .word_ready    (word_out.ready),
-    .word_data     (word_out.data),
-    .word_meta     (word_out.meta),
-    .tile_valid    (tile.valid),
-    .tile_ready    (tile.ready),
-    .tile          (tile.tile),
-    .row_req_valid (spad_row.req_valid),
-    .row_req_ready (spad_row.req_ready),
-    .row_req_addr  (spad_row.req_addr),
-    .row_req_write (spad_row.req_write),
-    .word_req_valid(spad_word.req_valid),
-    .word_req_ready(spad_word.req_ready),
-    .word_req_addr (spad_word.req_addr),
-    .word_req_write(spad_word.req_write),
-    .choice_valid  (choice.valid),
-    .choice_ready  (choice.ready),
-    .row_from_act  (row_from_act),
-    .row_from_wgt  (row_from_wgt),
-    .word_from_act (word_from_act),
-    .word_from_wgt (word_from_wgt),
-    .act_pop       (act_pop),
-    .wgt_pop       (wgt_pop)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (ctl.flush),
+    .row_valid      (row_out.valid),
+    .row_ready      (row_out.ready),
+    .row_data       (row_out.data),
+    .row_meta       (row_out.meta),
+    .word_valid     (word_out.valid),
+    .word_ready     (word_out.ready),
+    .word_data      (word_out.data),
+    .word_meta      (word_out.meta),
+    .tile_valid     (tile.valid),
+    .tile_ready     (tile.ready),
+    .tile           (tile.tile),
+    .row_req_valid  (spad_row.req_valid),
+    .row_req_ready  (spad_row.req_ready),
+    .row_req_addr   (spad_row.req_addr),
+    .row_req_write  (spad_row.req_write),
+    .word_req_valid (spad_word.req_valid),
+    .word_req_ready (spad_word.req_ready),
+    .word_req_addr  (spad_word.req_addr),
+    .word_req_write (spad_word.req_write),
+    .choice_valid   (choice.valid),
+    .choice_ready   (choice.ready),
+    .row_from_act   (row_from_act),
+    .row_from_wgt   (row_from_wgt),
+    .word_from_act  (word_from_act),
+    .word_from_wgt  (word_from_wgt),
+    .act_pop        (act_pop),
+    .wgt_pop        (wgt_pop),
+    .drop_valid     (spec.drop_valid),
+    .spec_issued    (spec_issued),
+    .spec_decided   (spec_decided),
+    .act_cut        (act_cut),
+    .wgt_cut        (wgt_cut),
+    .act_high_first (act_tile.high_first),
+    .wgt_high_first (wgt_tile.high_first),
+    .act_spec_id    (act_tile.spec_id),
+    .wgt_spec_id    (wgt_tile.spec_id),
+    .act_valid      (act_valid),
+    .wgt_valid      (wgt_valid),
+    .spec_allowed   (spec_allowed),
+    .emit           (emit),
+    .emit_high_first(high_first),
+    .emit_hold_lower(record.hold_lower),
+    .act_hold_lower (act_tile.hold_lower),
+    .wgt_hold_lower (wgt_tile.hold_lower),
+    .act_waiting    (act_waiting),
+    .wgt_waiting    (wgt_waiting),
+    .act_decided    (act_decided),
+    .wgt_decided    (wgt_decided)
 );
 
 bind jnp_seq_fetch jnp_seq_fetch_sva u_fetch_sva (

@@ -19,13 +19,18 @@ module tb_feed
   // PEs take random times and the layers cover shapes, strides and precisions.
   // +mode_w runs the layers in mode W and then with the mode drawn per super-tile, and
   // +high_first does the same in high-first order. +mode_w_perf times mode W against mode A,
-  // and +high_first_perf high-first order against merged order.
+  // and +high_first_perf high-first order against merged order. +drop decides high-first
+  // tiles as dropped at random, so the sequencer ends them early. +drop_wait sends every
+  // decision late in layers that allow speculation, so tiles predicted to drop hold their
+  // lower passes until it arrives.
   bit perf_mode;
   bit sparse_mode;
   bit mode_w_run;
   bit mode_w_perf;
   bit high_first_perf;
   bit high_first_run;
+  bit drop_run;
+  bit drop_wait_run;
   int errors = 0;
 
   initial begin
@@ -35,6 +40,8 @@ module tb_feed
     perf_mode   = $test$plusargs("perf") || sparse_mode || mode_w_perf || high_first_perf;
     mode_w_run  = $test$plusargs("mode_w");
     high_first_run = $test$plusargs("high_first");
+    drop_run    = $test$plusargs("drop");
+    drop_wait_run = $test$plusargs("drop_wait");
   end
 
   // UNITS
@@ -63,10 +70,12 @@ module tb_feed
   jnp_tile_if tile_if ();
   jnp_ring_if ring_if ();
   jnp_mag_if mag_if ();
+  jnp_spec_if spec_if ();
 
   jnp_seq #(
       .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS)
+      .HOLD_WEIGHTS(HOLD_WEIGHTS),
+      .SPEC_WAIT   (1'b1)
   ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -77,7 +86,8 @@ module tb_feed
       .spad_word(spad_word_if.client),
       .row_out  (row_word_if.src),
       .word_out (stream_word_if.src),
-      .tile     (tile_if.seq)
+      .tile     (tile_if.seq),
+      .spec     (spec_if.seq)
   );
 
   jnp_recoder u_recoder_row (
@@ -449,6 +459,31 @@ module tb_feed
   int pass_rows    [NUM_PE];
   int first_rows   [NUM_PE];
 
+  // DROPPED TILES
+  // A PE counts the high-first groups it has started and whose top pass it has finished. The
+  // decision on a tile may come once every PE is past its top pass, and a tile decided as
+  // dropped may then skip to the last block of its final pass.
+  int groups_started [NUM_PE];
+  int top_passes_done[NUM_PE];
+  int group_rows [NUM_PE];
+  bit dropped_decisions [$];  // decision of every high-first tile of the layer
+  int decisions;
+  int decision_wait;
+  int cuts_seen;
+  int cuts_before;  // at the start of the layer
+  int sets_offered;  // sets of magnitude sums that have started to leave
+  bit set_open;
+  int drop_percent = 60;
+  int middle_rows[NUM_PE];  // rows of a group between its top pass and position 0
+  bit cut_at_top;  // every dropped group must skip its middle passes
+  int top_cuts;  // dropped groups of PE 0 with no middle pass
+
+  function automatic bit group_dropped(input int p);
+    int index;
+    index = groups_started[p] - 1;
+    return index >= 0 && index < dropped_decisions.size() && dropped_decisions[index];
+  endfunction
+
   task automatic check_passes(input int p, input queue_word_t word);
     int top;
     int rows;
@@ -469,14 +504,27 @@ module tb_feed
       next_position[p] = top;
       pass_rows[p] = 0;
       first_rows[p] = -1;
+      group_rows[p] = 0;
+      middle_rows[p] = 0;
+      if (word.mode.high_first) groups_started[p]++;
+    end
+    if (word.mode.high_first && int'(word.position) < top && sets_offered <= results[p].size()) begin
+      errors++;
+      $error("PE %0d: lower pass of tile %0d before its magnitude sums", p, results[p].size());
+    end
+    if (int'(word.position) < next_position[p] && word.position == '0 && group_dropped(p)) begin
+      next_position[p] = 0;
     end
     if (int'(word.position) != next_position[p]) begin
       errors++;
       $error("PE %0d: word at position %0d, expected %0d", p, word.position, next_position[p]);
     end
     pass_rows[p] += rows;
+    group_rows[p] += rows;
+    if (int'(word.position) < top && word.position != '0) middle_rows[p] += rows;
     if (rings[p][rows-1].pass_last) begin
-      if (first_rows[p] >= 0 && pass_rows[p] != first_rows[p]) begin
+      if (word.mode.high_first && int'(word.position) == top) top_passes_done[p]++;
+      if (first_rows[p] >= 0 && pass_rows[p] != first_rows[p] && !group_dropped(p)) begin
         errors++;
         $error("PE %0d: pass of %0d rows after one of %0d", p, pass_rows[p], first_rows[p]);
       end
@@ -487,6 +535,20 @@ module tb_feed
         errors++;
         $error("PE %0d: group_last %b after the pass at position %0d", p, word.group_last,
                word.position);
+      end
+      if (word.group_last && group_rows[p] < (top + 1) * first_rows[p]) begin
+        if (!group_dropped(p)) begin
+          errors++;
+          $error("PE %0d: group of %0d rows cut short without a drop", p, group_rows[p]);
+        end
+        cuts_seen += int'(p == 0);
+      end
+      if (word.group_last && top > 1 && group_dropped(p)) begin
+        if (middle_rows[p] == 0) top_cuts += int'(p == 0);
+        else if (cut_at_top) begin
+          errors++;
+          $error("PE %0d: dropped group walked %0d rows of its middle passes", p, middle_rows[p]);
+        end
       end
       if (word.group_last) next_position[p] = -1;
     end else if (word.group_last) begin
@@ -585,7 +647,16 @@ module tb_feed
       working[p] = 0;
       words_seen[p] = 0;
       next_position[p] = -1;
+      groups_started[p] = 0;
+      top_passes_done[p] = 0;
+      group_rows[p] = 0;
+      middle_rows[p] = 0;
     end
+    dropped_decisions.delete();
+    decisions = 0;
+    decision_wait = -1;
+    sets_offered = 0;
+    set_open = 0;
   endtask
 
   always @(posedge clk) begin
@@ -693,10 +764,60 @@ module tb_feed
   int      super_ends[2];  // broadcast and streamed paths
   report_t reports      [$];  // one per super-tile the monitor finished
 
+  // MAGNITUDE SUM READY
+  // Low at random, with an occasional long stall, except in the timed runs.
+  int mag_stall = 0;
+
+  always @(posedge clk) begin
+    if (perf_mode) begin
+      mag_if.ready <= 1'b1;
+    end else if (mag_stall > 0) begin
+      mag_stall--;
+      mag_if.ready <= 1'b0;
+    end else begin
+      if ($urandom_range(0, 299) == 0) mag_stall = $urandom_range(20, 400);
+      mag_if.ready <= $urandom_range(0, 3) != 0;
+    end
+  end
+
+  // DECISIONS
+  // Every high-first tile gets one decision, at a random time after every PE has finished
+  // its top pass. Without +drop no tile is dropped.
+  always @(posedge clk) begin
+    spec_if.drop_valid <= 1'b0;
+    spec_if.tile_dropped <= 1'b0;
+    if (rst_n && !ctl_if.flush) begin
+      int least;
+      least = top_passes_done[0];
+      for (int p = 1; p < NUM_PE; p++) if (top_passes_done[p] < least) least = top_passes_done[p];
+      if (decision_wait < 0 && least > decisions) begin
+        if (drop_wait_run) decision_wait = $urandom_range(100, 300);
+        else decision_wait = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2)
+            : $urandom_range(3, 250);
+      end
+      if (decision_wait == 0) begin
+        bit dropped;
+        dropped = drop_run && $urandom_range(0, 99) < drop_percent;
+        spec_if.drop_valid <= 1'b1;
+        spec_if.tile_dropped <= dropped;
+        dropped_decisions.push_back(dropped);
+        decisions++;
+        decision_wait = -1;
+      end else if (decision_wait > 0) begin
+        decision_wait--;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     tile_if.ready <= $urandom_range(0, 3) != 0;
     if (rst_n && tile_if.valid && tile_if.ready) tiles.push_back(tile_if.tile);
-    if (rst_n && mag_if.valid) begin
+    if (rst_n && mag_if.valid && !set_open) begin
+      sets_offered++;
+      set_open = 1;
+    end
+    if (rst_n && mag_if.valid && mag_if.ready) begin
+      if (mag_if.last) set_open = 0;
       mag_index.push_back(int'(mag_if.index));
       mag_value.push_back(int'(mag_if.mag));
       mag_last.push_back(mag_if.last);
@@ -1172,7 +1293,9 @@ module tb_feed
     int     mag_next;
     bit     any_mode_w;
     int     high_first_tiles;
+    bit     any_dropped;
     errors_before = errors;
+    any_dropped = 0;
     skip_expected = 0;
     skip_wgt_expected = 0;
     mag_next = 0;
@@ -1194,8 +1317,12 @@ module tb_feed
       tile_t tile;
       int    sums;
       int    base;
+      bit    dropped;
       tile = tiles[t];
       any_mode_w |= tile.mode_w;
+      dropped = tile.high_first && high_first_tiles < dropped_decisions.size()
+          && dropped_decisions[high_first_tiles];
+      any_dropped |= dropped;
       high_first_tiles += int'(tile.high_first);
 
       // accumulators of every PE
@@ -1214,6 +1341,8 @@ module tb_feed
           int c;
           bit valid;
           int want;
+          // The lower passes of a dropped tile may be cut, so its sums are not compared.
+          if (dropped) continue;
           output_of(tile, p, g, y, x, c, valid);
           want = valid ? expected_acc(y, x, c) : 0;
           if (results[p][t][g] !== want) begin
@@ -1297,14 +1426,19 @@ module tb_feed
 
     // The monitor model walks mode A tiles in merged order only.
     if (!any_mode_w && high_first_tiles == 0) check_monitor(name);
-    if (skip_total != skip_expected || skip_wgt_total != skip_wgt_expected) begin
+    if (decisions != high_first_tiles) begin
+      errors++;
+      $error("%s: %0d decisions for %0d high-first tiles", name, decisions, high_first_tiles);
+    end
+    if (any_dropped ? skip_total > skip_expected || skip_wgt_total > skip_wgt_expected
+        : skip_total != skip_expected || skip_wgt_total != skip_wgt_expected) begin
       errors++;
       $error("%s: %0d and %0d skipped slices counted, expected %0d and %0d", name, skip_total,
              skip_wgt_total, skip_expected, skip_wgt_expected);
     end
-    $display("%s: %0d tiles of %0dx%0d pixel blocks, %0d in mode W, %0d high-first, %0d errors",
+    $display("%s: %0d tiles of %0dx%0d pixel blocks, %0d in mode W, %0d high-first, %0d ended early, %0d errors",
              name, tiles.size(), 64 >> tiles[0].width_log2, 1 << tiles[0].width_log2,
-             count_mode_w(), high_first_tiles, errors - errors_before);
+             count_mode_w(), high_first_tiles, cuts_seen - cuts_before, errors - errors_before);
   endtask
 
   function automatic int count_mode_w();
@@ -1335,6 +1469,7 @@ module tb_feed
     tiles_counted = 0;
     tiles_high_first = 0;
     super_ends = '{0, 0};
+    cuts_before = cuts_seen;
     clear_array();
     @(posedge clk);
     ctl_if.cfg   <= cfg;
@@ -1347,7 +1482,7 @@ module tb_feed
       cycles++;
       if (cycles > LAYER_WATCHDOG) $fatal(1, "%s: watchdog expired after %0d cycles", name, cycles);
     end while (!(ctl_if.seq_idle && ctl_if.dist_idle && array_empty() && cycles > 20 &&
-                 !ring_if.q_valid && !ring_if.row_valid));
+                 !ring_if.q_valid && !ring_if.row_valid && decisions >= tiles_high_first));
     repeat (8) @(posedge clk);
     while (!ctl_if.monitor_idle) begin
       @(posedge clk);
@@ -1413,11 +1548,58 @@ module tb_feed
     repeat (3) @(posedge clk);
   endtask
 
+  // A layer that allows speculation (ReLU fused, no table).
+  function automatic layer_t with_spec(input layer_t l);
+    l.spec_en = 1'b1;
+    l.relu_en = 1'b1;
+    return l;
+  endfunction
+
+  // WAITING WALKERS
+  int waits_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && u_seq.act_waiting && !$past(u_seq.act_waiting)) waits_seen++;
+  end
+
+  task automatic flush_in_wait();
+    int cycles;
+    load_layer(20, 1'b0);
+    @(posedge clk);
+    ctl_if.cfg   <= cfg;
+    ctl_if.start <= 1'b1;
+    @(posedge clk);
+    ctl_if.start <= 1'b0;
+    cycles = 0;
+    while (!(u_seq.act_waiting && u_seq.wgt_waiting)) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 20000) begin
+        errors++;
+        $error("flush: the walkers never waited for a decision");
+        break;
+      end
+    end
+    repeat (5) @(posedge clk);
+    ctl_if.flush <= 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 1000) $fatal(1, "flush: units not idle after %0d cycles", cycles);
+    end while (!(ctl_if.seq_idle && ctl_if.dist_idle && ctl_if.monitor_idle && cycles > 2));
+
+    // Decisions still counting down belong to the flushed tiles.
+    clear_array();
+    ctl_if.flush <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
   function automatic string run_name();
     string name;
     name = mode_w_perf ? "feed_mode_w_perf" : high_first_perf ? "feed_high_first_perf"
         : sparse_mode ? "feed_sparse" : perf_mode ? "feed_perf"
-        : mode_w_run ? "feed_mode_w"
+        : mode_w_run ? "feed_mode_w" : drop_wait_run ? "feed_drop_wait" : drop_run ? "feed_drop"
         : high_first_run ? "feed_high_first" : "feed";
     return HOLD_PATCH ? {"feed_hold", name.substr(4, name.len() - 1)} : name;
   endfunction
@@ -1653,6 +1835,88 @@ module tb_feed
       run_layer("conv 3x3 s2 INT16 x INT8, modes drawn", 20, 1'b0, cycles);
       cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 20, 20, 70, 70, 3, 1, 1, 0, 2, 1);
       run_layer("conv 3x3 s1 INT4 x INT4, modes drawn", 30, 1'b0, cycles);
+    end else if (drop_wait_run) begin
+      order_policy = ORDER_POLICY_HIGH_FIRST;
+      policy = POLICY_MODE_A;
+
+      // every tile dropped, so every tile waits and ends at its top pass
+      drop_percent = 100;
+      cut_at_top = 1;
+      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1));
+      run_layer("conv 3x3 s1 INT16 x INT8, every tile dropped late", 20, 1'b0, cycles);
+      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 5, 12, 24, 40, 1, 1, 0, 0, 0, 0));
+      run_layer("conv 1x1 5x12 INT16 x INT16, every tile dropped late", 20, 1'b0, cycles);
+      policy = POLICY_MODE_W;
+      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 9, 9, 24, 40, 3, 1, 1, 1, 1, 1));
+      run_layer("conv 3x3 s1 INT8 x INT16 in mode W, every tile dropped late", 20, 1'b0, cycles);
+      $display("%0d dropped groups of PE 0 ended at their top pass", top_cuts);
+      if (top_cuts == 0) begin
+        errors++;
+        $error("no dropped tile ended at its top pass");
+      end
+      cut_at_top = 0;
+
+      // drops drawn, so some waits end in full lower passes
+      drop_percent = 60;
+      policy = POLICY_MODE_A;
+      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 64, 40, 3, 1, 1, 1, 1, 1));
+      run_layer("conv 3x3 s1 INT8 x INT8, tiles dropped late", 20, 1'b0, cycles);
+      cfg = with_spec(make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT4, 70, 1, 40, 24, 1, 1, 0, 0, 0,
+                                 0));
+      run_layer("matmul 70x40x24 INT16 x INT4, tiles dropped late", 20, 1'b0, cycles);
+      policy = POLICY_RANDOM;
+      order_policy = ORDER_POLICY_RANDOM;
+      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1,
+                                 1));
+      run_layer("conv 3x3 s2 INT16 x INT8, modes and orders drawn, tiles dropped late", 20, 1'b0,
+                cycles);
+      if (waits_seen == 0) begin
+        errors++;
+        $error("no walker waited for a decision");
+      end
+
+      // without speculation nothing waits
+      waits_seen = 0;
+      order_policy = ORDER_POLICY_HIGH_FIRST;
+      policy = POLICY_MODE_A;
+      cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1);
+      run_layer("conv 3x3 s1 INT16 x INT8 without speculation, tiles dropped late", 20, 1'b0,
+                cycles);
+      if (waits_seen != 0) begin
+        errors++;
+        $error("%0d waits in a layer without speculation", waits_seen);
+      end
+
+      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1));
+      flush_in_wait();
+      run_layer("conv 3x3 s1 INT16 x INT8 after a flush in a wait", 20, 1'b0, cycles);
+    end else if (drop_run) begin
+      order_policy = ORDER_POLICY_HIGH_FIRST;
+      policy = POLICY_MODE_A;
+      cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1);
+      run_layer("conv 3x3 s1 INT16 x INT8, tiles dropped", 20, 1'b0, cycles);
+      cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 64, 40, 3, 1, 1, 1, 1, 1);
+      run_layer("conv 3x3 s1 INT8 x INT8, tiles dropped", 20, 1'b0, cycles);
+      cfg = make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT4, 70, 1, 40, 24, 1, 1, 0, 0, 0, 0);
+      run_layer("matmul 70x40x24 INT16 x INT4, tiles dropped", 20, 1'b0, cycles);
+      policy = POLICY_MODE_W;
+      cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 9, 9, 24, 40, 3, 1, 1, 1, 1, 1);
+      run_layer("conv 3x3 s1 INT8 x INT16 in mode W, tiles dropped", 20, 1'b0, cycles);
+      cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT8, 8, 8, 40, 70, 3, 1, 1, 1, 1, 1);
+      run_layer("conv 3x3 s1 INT4 x INT8 in mode W, tiles dropped", 20, 1'b0, cycles);
+      policy = POLICY_RANDOM;
+      order_policy = ORDER_POLICY_RANDOM;
+      cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1, 1);
+      run_layer("conv 3x3 s2 INT16 x INT8, modes and orders drawn, tiles dropped", 20, 1'b0,
+                cycles);
+      cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 20, 20, 40, 70, 3, 1, 1, 0, 2, 1);
+      run_layer("conv 3x3 s1 INT8 x INT16, modes and orders drawn, tiles dropped", 30, 1'b0,
+                cycles);
+      $display("%0d tiles ended early", cuts_seen);
+      if (cuts_seen == 0) begin
+        errors++;
+        $error("no dropped tile was ended early");
+      end
     end else if (high_first_run) begin
       order_policy = ORDER_POLICY_HIGH_FIRST;
       run_layer_list(" in high-first order");
