@@ -128,7 +128,21 @@ module jnp_acc_spec
   end
 
   // Every tile leaves its sums, the last round of a high-first tile included.
-  assign sums_pop = beat_take && beat.tile_last && (!tile.high_first || !beat.top_pass);
+  logic                 tile_end;
+  logic [SUM_PTR_W-1:0] sums_owed;  // ended tiles whose sets are still to come
+  logic [SUM_PTR_W-1:0] sums_head;
+
+  assign tile_end = beat_take && beat.tile_last && (!tile.high_first || !beat.top_pass);
+
+  // Only a high-first tile reads its sums, so no other tile waits for them. Its set is popped
+  // when it arrives, and the tile at the head reads the slot past the sets still owed.
+  assign sums_pop  = sums_owed != '0 && sums_complete[sums_read];
+  assign sums_head = sums_read + sums_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) sums_owed <= '0;
+    else sums_owed <= sums_owed + SUM_PTR_W'(tile_end) - SUM_PTR_W'(sums_pop);
+  end
 
   // BIAS WINDOWS
   logic                         bias_wait;
@@ -150,7 +164,7 @@ module jnp_acc_spec
       .tile_push        (tile_push),
       .push_eligible    (push_eligible),
       .push_window      (push_tile.c0[DIM_W-1:6]),
-      .tile_end         (sums_pop),
+      .tile_end         (tile_end),
       .head_wait        (bias_wait),
       .head_bank        (head_bank),
       .req_valid        (req_valid),
@@ -169,9 +183,10 @@ module jnp_acc_spec
       .read_usable      (read_usable)
   );
 
-  // A tile that may drop waits for its window as it waits for its sums. Other tiles wait only
-  // for their sums.
-  assign beat_hold = !sums_complete[sums_read] || bias_wait;
+  // A tile that may drop waits for its window as it waits for its sums. The owed sets stop
+  // below the queue size, so the head slot never wraps onto an owed one.
+  assign beat_hold = tile.high_first && !sums_complete[sums_head] ||
+      sums_owed == SUM_PTR_W'(SUM_TILES - 1) || bias_wait;
 
   // FIRST HALVES
   // A mode W group of 32 pixels drains in two beats, and the drain of other PEs may fall between
@@ -266,7 +281,7 @@ module jnp_acc_spec
       s0_pixels <= tile.pixels;
       s0_lane_valid <= lane_valid;
       s0_values <= beat.values;
-      s0_sum <= sums[sums_read];
+      s0_sum <= sums[sums_head];
       read_bank <= head_bank;
       read_single <= tile.mode_w;
       read_group <= 3'((tile.c0[5:0] + {beat.upper, 4'd0}) >> 3);
