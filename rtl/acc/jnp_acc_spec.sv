@@ -130,14 +130,12 @@ module jnp_acc_spec
   // Every tile leaves its sums, the last round of a high-first tile included.
   logic                 tile_end;
   logic [SUM_PTR_W-1:0] sums_owed;  // ended tiles whose sets are still to come
-  logic [SUM_PTR_W-1:0] sums_head;
 
   assign tile_end = beat_take && beat.tile_last && (!tile.high_first || !beat.top_pass);
 
   // Only a high-first tile reads its sums, so no other tile waits for them. Its set is popped
-  // when it arrives, and the tile at the head reads the slot past the sets still owed.
-  assign sums_pop  = sums_owed != '0 && sums_complete[sums_read];
-  assign sums_head = sums_read + sums_owed;
+  // when it arrives, and a high-first tile waits until no set is owed.
+  assign sums_pop = sums_owed != '0 && sums_complete[sums_read];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) sums_owed <= '0;
@@ -184,8 +182,8 @@ module jnp_acc_spec
   );
 
   // A tile that may drop waits for its window as it waits for its sums. The owed sets stop
-  // below the queue size, so the head slot never wraps onto an owed one.
-  assign beat_hold = tile.high_first && !sums_complete[sums_head] ||
+  // below the queue size, so the counter never wraps.
+  assign beat_hold = tile.high_first && (sums_owed != '0 || !sums_complete[sums_read]) ||
       sums_owed == SUM_PTR_W'(SUM_TILES - 1) || bias_wait;
 
   // FIRST HALVES
@@ -281,7 +279,7 @@ module jnp_acc_spec
       s0_pixels <= tile.pixels;
       s0_lane_valid <= lane_valid;
       s0_values <= beat.values;
-      s0_sum <= sums[sums_head];
+      s0_sum <= sums[sums_read];
       read_bank <= head_bank;
       read_single <= tile.mode_w;
       read_group <= 3'((tile.c0[5:0] + {beat.upper, 4'd0}) >> 3);
