@@ -903,63 +903,93 @@ static int64_t spec_top_part(int32_t value, unsigned bits)
     return (int64_t)value - low;
 }
 
-static int spec_layer_applies(const jnp_desc_t *d, unsigned streamed_bits)
+static int spec_layer_allows(const jnp_desc_t *d)
 {
     if (d->type != JNP_TYPE_CONV && d->type != JNP_TYPE_MATMUL)
         return 0;
-    if (!d->spec_en || d->table_en || streamed_bits == 4u)
+    if (!d->spec_en || d->table_en)
         return 0;
     return d->relu_en || d->pool_mode == 1u;
 }
 
-/* Tile of an output pixel: its 64-pixel block, and in mode W the run of E_a pixels inside the block. */
-static unsigned long spec_tile_of(const jnp_desc_t *d, unsigned y, unsigned x, unsigned mode_w,
-                                  unsigned width_log2, unsigned act_elems)
+static int spec_layer_applies(const jnp_desc_t *d, unsigned streamed_bits)
 {
-    unsigned tile_w = 1u << width_log2;
-    unsigned tile_h = 64u >> width_log2;
-    unsigned blocks_w = (d->out_w + tile_w - 1u) / tile_w;
-    unsigned long block = (unsigned long)(y / tile_h) * blocks_w + x / tile_w;
-    unsigned index = (y % tile_h) * tile_w + x % tile_w;
-
-    return mode_w ? block * (64u / act_elems) + index / act_elems : block;
+    return streamed_bits != 4u && spec_layer_allows(d);
 }
 
-/* GROUPS_DROPPED of one layer whose tiles all run high-first in the given skip mode, with the
- * sequencer's tile width 2^width_log2. Returns -1 when memory runs out. */
-long jnp_spec_groups_dropped(const jnp_desc_t *d, const uint8_t *spad, unsigned mode_w, unsigned width_log2)
+/* Zero digits below the top digit of every element of a word. */
+static unsigned lower_zero_slices(const uint8_t *word, unsigned bits)
+{
+    unsigned count = 0;
+    unsigned element_index;
+
+    for (element_index = 0; element_index < 128u / bits; element_index++) {
+        unsigned carry = 0;
+        unsigned digit;
+
+        for (digit = 0; digit + 1u < bits / 4u; digit++) {
+            unsigned position = element_index * (bits / 4u) + digit;
+            unsigned nibble = (word[position / 2u] >> ((position & 1u) * 4u)) & 15u;
+            int value = (nibble & 8u) ? (int)nibble - 16 : (int)nibble;
+
+            if (value + (int)carry == 0)
+                count++;
+            carry = nibble >> 3;
+        }
+    }
+    return count;
+}
+
+/* Top-pass partial P, lower-pass bound R, qualification and the ReLU rule of every output in one mode,
+ * indexed (y * OUT_W + x) * OUT_C + o. */
+typedef struct {
+    int64_t *partial;
+    int64_t *bound;
+    unsigned char *qualified;
+    unsigned char *relu;
+} spec_outputs_t;
+
+static void spec_outputs_free(spec_outputs_t *s)
+{
+    free(s->partial);
+    free(s->bound);
+    free(s->qualified);
+    free(s->relu);
+    memset(s, 0, sizeof(*s));
+}
+
+static int spec_outputs_build(const jnp_desc_t *d, const uint8_t *spad, unsigned mode_w, spec_outputs_t *s)
 {
     unsigned act_bits = jnp_prec_bits(d->act_prec);
     unsigned wgt_bits = jnp_prec_bits(d->wgt_prec);
     unsigned streamed_bits = mode_w ? wgt_bits : act_bits;
     unsigned act_elems = 128u / act_bits;
-    unsigned wgt_elems = 128u / wgt_bits;
     unsigned out_h = d->out_h, out_w = d->out_w, out_c = d->out_c, in_c = d->in_c;
     unsigned taps = d->kernel_h * d->kernel_w;
     unsigned act_words = jnp_channel_words(in_c, act_bits);
-    size_t pixels = (size_t)out_h * out_w;
+    size_t count = (size_t)out_h * out_w * out_c;
     int64_t remaining_factor = streamed_bits == 8u ? 8 : 2184;
     int32_t *act, *wgt;
-    int64_t *partial;
     uint64_t *magnitude;
-    unsigned char *qualified, *irrelevant;
     unsigned y, x, o;
-    long dropped = 0;
 
-    if (!spec_layer_applies(d, streamed_bits))
-        return 0;
+    memset(s, 0, sizeof(*s));
     act = unpack_tensor(spad, d->act_base, (size_t)d->in_h * d->in_w, in_c, act_bits);
     wgt = unpack_tensor(spad, d->wgt_base, (size_t)out_c * taps, in_c, wgt_bits);
-    partial = (int64_t *)malloc((pixels * out_c + 1) * sizeof(int64_t));
-    magnitude = (uint64_t *)malloc((pixels * out_c + 1) * sizeof(uint64_t));
-    qualified = (unsigned char *)calloc(pixels * out_c + 1, 1);
-    irrelevant = (unsigned char *)calloc(pixels * out_c + 1, 1);
-    if (!act || !wgt || !partial || !magnitude || !qualified || !irrelevant) {
-        dropped = -1;
-        goto done;
+    magnitude = (uint64_t *)malloc((count + 1) * sizeof(uint64_t));
+    s->partial = (int64_t *)malloc((count + 1) * sizeof(int64_t));
+    s->bound = (int64_t *)malloc((count + 1) * sizeof(int64_t));
+    s->qualified = (unsigned char *)calloc(count + 1, 1);
+    s->relu = (unsigned char *)calloc(count + 1, 1);
+    if (!act || !wgt || !magnitude || !s->partial || !s->bound || !s->qualified || !s->relu) {
+        free(act);
+        free(wgt);
+        free(magnitude);
+        spec_outputs_free(s);
+        return -1;
     }
 
-    /* top-pass partials and magnitude sums */
+    /* partials and magnitude sums */
     for (y = 0; y < out_h; y++) {
         for (x = 0; x < out_w; x++) {
             size_t out = ((size_t)y * out_w + x) * out_c;
@@ -1004,7 +1034,7 @@ long jnp_spec_groups_dropped(const jnp_desc_t *d, const uint8_t *spad, unsigned 
                         }
                     }
                 }
-                partial[out + o] = top;
+                s->partial[out + o] = top;
                 magnitude[out + o] = mode_w ? pixel_sum : channel_sum;
             }
         }
@@ -1015,120 +1045,233 @@ long jnp_spec_groups_dropped(const jnp_desc_t *d, const uint8_t *spad, unsigned 
         const uint8_t *entry = spad + d->quant_base + 16u * o;
         int64_t bias = d->bias_en ? (int64_t)(int32_t)read_le32(entry) : 0;
         int32_t multiplier = (int32_t)read_le32(entry + 4);
+        uint64_t bias_size = (uint64_t)(bias < 0 ? -bias : bias);
         size_t p;
 
-        for (p = 0; p < pixels; p++) {
+        for (p = 0; p < (size_t)out_h * out_w; p++) {
             size_t i = p * out_c + o;
             uint64_t sum = magnitude[i];
-            uint64_t bias_size = (uint64_t)(bias < 0 ? -bias : bias);
-            int64_t bound;
 
+            s->bound[i] = remaining_factor * (int64_t)(sum < (1ull << 40) ? sum : (1ull << 40));
             if (multiplier <= 0 || sum >= (1ull << 31))
                 continue;
             if ((sum << (streamed_bits - 1u)) + bias_size >= (1ull << 31))
                 continue;
-            qualified[i] = 1;
-            bound = remaining_factor * (int64_t)sum;
-            if (d->relu_en && partial[i] + bias + bound <= 0)
-                irrelevant[i] = 1;
+            s->qualified[i] = 1;
+            if (d->relu_en && s->partial[i] + bias + s->bound[i] <= 0)
+                s->relu[i] = 1;
         }
     }
 
-    /* max pooling, windows inside the tile */
-    if (d->pool_mode == 1u) {
-        unsigned size = d->pool_size, step = d->pool_stride;
-        unsigned pooled_h = (out_h - size) / step + 1u, pooled_w = (out_w - size) / step + 1u;
-
-        for (y = 0; y < out_h; y++) {
-            for (x = 0; x < out_w; x++) {
-                unsigned long tile = spec_tile_of(d, y, x, mode_w, width_log2, act_elems);
-
-                for (o = 0; o < out_c; o++) {
-                    size_t i = ((size_t)y * out_w + x) * out_c + o;
-                    int64_t upper = partial[i] + remaining_factor * (int64_t)magnitude[i];
-                    int windows = 0, decided = 1;
-                    unsigned py, px, wy, wx;
-
-                    if (irrelevant[i])
-                        continue;
-                    for (py = 0; py < pooled_h && decided; py++) {
-                        if (y < py * step || y >= py * step + size)
-                            continue;
-                        for (px = 0; px < pooled_w && decided; px++) {
-                            int dominated = 0, inside = 1;
-
-                            if (x < px * step || x >= px * step + size)
-                                continue;
-                            windows++;
-                            for (wy = py * step; wy < py * step + size; wy++) {
-                                for (wx = px * step; wx < px * step + size; wx++) {
-                                    size_t j = ((size_t)wy * out_w + wx) * out_c + o;
-
-                                    if (spec_tile_of(d, wy, wx, mode_w, width_log2, act_elems) != tile)
-                                        inside = 0;
-                                    if (j != i && qualified[i] && qualified[j] &&
-                                        partial[j] - remaining_factor * (int64_t)magnitude[j] >= upper)
-                                        dominated = 1;
-                                }
-                            }
-                            decided = inside && dominated;
-                        }
-                    }
-                    if (windows == 0 || decided)
-                        irrelevant[i] = 1;
-                }
-            }
-        }
-    }
-
-    /* groups: a pixel and its E_w channels in mode A, a channel and its E_a pixels in mode W */
-    if (!mode_w) {
-        size_t p;
-
-        for (p = 0; p < pixels; p++) {
-            for (o = 0; o < out_c; o += wgt_elems) {
-                unsigned c, all = 1;
-
-                for (c = o; c < o + wgt_elems && c < out_c; c++)
-                    all &= irrelevant[p * out_c + c];
-                dropped += all;
-            }
-        }
-    } else {
-        unsigned tile_w = 1u << width_log2;
-        unsigned tile_h = 64u >> width_log2;
-        unsigned blocks_h = (out_h + tile_h - 1u) / tile_h, blocks_w = (out_w + tile_w - 1u) / tile_w;
-        unsigned block_y, block_x, run, i;
-
-        for (block_y = 0; block_y < blocks_h; block_y++) {
-            for (block_x = 0; block_x < blocks_w; block_x++) {
-                for (run = 0; run < 64u / act_elems; run++) {
-                    for (o = 0; o < out_c; o++) {
-                        unsigned all = 1, held = 0;
-
-                        for (i = run * act_elems; i < (run + 1u) * act_elems; i++) {
-                            unsigned py = block_y * tile_h + i / tile_w, px = block_x * tile_w + i % tile_w;
-
-                            if (py >= out_h || px >= out_w)
-                                continue;
-                            held = 1;
-                            all &= irrelevant[((size_t)py * out_w + px) * out_c + o];
-                        }
-                        dropped += held && all;
-                    }
-                }
-            }
-        }
-    }
-
-done:
     free(act);
     free(wgt);
-    free(partial);
     free(magnitude);
-    free(qualified);
+    return 0;
+}
+
+/* PE group of an output pixel: the pixel itself in mode A, and in mode W its 64-pixel block and the run of
+ * E_a pixels inside the block. */
+static unsigned long spec_group_of(const jnp_desc_t *d, unsigned y, unsigned x, unsigned mode_w,
+                                   unsigned width_log2, unsigned act_elems)
+{
+    unsigned tile_w = 1u << width_log2;
+    unsigned tile_h = 64u >> width_log2;
+    unsigned blocks_w = (d->out_w + tile_w - 1u) / tile_w;
+    unsigned long block = (unsigned long)(y / tile_h) * blocks_w + x / tile_w;
+    unsigned index = (y % tile_h) * tile_w + x % tile_w;
+
+    if (!mode_w)
+        return (unsigned long)y * d->out_w + x;
+    return block * (64u / act_elems) + index / act_elems;
+}
+
+/* Irrelevant outputs of one mode and tile width. A max-pooling window decides a drop only when it lies
+ * inside the output's PE group, which a mode A group of one pixel never holds. */
+static void spec_irrelevant(const jnp_desc_t *d, const spec_outputs_t *s, unsigned mode_w, unsigned width_log2,
+                            unsigned char *irrelevant)
+{
+    unsigned act_elems = 128u / jnp_prec_bits(d->act_prec);
+    unsigned out_h = d->out_h, out_w = d->out_w, out_c = d->out_c;
+    unsigned size = d->pool_size, step = d->pool_stride;
+    unsigned pooled_h = 0, pooled_w = 0;
+    unsigned y, x, o;
+
+    memcpy(irrelevant, s->relu, (size_t)out_h * out_w * out_c);
+    if (d->pool_mode != 1u)
+        return;
+    pooled_h = (out_h - size) / step + 1u;
+    pooled_w = (out_w - size) / step + 1u;
+
+    for (y = 0; y < out_h; y++) {
+        for (x = 0; x < out_w; x++) {
+            unsigned long group = spec_group_of(d, y, x, mode_w, width_log2, act_elems);
+
+            for (o = 0; o < out_c; o++) {
+                size_t i = ((size_t)y * out_w + x) * out_c + o;
+                int64_t upper = s->partial[i] + s->bound[i];
+                int windows = 0, decided = 1;
+                unsigned py, px, wy, wx;
+
+                if (irrelevant[i] || !s->qualified[i])
+                    continue;
+                for (py = 0; py < pooled_h && decided; py++) {
+                    if (y < py * step || y >= py * step + size)
+                        continue;
+                    for (px = 0; px < pooled_w && decided; px++) {
+                        int dominated = 0, inside = 1;
+
+                        if (x < px * step || x >= px * step + size)
+                            continue;
+                        windows++;
+                        for (wy = py * step; wy < py * step + size; wy++) {
+                            for (wx = px * step; wx < px * step + size; wx++) {
+                                size_t j = ((size_t)wy * out_w + wx) * out_c + o;
+
+                                if (spec_group_of(d, wy, wx, mode_w, width_log2, act_elems) != group)
+                                    inside = 0;
+                                if (j != i && s->qualified[j] && s->partial[j] - s->bound[j] >= upper)
+                                    dominated = 1;
+                            }
+                        }
+                        decided = inside && dominated;
+                    }
+                }
+                if (windows == 0 || decided)
+                    irrelevant[i] = 1;
+            }
+        }
+    }
+}
+
+/* Groups of one super-tile that are dropped when it runs high-first in one mode, and the zero slices of
+ * their lower passes, which the skip counter of that mode then need not count. A mode A group is a pixel
+ * with the E_w channels of a tile, and a mode W group a channel with the E_a pixels of a tile. */
+static void spec_super_tile(const jnp_desc_t *d, const uint8_t *spad, const unsigned char *irrelevant,
+                            unsigned mode_w, unsigned width_log2, unsigned by, unsigned bx, unsigned range,
+                            uint64_t *groups, uint64_t *lower)
+{
+    unsigned act_bits = jnp_prec_bits(d->act_prec);
+    unsigned wgt_bits = jnp_prec_bits(d->wgt_prec);
+    unsigned e_a = 128u / act_bits;
+    unsigned e_w = 128u / wgt_bits;
+    unsigned tile_w = 1u << width_log2;
+    unsigned tile_h = 64u >> width_log2;
+    unsigned taps = d->kernel_h * d->kernel_w;
+    unsigned act_cw = jnp_channel_words(d->in_c, act_bits);
+    unsigned wgt_cw = jnp_channel_words(d->in_c, wgt_bits);
+    unsigned first = 64u * range;
+    unsigned last = d->out_c - first < 64u ? d->out_c : first + 64u;
+    unsigned out_w = d->out_w, out_c = d->out_c;
+    unsigned i, o, tap, word, tile;
+
+    *groups = 0;
+    *lower = 0;
+    if (!mode_w) {
+        for (i = 0; i < 64u; i++) {
+            unsigned y = by * tile_h + (i >> width_log2);
+            unsigned x = bx * tile_w + (i & (tile_w - 1u));
+            uint64_t pixel_lower = 0;
+            int counted = 0;
+
+            if (y >= d->out_h || x >= out_w)
+                continue;
+            for (tile = first; tile < last; tile += e_w) {
+                unsigned all = 1;
+
+                for (o = tile; o < tile + e_w && o < last; o++)
+                    all &= irrelevant[((size_t)y * out_w + x) * out_c + o];
+                if (!all)
+                    continue;
+                if (!counted) {
+                    for (tap = 0; tap < taps; tap++) {
+                        long iy = (long)y * d->stride + (long)(tap / d->kernel_w) - (long)d->pad_top;
+                        long ix = (long)x * d->stride + (long)(tap % d->kernel_w) - (long)d->pad_left;
+                        int padded = iy < 0 || iy >= (long)d->in_h || ix < 0 || ix >= (long)d->in_w;
+
+                        for (word = 0; word < act_cw; word++)
+                            pixel_lower += padded ? (act_bits / 4u - 1u) * e_a
+                                                  : lower_zero_slices(spad + d->act_base +
+                                                                          (((uint64_t)iy * d->in_w + ix) * act_cw +
+                                                                           word) * 16u,
+                                                                      act_bits);
+                    }
+                    counted = 1;
+                }
+                *groups += 1;
+                *lower += pixel_lower;
+            }
+        }
+        return;
+    }
+
+    for (o = first; o < last; o++) {
+        uint64_t channel_lower = 0;
+
+        for (tap = 0; tap < taps; tap++)
+            for (word = 0; word < wgt_cw; word++)
+                channel_lower += lower_zero_slices(
+                    spad + d->wgt_base + (((uint64_t)o * taps + tap) * wgt_cw + word) * 16u, wgt_bits);
+        for (tile = 0; tile < 64u / e_a; tile++) {
+            unsigned all = 1, held = 0;
+
+            for (i = tile * e_a; i < (tile + 1u) * e_a; i++) {
+                unsigned y = by * tile_h + (i >> width_log2);
+                unsigned x = bx * tile_w + (i & (tile_w - 1u));
+
+                if (y >= d->out_h || x >= out_w)
+                    continue;
+                held = 1;
+                all &= irrelevant[((size_t)y * out_w + x) * out_c + o];
+            }
+            if (held && all) {
+                *groups += 1;
+                *lower += channel_lower;
+            }
+        }
+    }
+}
+
+/* GROUPS_DROPPED of one layer whose tiles all run high-first in the given skip mode, with the
+ * sequencer's tile width 2^width_log2. Returns -1 when memory runs out. */
+long jnp_spec_groups_dropped(const jnp_desc_t *d, const uint8_t *spad, unsigned mode_w, unsigned width_log2)
+{
+    unsigned streamed_bits = jnp_prec_bits(mode_w ? d->wgt_prec : d->act_prec);
+    unsigned tile_w = 1u << width_log2;
+    unsigned tile_h = 64u >> width_log2;
+    spec_outputs_t outputs;
+    unsigned char *irrelevant;
+    unsigned by, bx, range;
+    long dropped = 0;
+
+    if (!spec_layer_applies(d, streamed_bits))
+        return 0;
+    if (spec_outputs_build(d, spad, mode_w, &outputs))
+        return -1;
+    irrelevant = (unsigned char *)malloc((size_t)d->out_h * d->out_w * d->out_c + 1);
+    if (!irrelevant) {
+        spec_outputs_free(&outputs);
+        return -1;
+    }
+    spec_irrelevant(d, &outputs, mode_w, width_log2, irrelevant);
+    for (by = 0; by < (d->out_h + tile_h - 1u) / tile_h; by++)
+        for (bx = 0; bx < (d->out_w + tile_w - 1u) / tile_w; bx++)
+            for (range = 0; range < (d->out_c + 63u) / 64u; range++) {
+                uint64_t groups, lower;
+
+                spec_super_tile(d, spad, irrelevant, mode_w, width_log2, by, bx, range, &groups, &lower);
+                dropped += (long)groups;
+            }
     free(irrelevant);
+    spec_outputs_free(&outputs);
     return dropped;
+}
+
+long jnp_spec_groups_dropped_words(const uint32_t *words, const uint8_t *spad, unsigned mode_w, unsigned width_log2)
+{
+    jnp_desc_t desc;
+
+    jnp_desc_decode(words, &desc);
+    return jnp_spec_groups_dropped(&desc, spad, mode_w, width_log2);
 }
 
 /* SKIP MODES AND THE SPARSITY MONITOR */
@@ -1139,6 +1282,7 @@ done:
 #define MODE_SHAPES 7
 #define MODE_ORDERS 4
 #define MODE_SET_MAX 200000u
+#define MODE_FIELDS 14
 
 enum {
     FIELD_TILES_A,
@@ -1151,7 +1295,10 @@ enum {
     FIELD_ZEROS_WGT,
     FIELD_ESTIMATE_A,
     FIELD_ESTIMATE_W,
-    FIELD_SUPER_TILE
+    FIELD_SUPER_TILE,
+    FIELD_DROPPED,
+    FIELD_SKIP_ACT_LOW,   /* SKIP_ACT without the lower passes of dropped groups */
+    FIELD_SKIP_WGT_LOW
 };
 
 typedef struct {
@@ -1162,6 +1309,8 @@ typedef struct {
     uint64_t wgt_w_zeros, wgt_w_words;
     uint64_t dense;
     uint64_t skip_a, skip_w;
+    uint64_t dropped_a, dropped_w;      /* groups dropped when the super-tile runs high-first */
+    uint64_t lower_a, lower_w;          /* zero slices of the lower passes of those groups */
     unsigned tiles_a, tiles_w;
 } super_tile_t;
 
@@ -1178,6 +1327,7 @@ typedef struct {
 static mode_layer_t mode_layers[MODE_OWNERS][MODE_LAYERS];
 static int mode_layer_count[MODE_OWNERS];
 static int mode_overflow[MODE_OWNERS];
+static long mode_dropped[MODE_OWNERS];
 
 static unsigned value_zero_digits(int32_t value, unsigned bits)
 {
@@ -1408,6 +1558,42 @@ static void depthwise_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsig
     s->act_h_words = s->act_a_words;
 }
 
+/* Drops and lower-pass zero slices of every super-tile in both modes, for every tile shape. */
+static int spec_layer_counts(mode_layer_t *layer, const uint8_t *spad)
+{
+    const jnp_desc_t *d = &layer->desc;
+    unsigned char *irrelevant = (unsigned char *)malloc((size_t)d->out_h * d->out_w * d->out_c + 1);
+    unsigned mode_w, shape, by, bx, range;
+
+    if (!irrelevant)
+        return -1;
+    for (mode_w = 0; mode_w < 2; mode_w++) {
+        spec_outputs_t outputs;
+
+        if (!spec_layer_applies(d, jnp_prec_bits(mode_w ? d->wgt_prec : d->act_prec)))
+            continue;
+        if (spec_outputs_build(d, spad, mode_w, &outputs)) {
+            free(irrelevant);
+            return -1;
+        }
+        for (shape = 0; shape < MODE_SHAPES; shape++) {
+            spec_irrelevant(d, &outputs, mode_w, shape, irrelevant);
+            for (by = 0; by < layer->blocks_y[shape]; by++)
+                for (bx = 0; bx < layer->blocks_x[shape]; bx++)
+                    for (range = 0; range < layer->ranges; range++) {
+                        super_tile_t *s =
+                            &layer->supers[shape][((size_t)by * layer->blocks_x[shape] + bx) * layer->ranges + range];
+
+                        spec_super_tile(d, spad, irrelevant, mode_w, shape, by, bx, range,
+                                        mode_w ? &s->dropped_w : &s->dropped_a, mode_w ? &s->lower_w : &s->lower_a);
+                    }
+        }
+        spec_outputs_free(&outputs);
+    }
+    free(irrelevant);
+    return 0;
+}
+
 void jnp_modes_layer(int owner, const jnp_desc_t *d, const uint8_t *spad)
 {
     mode_layer_t *layer;
@@ -1460,6 +1646,8 @@ void jnp_modes_layer(int owner, const jnp_desc_t *d, const uint8_t *spad)
                         conv_super_tile(d, spad, shape, by, bx, range, s);
                 }
     }
+    if (spec_layer_allows(d) && spec_layer_counts(layer, spad))
+        mode_overflow[owner] = 1;
 }
 
 /* Runs the monitor's choice over one layer for one tile shape, issue order and held-patch setting. The
@@ -1477,13 +1665,14 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
     int high_first = !depthwise && d->slice_order == 2u && (mode_w ? d->wgt_prec : d->act_prec) != 0u;
     size_t k;
 
-    memset(fields, 0, 11 * sizeof(uint64_t));
+    memset(fields, 0, MODE_FIELDS * sizeof(uint64_t));
     for (k = 0; k < total; k++) {
         size_t range, block, by, bx;
         const super_tile_t *s;
         uint64_t act_zeros, act_words, wgt_zeros, wgt_words, estimate_a, estimate_w, estimate;
         unsigned tiles;
         int int4_next;
+        int speculate;
 
         if (order & 1u) {
             range = k / ((size_t)blocks_y * blocks_x);
@@ -1501,10 +1690,13 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
         }
         s = &layer->supers[shape][(by * blocks_x + bx) * ranges + range];
 
+        speculate = high_first && spec_layer_allows(d);
         if (mode_w) {
             tiles = s->tiles_w;
             fields[FIELD_TILES_W] += tiles;
             fields[FIELD_SKIP_WGT] += s->skip_w;
+            fields[FIELD_SKIP_WGT_LOW] += s->skip_w - (speculate ? s->lower_w : 0);
+            fields[FIELD_DROPPED] += speculate ? s->dropped_w : 0;
             act_zeros = s->act_w_zeros;
             act_words = s->act_w_words;
             wgt_zeros = s->wgt_w_zeros;
@@ -1515,6 +1707,8 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
             tiles = s->tiles_a;
             fields[FIELD_TILES_A] += tiles;
             fields[FIELD_SKIP_ACT] += s->skip_a;
+            fields[FIELD_SKIP_ACT_LOW] += s->skip_a - (speculate ? s->lower_a : 0);
+            fields[FIELD_DROPPED] += speculate ? s->dropped_a : 0;
             act_zeros = hold ? s->act_h_zeros : s->act_a_zeros;
             act_words = hold ? s->act_h_words : s->act_a_words;
             wgt_zeros = s->wgt_a_zeros;
@@ -1559,7 +1753,7 @@ static int compare_fields(const void *a, const void *b)
     const uint64_t *y = (const uint64_t *)b;
     int i;
 
-    for (i = 0; i < 11; i++)
+    for (i = 0; i < MODE_FIELDS; i++)
         if (x[i] != y[i])
             return x[i] < y[i] ? -1 : 1;
     return 0;
@@ -1572,11 +1766,11 @@ static size_t unique_fields(uint64_t *set, size_t count)
 
     if (count == 0)
         return 0;
-    qsort(set, count, 11 * sizeof(uint64_t), compare_fields);
+    qsort(set, count, MODE_FIELDS * sizeof(uint64_t), compare_fields);
     for (i = 1; i < count; i++)
-        if (compare_fields(&set[11 * i], &set[11 * kept]) != 0) {
+        if (compare_fields(&set[MODE_FIELDS * i], &set[MODE_FIELDS * kept]) != 0) {
             kept++;
-            memmove(&set[11 * kept], &set[11 * i], 11 * sizeof(uint64_t));
+            memmove(&set[MODE_FIELDS * kept], &set[MODE_FIELDS * i], MODE_FIELDS * sizeof(uint64_t));
         }
     return kept + 1;
 }
@@ -1601,21 +1795,29 @@ int jnp_modes_may_drop(int owner)
 /* Compares the counters of the last job with every candidate. Tiles of elementwise add layers are not
  * specified, so they may add the same number to TILES_MODE_A and TILES_MERGED. SKIP_ACT is compared only
  * when every layer is a convolution or matrix multiply, and the MONITOR registers only when the last layer
- * of the job runs on the array. Returns 1 on a match, 0 on none and -1 when the model cannot decide. */
-int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64_t *seen, char *text, size_t size)
+ * of the job runs on the array. GROUPS_DROPPED is exact, and SKIP_ACT and SKIP_WGT may lie anywhere between
+ * the counts without the lower passes of the dropped groups and the counts without speculation. A design
+ * built without speculation must drop nothing. Returns 1 on a match, 0 on none and -1 when the model cannot
+ * decide. */
+int jnp_modes_match(int owner, unsigned margin, unsigned threshold, int spec_built, const uint64_t *seen, char *text,
+                    size_t size)
 {
     int layers;
     int adds = 0;
     int skip_known = 1;
     int monitor_known;
     int best_misses = 100;
+    long fewest_dropped = -1;
     unsigned order;
     int held;
     int k;
 
     if (text && size)
         text[0] = '\0';
-    if (owner < 0 || owner >= MODE_OWNERS || mode_overflow[owner])
+    if (owner < 0 || owner >= MODE_OWNERS)
+        return -1;
+    mode_dropped[owner] = -1;
+    if (mode_overflow[owner])
         return -1;
     layers = mode_layer_count[owner];
     for (k = 0; k < layers; k++) {
@@ -1628,7 +1830,7 @@ int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64
 
     for (order = 0; order < MODE_ORDERS; order++)
         for (held = 0; held < 2; held++) {
-            uint64_t *set = (uint64_t *)calloc(11, sizeof(uint64_t));
+            uint64_t *set = (uint64_t *)calloc(MODE_FIELDS, sizeof(uint64_t));
             size_t count = 1;
             size_t i;
 
@@ -1636,7 +1838,7 @@ int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64
                 return -1;
             for (k = 0; k < layers; k++) {
                 const mode_layer_t *layer = &mode_layers[owner][k];
-                uint64_t options[MODE_SHAPES * 11];
+                uint64_t options[MODE_SHAPES * MODE_FIELDS];
                 size_t option_count = 0;
                 uint64_t *next;
                 size_t j, o;
@@ -1645,7 +1847,8 @@ int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64
                 if (!layer->array)
                     continue;
                 for (shape = 0; shape < MODE_SHAPES; shape++) {
-                    mode_layer_run(layer, shape, order, held, margin, threshold, &options[11 * option_count]);
+                    mode_layer_run(layer, shape, order, held, margin, threshold,
+                                   &options[MODE_FIELDS * option_count]);
                     option_count++;
                 }
                 option_count = unique_fields(options, option_count);
@@ -1653,20 +1856,22 @@ int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64
                     free(set);
                     return -1;
                 }
-                next = (uint64_t *)malloc(count * option_count * 11 * sizeof(uint64_t));
+                next = (uint64_t *)malloc(count * option_count * MODE_FIELDS * sizeof(uint64_t));
                 if (!next) {
                     free(set);
                     return -1;
                 }
                 for (j = 0; j < count; j++)
                     for (o = 0; o < option_count; o++) {
-                        uint64_t *out = &next[11 * (j * option_count + o)];
+                        uint64_t *out = &next[MODE_FIELDS * (j * option_count + o)];
                         int f;
 
-                        for (f = 0; f < FIELD_ZEROS_ACT; f++)
-                            out[f] = set[11 * j + f] + options[11 * o + f];
-                        for (f = FIELD_ZEROS_ACT; f <= FIELD_SUPER_TILE; f++)
-                            out[f] = options[11 * o + f];
+                        for (f = 0; f < MODE_FIELDS; f++) {
+                            int report = f >= FIELD_ZEROS_ACT && f <= FIELD_SUPER_TILE;
+
+                            out[f] = report ? options[MODE_FIELDS * o + f]
+                                            : set[MODE_FIELDS * j + f] + options[MODE_FIELDS * o + f];
+                        }
                     }
                 free(set);
                 set = next;
@@ -1674,16 +1879,23 @@ int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64
             }
 
             for (i = 0; i < count; i++) {
-                const uint64_t *want = &set[11 * i];
+                const uint64_t *want = &set[MODE_FIELDS * i];
                 int misses = 0;
                 int f;
 
-                for (f = 0; f <= FIELD_SUPER_TILE; f++) {
+                if (fewest_dropped < 0 || want[FIELD_DROPPED] < (uint64_t)fewest_dropped)
+                    fewest_dropped = (long)want[FIELD_DROPPED];
+                for (f = 0; f < JNP_MODE_FIELDS; f++) {
                     int differs = seen[f] != want[f];
 
-                    if (f == FIELD_SKIP_ACT && !skip_known)
-                        differs = 0;
-                    if (f >= FIELD_ZEROS_ACT && !monitor_known)
+                    if (f == FIELD_SKIP_ACT)
+                        differs = skip_known &&
+                                  (seen[f] < want[spec_built ? FIELD_SKIP_ACT_LOW : f] || seen[f] > want[f]);
+                    if (f == FIELD_SKIP_WGT)
+                        differs = seen[f] < want[spec_built ? FIELD_SKIP_WGT_LOW : f] || seen[f] > want[f];
+                    if (f == FIELD_DROPPED && !spec_built)
+                        differs = seen[f] != 0;
+                    if (f >= FIELD_ZEROS_ACT && f <= FIELD_SUPER_TILE && !monitor_known)
                         differs = 0;
                     if ((f == FIELD_TILES_A || f == FIELD_MERGED) && adds)
                         differs = seen[FIELD_TILES_A] < want[FIELD_TILES_A] ||
@@ -1694,19 +1906,35 @@ int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64
                 if (misses < best_misses && text && size) {
                     best_misses = misses;
                     snprintf(text, size,
-                             "tiles A %llu W %llu merged %llu high-first %llu, skipped %llu/%llu, monitor zeros "
-                             "%llu/%llu estimates %llu/%llu super-tile 0x%llx (issue order %u, held patch %d)",
-                             (unsigned long long)want[0], (unsigned long long)want[1], (unsigned long long)want[2],
-                             (unsigned long long)want[3], (unsigned long long)want[4], (unsigned long long)want[5],
-                             (unsigned long long)want[6], (unsigned long long)want[7], (unsigned long long)want[8],
-                             (unsigned long long)want[9], (unsigned long long)want[10], order, held);
+                             "tiles A %llu W %llu merged %llu high-first %llu, skipped %llu..%llu/%llu..%llu, "
+                             "dropped %llu, monitor zeros %llu/%llu estimates %llu/%llu super-tile 0x%llx (issue "
+                             "order %u, held patch %d)",
+                             (unsigned long long)want[FIELD_TILES_A], (unsigned long long)want[FIELD_TILES_W],
+                             (unsigned long long)want[FIELD_MERGED], (unsigned long long)want[FIELD_HIGH_FIRST],
+                             (unsigned long long)want[FIELD_SKIP_ACT_LOW], (unsigned long long)want[FIELD_SKIP_ACT],
+                             (unsigned long long)want[FIELD_SKIP_WGT_LOW], (unsigned long long)want[FIELD_SKIP_WGT],
+                             (unsigned long long)want[FIELD_DROPPED], (unsigned long long)want[FIELD_ZEROS_ACT],
+                             (unsigned long long)want[FIELD_ZEROS_WGT], (unsigned long long)want[FIELD_ESTIMATE_A],
+                             (unsigned long long)want[FIELD_ESTIMATE_W], (unsigned long long)want[FIELD_SUPER_TILE],
+                             order, held);
                 }
                 if (misses == 0) {
+                    mode_dropped[owner] = (long)want[FIELD_DROPPED];
                     free(set);
                     return 1;
                 }
             }
             free(set);
         }
+    mode_dropped[owner] = fewest_dropped;
     return 0;
+}
+
+/* GROUPS_DROPPED of the candidate that the last comparison matched, or the fewest of any candidate when
+ * none matched. */
+long jnp_modes_dropped(int owner)
+{
+    if (owner < 0 || owner >= MODE_OWNERS)
+        return -1;
+    return mode_dropped[owner];
 }

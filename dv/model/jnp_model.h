@@ -134,6 +134,8 @@ uint64_t jnp_skip_act(const jnp_desc_t *desc, const uint8_t *spad);
 int jnp_layer_compute_words(const uint32_t *words, uint8_t *spad, int32_t *acc);
 long jnp_spec_groups_dropped(const jnp_desc_t *desc, const uint8_t *spad, unsigned mode_w,
                              unsigned width_log2);
+long jnp_spec_groups_dropped_words(const uint32_t *words, const uint8_t *spad, unsigned mode_w,
+                                   unsigned width_log2);
 
 /* SPARSE MEMORY */
 jnp_mem_t *jnp_mem_new(void);
@@ -152,11 +154,14 @@ void jnp_job_run(jnp_mem_t *mem, uint8_t *spad, int owner, uint64_t ring_base, u
                  uint32_t head, uint32_t tail, int32_t *acc, size_t acc_max, jnp_job_result_t *result);
 
 /* SKIP MODES AND THE SPARSITY MONITOR */
-#define JNP_MODE_FIELDS 11   /* TILES A, W, merged, high-first, SKIP_ACT, SKIP_WGT, MONITOR from 0x0C0 */
+#define JNP_MODE_FIELDS 12   /* TILES A, W, merged, high-first, SKIP_ACT, SKIP_WGT, MONITOR from 0x0C0,
+                                GROUPS_DROPPED */
 void jnp_modes_clear(int owner);
 void jnp_modes_layer(int owner, const jnp_desc_t *desc, const uint8_t *spad);
 int jnp_modes_may_drop(int owner);
-int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64_t *seen, char *text, size_t size);
+int jnp_modes_match(int owner, unsigned margin, unsigned threshold, int spec_built, const uint64_t *seen, char *text,
+                    size_t size);
+long jnp_modes_dropped(int owner);
 
 #ifdef __cplusplus
 }

@@ -36,6 +36,8 @@ def load_model():
     lib.jnp_set_pooling_built.restype = None
     lib.jnp_pooling_built.argtypes = []
     lib.jnp_pooling_built.restype = ctypes.c_int
+    lib.jnp_spec_groups_dropped_words.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_uint, ctypes.c_uint]
+    lib.jnp_spec_groups_dropped_words.restype = ctypes.c_long
     return lib
 
 
@@ -45,7 +47,7 @@ class Layer:
         self.type = CONV
         self.last = 1
         self.act_prec = self.wgt_prec = self.out_prec = 1
-        self.relu = self.table = self.bias = 0
+        self.relu = self.table = self.bias = self.spec = 0
         self.pool_mode = 0
         self.pool_size = 2
         self.pool_stride = 2
@@ -75,7 +77,7 @@ class Layer:
     def words(self):
         w = np.zeros(64, dtype=np.uint32)
         w[0] = (self.type | self.last << 4 | self.act_prec << 8 | self.wgt_prec << 10 | self.out_prec << 12)
-        w[1] = (self.relu << 5 | self.table << 6 | self.bias << 7 | self.pool_mode << 8
+        w[1] = (self.spec << 4 | self.relu << 5 | self.table << 6 | self.bias << 7 | self.pool_mode << 8
                 | self.pool_size << 10 | self.pool_stride << 12)
         w[2] = self.in_h | self.in_w << 16
         w[3] = self.in_c | self.out_c << 16
@@ -410,6 +412,153 @@ def check_layer(lib, results, name, layer, rng, act_style, wgt_style, quant_styl
     results.record(f"{name} onnxruntime-acc", ok, detail)
 
 
+# SPECULATION
+def top_part(values, bits):
+    """Top digit of the recoding times 16^(N-1), which is the value less its sign-extended low bits."""
+    low_bits = bits - 4
+    low = values & ((1 << low_bits) - 1)
+    low = np.where(low >= 1 << (low_bits - 1), low - (1 << low_bits), low)
+    return values - low
+
+
+def numpy_groups_dropped(layer, spad, mode_w, width_log2):
+    """Groups dropped when every tile of the layer runs high-first in one mode, read from the rule as written."""
+    act_bits, wgt_bits = BITS[layer.act_prec], BITS[layer.wgt_prec]
+    streamed = wgt_bits if mode_w else act_bits
+    if streamed == 4 or not layer.spec or layer.table or layer.type not in (CONV, MATMUL):
+        return 0
+    if not (layer.relu or layer.pool_mode == 1):
+        return 0
+    taps = layer.kernel_h * layer.kernel_w
+    act_stored, _ = unpack(spad, layer.act_base, layer.in_h * layer.in_w, layer.in_c, act_bits)
+    act = act_stored[:, :layer.in_c].reshape(layer.in_h, layer.in_w, layer.in_c)
+    wgt_stored, _ = unpack(spad, layer.wgt_base, layer.out_c * taps, layer.in_c, wgt_bits)
+    wgt = wgt_stored[:, :layer.in_c].reshape(layer.out_c, layer.kernel_h, layer.kernel_w, layer.in_c)
+    shape = (layer.out_h, layer.out_w, layer.out_c)
+
+    # P, S, R and M; the accumulator wraps only where M reaches 2^31, and those outputs never qualify
+    if mode_w:
+        partial = numpy_acc(layer, act, top_part(wgt, wgt_bits))
+        position_sum = np.abs(act_stored).sum(axis=1).reshape(layer.in_h, layer.in_w)
+        magnitude = np.zeros((layer.out_h, layer.out_w), dtype=np.int64)
+        for y in range(layer.out_h):
+            for x in range(layer.out_w):
+                for ky in range(layer.kernel_h):
+                    for kx in range(layer.kernel_w):
+                        iy = y * layer.stride + ky - layer.pad_top
+                        ix = x * layer.stride + kx - layer.pad_left
+                        if 0 <= iy < layer.in_h and 0 <= ix < layer.in_w:
+                            magnitude[y, x] += position_sum[iy, ix]
+        magnitude = np.broadcast_to(magnitude[:, :, None], shape)
+    else:
+        partial = numpy_acc(layer, top_part(act, act_bits), wgt)
+        magnitude = np.broadcast_to(np.abs(wgt).reshape(layer.out_c, -1).sum(axis=1)[None, None, :], shape)
+    bound = (8 if streamed == 8 else 2184) * magnitude
+    largest = (1 << (streamed - 1)) * magnitude
+
+    # qualification and ReLU
+    entries = spad[layer.quant_base:layer.quant_base + 16 * layer.out_c].reshape(layer.out_c, 16)
+    bias = entries[:, 0:4].copy().view("<i4").reshape(-1).astype(np.int64) * layer.bias
+    multiplier = entries[:, 4:8].copy().view("<i4").reshape(-1).astype(np.int64)
+    qualified = (multiplier[None, None, :] > 0) & (largest + np.abs(bias)[None, None, :] < 1 << 31)
+    irrelevant = qualified & bool(layer.relu) & (partial + bias[None, None, :] + bound <= 0)
+
+    # max pooling, inside the PE group only
+    tile_w, tile_h = 1 << width_log2, 64 >> width_log2
+    act_elements = 128 // act_bits
+
+    def group(y, x):
+        if not mode_w:
+            return (y, x)
+        index = (y % tile_h) * tile_w + x % tile_w
+        return (y // tile_h, x // tile_w, index // act_elements)
+
+    if layer.pool_mode == 1:
+        size, step = layer.pool_size, layer.pool_stride
+        pooled_h, pooled_w = layer.pooled()
+        decided = irrelevant.copy()
+        for y in range(layer.out_h):
+            for x in range(layer.out_w):
+                windows = [(py, px) for py in range(pooled_h) for px in range(pooled_w)
+                           if py * step <= y < py * step + size and px * step <= x < px * step + size]
+                for o in range(layer.out_c):
+                    if irrelevant[y, x, o] or not qualified[y, x, o]:
+                        continue
+                    dominated_everywhere = True
+                    for py, px in windows:
+                        cells = [(wy, wx) for wy in range(py * step, py * step + size)
+                                 for wx in range(px * step, px * step + size)]
+                        inside = all(group(wy, wx) == group(y, x) for wy, wx in cells)
+                        dominated = any((wy, wx) != (y, x) and qualified[wy, wx, o] and
+                                        partial[wy, wx, o] - bound[wy, wx, o] >= partial[y, x, o] + bound[y, x, o]
+                                        for wy, wx in cells)
+                        if not (inside and dominated):
+                            dominated_everywhere = False
+                    if dominated_everywhere:
+                        decided[y, x, o] = True
+        irrelevant = decided
+
+    # groups
+    members = {}
+    for y in range(layer.out_h):
+        for x in range(layer.out_w):
+            for o in range(layer.out_c):
+                key = group(y, x) + ((o,) if mode_w else (o // (128 // wgt_bits),))
+                members.setdefault(key, []).append(bool(irrelevant[y, x, o]))
+    return sum(all(flags) for flags in members.values())
+
+
+def check_speculation(lib, results, rng):
+    """Drops of the C model against the rule above, for random ReLU and max-pooling layers."""
+    dropping = 0
+    cases = 0
+    for number in range(48):
+        act_prec, wgt_prec = int(rng.integers(0, 3)), int(rng.integers(0, 3))
+        kind = number % 3
+        kernel = int(rng.choice([1, 3]))
+        layer_type = MATMUL if kernel == 1 and number % 2 else CONV
+        pad = int(kernel == 3 and rng.integers(0, 2))
+        layer = Layer(type=layer_type, act_prec=act_prec, wgt_prec=wgt_prec, out_prec=1, spec=1,
+                      in_h=int(rng.integers(3, 11)), in_w=int(rng.integers(3, 17)),
+                      in_c=int(rng.choice([5, 16, 24, 40])), out_c=int(rng.choice([7, 16, 40, 70])),
+                      kernel_h=kernel, kernel_w=kernel, pad_top=pad, pad_bottom=pad, pad_left=pad, pad_right=pad,
+                      relu=int(kind != 1), bias=int(rng.integers(0, 8) != 0), pool_mode=int(kind != 0),
+                      pool_size=int(rng.choice([2, 3])), pool_stride=int(rng.choice([1, 2])))
+        if layer.out_h < layer.pool_size or layer.out_w < layer.pool_size:
+            layer.pool_mode = 0
+            layer.relu = 1
+        spad = np.zeros(SPAD_BYTES, dtype=np.uint8)
+        act_bits, wgt_bits = BITS[act_prec], BITS[wgt_prec]
+        small = act_bits == 16 and wgt_bits == 16
+        act = random_values(rng, act_bits, (layer.in_h * layer.in_w, layer.in_c), "small" if small else "random")
+        wgt = random_values(rng, wgt_bits, (layer.out_c * kernel * kernel, layer.in_c), "random")
+        layer.act_base = 0
+        layer.wgt_base = pack(spad, 0, act, act_bits, "random", rng)
+        layer.quant_base = pack(spad, layer.wgt_base, wgt, wgt_bits)
+        scale = int((1 << (max(act_bits, wgt_bits) - 1)) * 8 * layer.in_c * kernel * kernel)
+        for o in range(layer.out_c):
+            roll = int(rng.integers(0, 16))
+            bias = -int(rng.integers(scale // 4, scale + 1)) if roll < 12 else int(rng.integers(-scale, scale))
+            bias = max(-(1 << 30), min(1 << 30, bias))
+            multiplier = 0 if roll == 15 else (-5 if roll == 14 else int(rng.integers(1, 1 << 15)))
+            entry = np.zeros(16, dtype=np.uint8)
+            entry[0:4] = np.frombuffer(np.int32(bias).tobytes(), dtype=np.uint8)
+            entry[4:8] = np.frombuffer(np.int32(multiplier).tobytes(), dtype=np.uint8)
+            spad[layer.quant_base + 16 * o:layer.quant_base + 16 * o + 16] = entry
+        layer.out_base = layer.quant_base + 16 * layer.out_c
+        words = layer.words()
+        for mode_w in (0, 1):
+            for width_log2 in (1, 3, 6):
+                expected = numpy_groups_dropped(layer, spad, mode_w, width_log2)
+                seen = lib.jnp_spec_groups_dropped_words(words.ctypes.data, spad.ctypes.data, mode_w, width_log2)
+                cases += 1
+                dropping += expected > 0
+                results.record(f"speculation layer {number} a{act_bits} w{wgt_bits} mode {'W' if mode_w else 'A'} "
+                               f"width {1 << width_log2}", seen == expected, f"model {seen}, numpy {expected}")
+    # random data that never drops would make every comparison above trivial
+    results.record("speculation cases with drops", dropping >= cases // 5, f"{dropping} of {cases}")
+
+
 # VALIDATION TABLE
 def validation_cases():
     base = dict(in_h=8, in_w=8, in_c=16, out_c=16, kernel_h=3, kernel_w=3, pad_top=1, pad_bottom=1,
@@ -576,6 +725,8 @@ def main():
         run_layer(lib, results, f"corner {name}", layer, rng, act_style, wgt_style, "wide")
     layer = Layer(type=ADD, act_prec=2, wgt_prec=2, out_prec=2, in_h=2, in_w=2, in_c=16, out_c=16)
     run_layer(lib, results, "corner add int16 min", layer, rng, "min", "min")
+
+    check_speculation(lib, results, rng)
 
     # descriptor validation, as built and with the other pooling setting
     release = lib.jnp_pooling_built()

@@ -26,6 +26,9 @@ package tb_mem_pkg;
   import "DPI-C" function int jnp_dpi_dirty_snapshot(input int inst);
   import "DPI-C" function longint jnp_dpi_dirty_addr(input int index);
   import "DPI-C" function void jnp_dpi_dirty_clear(input int inst);
+  import "DPI-C" function longint jnp_dpi_spec_groups_dropped(input int inst, input bit [2047:0] words,
+                                                               input int mode_w, input int width_log2);
+  import "DPI-C" function longint jnp_dpi_modes_dropped(input int inst);
 
   localparam longint unsigned ADDR_MASK = 64'hFF_FFFF_FFFF;
 

@@ -2,7 +2,7 @@
 
 module tb_top #(
     parameter int INSTANCES = 2,
-    parameter bit SPEC_BUILT = 1'b0
+    parameter bit SPEC_BUILT = 1'b1
 );
   import tb_pkg::*;
   import tb_mem_pkg::*;
@@ -247,6 +247,8 @@ module tb_top #(
   `include "test_vpu_perf.svh"
   `include "test_data_path.svh"
   `include "test_feed_perf.svh"
+  `include "test_spec_cases.svh"
+  `include "test_spec.svh"
 
   // SECOND INSTANCE
   // The tests reach the second instance only through this block, so a one-instance build still
@@ -421,6 +423,8 @@ module tb_top #(
     else if (vpu_perf_test(test_name)) run_vpu_perf_test(test_name);
     else if (data_path_test(test_name)) run_data_path_test(test_name);
     else if (feed_perf_test(test_name)) run_feed_perf_test(test_name);
+    else if (spec_case_test(test_name)) run_spec_case_test(test_name);
+    else if (spec_test(test_name)) run_spec_test(test_name);
     else run_test(test_name);
     finish_test();
   end

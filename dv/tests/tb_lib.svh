@@ -552,16 +552,19 @@
 
   // SKIP AND TILE COUNTERS
   import "DPI-C" function int jnp_dpi_modes_check(input int inst, input int margin, input int threshold,
+                                                   input int spec_built,
                                                    input longint tiles_a, input longint tiles_w,
                                                    input longint merged, input longint high_first,
                                                    input longint skip_act, input longint skip_wgt,
                                                    input longint zeros_act, input longint zeros_wgt,
                                                    input longint estimate_a, input longint estimate_w,
-                                                   input longint super_tile);
+                                                   input longint super_tile, input longint dropped);
   import "DPI-C" function string jnp_dpi_modes_text();
   import "DPI-C" function int jnp_dpi_modes_may_drop(input int inst);
 
-  // The model runs the monitor's choice over every layer of the job and must reproduce every counter.
+  // The model runs the monitor's choice over every layer of the job and must reproduce every counter. Where
+  // it drops groups, SKIP_ACT and SKIP_WGT need only lie within the range that the model gives, and a design
+  // built without speculation must drop nothing.
   task automatic check_mode_counters(int inst, string what);
     longint unsigned skip_act;
     longint unsigned skip_wgt;
@@ -580,14 +583,16 @@
     reg_read(inst, REG_MONITOR_THRESHOLD, threshold);
     if (!jnp_dpi_modes_may_drop(inst))
       check_value($sformatf("instance %0d %s: GROUPS_DROPPED without speculation", inst + 1, what), value[9], 0);
-    match = jnp_dpi_modes_check(inst, margin[7:0], threshold[15:0], value[0], value[1], value[2], value[3], skip_act,
-                                skip_wgt, value[4], value[5], value[6], value[7], value[8]);
+    match = jnp_dpi_modes_check(inst, margin[7:0], threshold[15:0], SPEC_BUILT, value[0], value[1], value[2],
+                                value[3], skip_act, skip_wgt, value[4], value[5], value[6], value[7], value[8],
+                                value[9]);
     if (match < 0) fail($sformatf("instance %0d %s: the model cannot enumerate the mode choices", inst + 1, what));
     else if (match == 0)
       fail($sformatf({"instance %0d %s: tiles A %0d W %0d merged %0d high-first %0d, skipped %0d/%0d, monitor zeros ",
-                      "%0d/%0d estimates %0d/%0d super-tile 0x%0h match no choice of the model, nearest %s"},
+                      "%0d/%0d estimates %0d/%0d super-tile 0x%0h, dropped %0d match no choice of the model, ",
+                      "nearest %s"},
                      inst + 1, what, value[0], value[1], value[2], value[3], skip_act, skip_wgt, value[4], value[5],
-                     value[6], value[7], value[8], jnp_dpi_modes_text()));
+                     value[6], value[7], value[8], value[9], jnp_dpi_modes_text()));
   endtask
 
   task automatic check_job_end(int inst, expect_t expected, output outcome_t outcome, input string what);

@@ -3,7 +3,7 @@ module jnp_top
   import jnp_pkg::*;
 #(
     parameter logic [7:0] INSTANCE_ID = 8'd0,
-    parameter bit         SPEC_BUILT  = 1'b0
+    parameter bit         SPEC_BUILT  = 1'b1
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -226,7 +226,8 @@ module jnp_top
       .spad_word(spad_word_if.client),
       .row_out  (row_word_if.src),
       .word_out (stream_word_if.src),
-      .tile     (tile_if.seq)
+      .tile     (tile_if.seq),
+      .spec     (spec_if.seq)
   );
 
   // RECODERS, one for the broadcast and one for the streamed operand
