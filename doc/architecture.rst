@@ -350,40 +350,139 @@ After the top pass the partial sum ``P`` of an output is known and the remaining
 broadcast operand's magnitudes over the reduction. With bias ``b``, an output is irrelevant when ReLU is
 fused and ``P + b + R <= 0``, or when max pooling is fused and in every window holding it some other output
 of the channel satisfies ``P + b + R <= P' + b - R'``. The rule is applied only when the channel's multiplier
-is positive, the activation is ReLU or none, the window lies inside the tile, and the worst-case accumulator
+is positive, the activation is ReLU or none, the window lies inside the output's PE group, and the worst-case accumulator
 magnitude plus ``|b|`` is below 2^31, so neither the accumulator nor the bias add can wrap. Under these
 conditions the stored top-pass partial produces the same output bits as the full sum, so dropping the rest
 of the group is exact. The exact rule, ties included, is in the specification, and the reference model
 counts GROUPS_DROPPED with it (``jnp_spec_groups_dropped``).
 
 The magnitude sums start in the recoder, which adds the magnitudes of every element of a word. The
-distribution network sums the broadcast words of a tile per output on the first pass and sends one sum a
-cycle to the accumulator unit after the tile's last broadcast word. In the accumulator unit
-``jnp_acc_spec`` keeps the sums of up to four tiles in a queue, and a table of 64 channels holds the bias
-and multiplier sign forwarded by the post-processor. The unit takes no drained beat of a tile before all
-of the tile's sums have arrived, in every layer, because the queue is popped once per tile. Each top-pass
-beat then passes a five-stage pipeline:
+distribution network sums the broadcast words of a tile per output on the first pass, saturating at
+2^32-1, and sends one set of sums a tile, one sum a cycle, as soon as the last broadcast word of that pass
+has been taken. A high-first tile therefore delivers its sums at the end of its top pass. A sum is held
+while the accumulator unit is not ready. The network keeps one set, and the word that ends the first pass
+of the next tile waits while a set is still leaving. In the accumulator unit
+``jnp_acc_spec`` keeps the sums of up to four tiles in a queue. The unit takes no drained beat of a tile
+before all of the tile's sums have arrived, in every layer, because the queue is popped once per tile.
 
-* the beat is registered with the sums and channels of its 16 lanes;
-* the bias of each lane is read from the table, with whether the channel was forwarded with a positive
-  multiplier;
+Biases are fetched in windows of 64 channels (``jnp_bias_if``) into a table of two banks
+(``jnp_acc_bias``). Every tile the unit accepts takes one of four tile slots in issue order. A tile may
+drop when its layer allows speculation, it runs high-first with an INT8 or INT16 streamed operand, and its
+first channel lies below OUT_C. Such a tile claims a bank for its window ``c0 >> 6``. A bank that holds or
+awaits the window is shared. Otherwise a bank that no waiting tile uses is retagged and requested, one request at a time. A
+bank is released when the last tile that claimed it leaves the unit, so no entry is replaced under an
+undecided tile, and a third window waits for that release. The beats of a claiming tile are held until its
+window is complete, as they are for the sums, so the decision never depends on when the response came.
+Other tiles claim nothing and wait only for their sums. A channel the post-processor does not return (at
+or past OUT_C) never qualifies.
+
+Each top-pass beat then passes a seven-stage pipeline over the 32 outputs a group can hold:
+
+* the beat is registered with the sums of its group;
+* the bias of each lane is read from the claimed bank (mode A lanes read an eight-aligned run of channels,
+  mode W lanes share the PE's channel), and the lane's pixel is placed against the pooling windows;
 * ``R`` is formed by shifts and adds (``8 S``, or ``2048 S + 128 S + 8 S`` for an INT16 streamed operand),
   next to ``M + |b|`` and ``P + b``, all in 48 bits;
-* every lane is checked against the ReLU rule, and the beat's result is the AND over its valid lanes;
-* the result is combined per PE, and the drop vector and its population count leave with the last beat of
-  the round.
+* each lane is qualified and checked against the ReLU rule, and ``P - R`` and ``P + R`` are kept in 34
+  bits, which holds them for every qualified output;
+* every pair of lanes that can share a window in some group shape is compared (646 compares);
+* each lane is checked against the windows that hold it, and the beat's result is the AND over its valid
+  lanes;
+* the result is combined per PE, and the drop vector, its population count and ``tile_dropped`` leave
+  with the last beat of the round.
 
-The count goes to GROUPS_DROPPED and the vector to the PE array. The max-pooling rule is not built, because
-it needs the partials of every window of a tile at once. The accumulator unit has the parameter
-``SPEC_BUILT``, which is 0 in ``jnp_top``. The PE array has the same parameter: with it, the array holds the
-lower drain round of a high-first tile until the decision, stops the lower passes of dropped groups, frees
-their queue words and ring rows, and drains them as zeros, which makes the stored top-pass partial the
-committed value with no change to the combine (``pe_spec_*``). Both stay 0 until the post-processor forwards
-the biases of a tile's channels before its top pass ends, and the distribution network holds its magnitude
-sums while the accumulator unit is not ready and saturates them. The bound and the ReLU rule are checked by ``make test T="acc_spec_fixed acc_spec_random"`` against
-a computation in 64-bit integers in the testbench. Synthesized alone (``make synth TOP=jnp_acc_spec``),
-the decision logic has a worst slack of +141 ps at 2,500 ps (read from the synthesis log) with 11,900
-flops, of which the queue of sums and the channel table take about 7,200.
+For max pooling a lane has up to nine candidate windows, one for each offset ``(a, b)`` below the pool
+size between the window's top left pixel and the lane's pixel. A candidate exists when its top row is a
+multiple of the stride and at most ``(OH - 1) * S``, and likewise for its column. It lies inside the group
+when all its pixels lie in the group's rectangle, which in mode W is ``E_a >> w`` rows of ``2^w`` columns
+and in mode A is a single pixel. In a mode W group the pixel ``du`` rows and ``dv`` columns away from lane
+``i`` is lane ``i + du * 2^w + dv``, so the window test only selects among the pair compares by ``w``. An
+output that does not qualify is never irrelevant, even when it lies in no window.
+
+A mode W group of 32 pixels (INT4 activations) drains in two beats, and the drain arbiter may grant other
+PEs between them. The first beat's partials are therefore written to a 64 by 512-bit register file
+(``jnp_ram_1r1w``, eight 64x64 macros) at the PE's index and read back with the second beat, which then
+carries all 32 lanes. The first beat carries none.
+
+``drop_valid`` pulses once for every high-first tile, in issue order, in every layer, with ``drop`` 0 where
+the layer does not allow speculation. ``tile_dropped`` is set with it when every group that holds an
+output is dropped and at least one is. The count goes to GROUPS_DROPPED and the vector to the PE array.
+The accumulator unit and the PE array have the parameter ``SPEC_BUILT``, which ``jnp_top`` sets for both
+from its own parameter of that name (1). With it, the array holds the lower drain round of a high-first tile until the decision,
+stops the lower passes of dropped groups, frees their queue words and ring rows, and drains them as zeros,
+which makes the stored top-pass partial the committed value with no change to the combine (``pe_spec_*``).
+
+The decisions are checked against a computation in 64-bit integers in the testbench by ``make test
+T="acc_spec_fixed acc_spec_random acc_spec_ahead acc_spec_pool_a acc_spec_pool_w acc_spec_bias
+acc_spec_no_spec"``. The pooling tests cover both modes, every tile width from 1 to 16 columns, window
+sizes 2 and 3 at strides 1 and 2, tied window maxima, windows that cross the group's edge and split
+groups whose two beats lie a whole round apart. The bias test
+pushes tiles four ahead of their drain with windows that change between tiles and responses up to 300
+cycles late, and a layer without speculation must request nothing and hold no beat once its sums are in.
+Synthesized alone (``make synth TOP=jnp_acc_spec``), the decision logic and its bias table have a worst
+slack of +77 ps at 2,500 ps (+43 ps with the layout estimate) with 22,758 flops, 19,422 um2 and the eight
+register-file macros of the first halves.
+
+When every group of a tile that holds an output is dropped, the decision carries ``tile_dropped`` and the
+sequencer ends the tile early. We match decisions to tiles by counting. The sequencer numbers its
+high-first tiles as it issues them, and the n-th decision belongs to the n-th tile. Reset and flush clear
+both counts. The cut works in units of one pass and one block (an input-channel block in mode A, a weight
+word in mode W), because a unit holds whole queue words on the streamed side and whole transposer groups on
+the broadcast side.
+
+* A tile is cut only while both walkers are still on it. A decision that comes later changes nothing.
+* In the cycle after the decision, the unit of the walker that is further on becomes the target.
+* Each walker finishes the target unit and skips to the last block of pass 0, which it walks as usual, so
+  that block carries ``pass_end``, ``TAG_TILE_END``, ``super_end`` and ``group_last``.
+
+Both streams skip the same units, so every queue word still spans the ring rows it is paired with. Dropped
+PEs free what they receive. A PE whose group holds no output is not dropped, and it computes on the
+shortened stream a value that is never written. ``make test T="feed_drop feed_hold_drop"`` drops 60% of the
+high-first tiles at random times and checks the closing flags, the row count of every word and every tile
+that follows.
+
+The unit is coarse in mode A, because the patch buffer turns one patch into the queue words of every tap.
+The walkers run ahead of the PEs by the rings and buffers, and the decision follows the drain of the top
+round, so only tiles whose passes hold several blocks are shortened. The 3x3 layer of 128 INT8 channels in
+``make test T=top_spec_cycles`` (eight blocks a pass) takes 16,512 cycles against
+20,179 without speculation when 6 of its 8 tiles drop whole (18.2% fewer), and 17,736 against 20,183 when
+4 drop (12.1% fewer).
+
+The walkers can instead wait for the decision (the parameter ``SPEC_WAIT`` of ``jnp_seq``, which is 0 in
+``jnp_top``). A high-first tile of a layer that allows speculation is predicted at issue, and the
+prediction travels in the tile record. It is predicted to drop when the latest decision of the layer
+dropped its tile, and the first such tile of a layer always is. Both walkers stop after the last unit of a
+predicted tile's top pass. When the decision arrives, a dropped tile skips straight to the last block of
+pass 0, and any other tile walks its lower passes. Because both walkers read the same record, they wait on
+the same tiles and resume at the same unit, and the late cut above is never applied to a predicted tile.
+While a walker waits, the decision that arrives is its own tile's, because no later tile can finish its
+top pass.
+
+Nothing the decision needs waits for the held passes:
+
+* the top pass has left the walkers whole, and no buffer between the walkers and the PEs keeps a word back
+  until a later word arrives;
+* the distribution network sends the magnitude sums when the last broadcast word of the top pass is taken;
+* the bias window is requested when the accumulator unit accepts the tile descriptor, which is issued
+  ahead of the walkers, and earlier tiles have left the unit by the time the tile's top round drains.
+
+A flush returns both walkers to idle. ``make test T="feed_drop_wait feed_hold_drop_wait"`` runs the wait in
+the feed benches with every decision 100 to 300 cycles after the top passes. Where every tile drops, no
+dropped group may receive a word of its middle passes (INT16 streamed operands, in both modes). Where 60%
+drop, every other tile must get every word. A layer without speculation must not wait, and a flush is
+issued while both walkers wait.
+
+The fetch ports are idle while the walkers wait, so a predicted tile costs the latency of the top round's
+drain and of the decision pipeline, and the wait pays off only when the skipped blocks take longer. With
+``SPEC_WAIT`` set to 1 in ``jnp_top``, the layer above takes 15,681 cycles against 20,181 (22.3% fewer)
+with 6 tiles dropped and 16,906 against 20,181 (16.2% fewer) with 4 (``make test T=top_spec_cycles``).
+In a layer of two blocks a pass the wait cost more than it saved.
+
+The wait stays off because, with the parameter set in ``jnp_top``, ``make test T=top_spec_relu_a`` hangs
+in its 1x1 layer of INT16 activations and weights in mode A. The decision
+on a tile that did not wait never arrives, while the activation walker is in the tile's pass 1 with the
+word port stalled and the weight walker has finished that tile and the next. The feed benches pass the
+same layer, so the cause lies past the distribution network and has not been found.
 
 In high-first order a queue word holds the slices of one position for up to 32 entries, one slice per ring
 row, and the PE shifts every product by the word's position instead of by the slice index. The PE keeps the
@@ -542,7 +641,7 @@ which lets an operand that lost a bank conflict catch up.
    * - Port
      - Traffic
    * - ``spad_rd``
-     - activation table, requantization entries, operand words
+     - activation table, requantization entries, bias responses, operand words
    * - ``spad_rd1``
      - operand words
    * - ``spad_wr``, ``spad_wr1``
@@ -555,11 +654,58 @@ made two cycles before (that bank gives its RAM cycle to the write-back when the
 new write waits a cycle when its bank is read in the same cycle and the write queue is less than half full.
 Output writes of an INT8 add have a spare port and make up such a cycle.
 
+The scratchpad readies leave the bank arbiters late in the cycle, and rst_n arrives late too, with a 40%
+input delay. We keep both off long paths:
+
+* the read and write requests carry no reset term, so rst_n reaches the arbiters only through the mask
+  the scratchpad puts on its readies in every reset cycle (the requests are quiet from the first reset
+  edge on);
+* the read picks are made for each of the four combinations of the two port registers being free or held,
+  and the readies only select one of them;
+* the operand queues store the bank of every address and form their next head and count for zero, one
+  and two takes ahead, so that only a mux follows the takes.
+
+Synthesized alone (``make synth TOP=jnp_vpu``), the post-processor misses timing only in the lanes, by up
+to 87 ps before buffering, and meets it with the layout estimate (+19 ps). The same run before these
+changes also missed in the operand queue counts and the write ports. The whole block has not been
+synthesized again since.
+
 An add of two 32x32x64 INT8 tensors runs at 0.99 beats a cycle in ``make test T=top_perf_vpu_add``. With
 INT16 outputs the same add uses all four ports every cycle, and ``make test T=top_perf_vpu_int16`` measures
 0.93 beats a cycle against the 0.95 it asks for. A write queue of 32 words instead of 16 gave 0.92, so the
 cycles are lost to bank conflicts rather than to buffering. In that test a 1x1 convolution with INT16 outputs
 holds back the accumulator unit on 2.5% of its beats.
+
+Bias responses
+~~~~~~~~~~~~~~
+
+For speculation the accumulator unit asks for the bias and multiplier sign of one window of 64 channels at
+a time (``jnp_bias_if``), and the post-processor answers from the requantization table in the scratchpad.
+The entries are read on ``spad_rd`` ahead of parameter and operand reads, and each one leaves a cycle after
+its word arrives. A response therefore never waits for output beats, which matters because the accumulator
+unit may hold its beats until the response is complete. The parameter slots are not used for it, since
+they are filled in the order the beats need them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``fwd.channel``
+     - channel of the entry, from ``req_window * 64`` up in order, below OUT_C only
+   * - ``fwd.bias``
+     - 32-bit bias as stored, whatever BIAS_EN says
+   * - ``fwd.mult_positive``
+     - the channel's multiplier is above 0
+   * - ``last``
+     - set on the final entry of the window
+
+A request is accepted only while a layer runs and only after the last entry of the previous response, so
+at most one response is open. Entries come at most one a cycle with no backpressure, and gaps appear when
+the scratchpad holds a read back. A response costs up to 64 reads of port 0, once per tile, which a
+convolution leaves free. A layer does not finish while a response is open, and a flush drops it. The
+``vpu`` unit test makes requests at random times during convolution and pooled layers with random
+parameter tables, holds back its beats until the response is in on half of them, and checks every entry.
 
 Pooling
 ~~~~~~~
@@ -692,10 +838,20 @@ many cycles as before. In the PE, the skip map and residue fault of a queue word
 written, the scheduler reads the head word from a register, and the two ring rows it may free are tested with
 slice masks that move with the row count. The accumulate stage receives its addend already shifted and a copy
 of the bank select per accumulator byte. The monitor shifts its partial products and divisor by one place a
-step instead of by the step number, and it picks the operand of each estimate a cycle ahead. The 64-bit
-counters of the register file never chain the low add into the high word. JOB_CYCLES takes the carry from a
-flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the carry out of the low word in a register
-that the high word adds a cycle later.
+step instead of by the step number, and it picks the operand of each estimate a cycle ahead. Its dense count,
+nonzero count and scaled estimate, and the gains and margin sum of the mode choice, are added in two halves,
+with the carry or borrow of the lower half reaching the upper half a cycle later. This adds two cycles to the
+estimates of a super-tile and one to each decision.
+
+The ready of the streamed word port is decoded from flops alone. The patch buffer registers its empty flag and
+a credit flag per PE rather than decoding them, and a direct mode W word waits a cycle in a register before it
+reaches its queue lane. The word fetch of the sequencer keeps two output words and reads them through a mux,
+so the ready from the recoder moves only a pointer and a count. The patch buffer also forms the first word of
+a queue group and the lane offset of each bank at the issue, which leaves one add in front of the RAM address.
+
+The 64-bit counters of the register file never chain the low add into the high word. JOB_CYCLES takes the carry
+from a flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the carry out of the low word in a
+register that the high word adds a cycle later.
 
 The reset input arrives late in the cycle, so we keep it out of arbitration and accept logic. The scratchpad
 arbiters see only the registered initialization flag, and ``rst_n`` masks the port readies at the output.

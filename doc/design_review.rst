@@ -51,7 +51,7 @@ named here passes in ``make test``, and a row says plainly what is not covered y
      - medium
      - The post-processor forwards each channel's bias and multiplier sign before the top pass ends.
      - ``acc_spec_fixed`` (unit, the accumulator unit's decision: no drop, and a drop at the tie with bias
-       +1000); not yet covered at the top level, because speculation is not enabled in ``jnp_top``
+       +1000) and ``top_spec_review`` (the whole block: output 625 kept, and the tie dropped)
    * - A double-bit error in a word no job uses made every job longer than one scrub sweep fail.
      - high
      - The scrubber reports such a word once and writes it back poisoned; poisoned words are not reported
@@ -106,8 +106,8 @@ Second review of the plan
        wraps to a large positive value while the dropped partial gives 0.
      - high
      - The worst-case accumulator magnitude plus ``|bias|`` must be below 2^31 before any drop.
-     - ``acc_spec_fixed`` (unit, no drop with bias -2,147,483,600 and a drop with -2,147,480,000); not yet
-       covered at the top level, because speculation is not enabled in ``jnp_top``
+     - ``acc_spec_fixed`` (unit, no drop with bias -2,147,483,600 and a drop with -2,147,480,000) and
+       ``top_spec_bias_wrap`` (the INT8 1x1 layer at the top, output 127, and a second channel that drops)
    * - The residue lane used the same popped slice as the multipliers, so a corrupted queue slice or zero
        map bit changed both sides and passed the check.
      - medium

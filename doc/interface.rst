@@ -713,9 +713,10 @@ An output is irrelevant when one of the following holds.
 
 * ReLU. RELU_EN is 1, the output qualifies and ``P + b + R <= 0``. The full sum plus ``b`` and the
   stand-in ``P + b`` are then both at most 0, so both give 0.
-* Max pooling. POOL_MODE is 1, and either the output lies in no pooling window, or every window that holds
-  it lies wholly inside the output's PE group (defined below) and holds another output ``o'`` of the same
-  channel such that both qualify and ``P' - R' >= P + R``. The bias is the same on both sides and cancels.
+* Max pooling. POOL_MODE is 1, the output qualifies, and either it lies in no pooling window, or every
+  window that holds it lies wholly inside the output's PE group (defined below) and holds another output
+  ``o'`` of the same channel such that ``o'`` qualifies and ``P' - R' >= P + R``. The bias is the same on
+  both sides and cancels.
 
 Ties are included on purpose, in both rules (``P + b + R = 0``, ``P' - R' = P + R``). The stand-in of a
 dropped output is at most ``P + R``, so it never exceeds the window's maximum. If a dropped output holds
@@ -737,14 +738,24 @@ the tile that lie inside the output. A mode A group holds a single pixel, so in 
 rule drops only outputs that lie in no window. A group is dropped when it holds at least one output and
 every output it holds is irrelevant. The post-processor then receives the 32-bit top-pass partial ``P`` in place of the
 accumulator of every output of the group, and the output words are the same as without speculation. A
-tile whose groups are all dropped ends after its top pass.
+tile whose groups are all dropped can end before its lower passes are complete. Its lower-pass words
+after the decision may then be missing, except those of the last input-channel block (mode A) or weight
+word (mode W) of the final pass, which are always sent. The monitor counts only the top pass, so its
+counts are not affected.
+
+The sequencer can also hold a tile at the end of its top pass until the tile's own decision has arrived
+(the parameter ``SPEC_WAIT``, which is 0 in this release). A tile waits when its layer allows speculation,
+it runs in high-first order and it is predicted to drop. A tile is predicted to drop when the latest
+decision of its layer at the time the tile is issued dropped its tile, and the first high-first tile of a
+layer is always predicted to drop. A waiting tile that is dropped ends right after its top pass, and of its
+lower passes only the last block of the final pass is sent. A waiting tile that is not dropped sends every
+word. No other tile waits, and a flush ends the wait.
 
 SKIP_ACT and SKIP_WGT of a job that drops a group depend on when the decision reaches the PEs. They lie
 between the count without the lower passes of the dropped groups and the count without speculation.
 
 GROUPS_DROPPED counts every dropped group once. With SPEC_EN 0 a high-first tile drops nothing, and SPEC_EN
-also allows the monitor to choose high-first order (see Sparsity monitor). In this release speculation
-is not built, so no group is dropped and GROUPS_DROPPED stays 0.
+also allows the monitor to choose high-first order (see Sparsity monitor).
 
 Sparsity monitor
 ~~~~~~~~~~~~~~~~

@@ -63,9 +63,10 @@ tests.
      - initialization from random contents, arbitration and fairness, read-modify-write hazards, SECDED,
        scrubber and poison, reset in mid-traffic
    * - feed
-     - ``recoder``, ``feed``, ``feed_perf``, ``feed_sparse``
+     - ``recoder``, ``feed``, ``feed_perf``, ``feed_sparse``, ``feed_drop``
      - recoding of every INT4 and INT8 value, sequencer and distribution network against direct
-       convolution, monitor counts and estimates
+       convolution, monitor counts and estimates, magnitude sums held by a random ready, and the early
+       end of high-first tiles decided as dropped at random times
    * - PE array, accumulators, post-processor
      - ``pe_*``, ``acc_*``, ``vpu``
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
@@ -94,6 +95,12 @@ tests.
        mode W on a weight-sparse layer and on a matrix multiply with K = 16 and N = 64, cycle counts of sparse
        INT4 and of high-first INT16 x INT8 layers, an abort and a double-bit error in a high-first tile, and
        the MONITOR registers against a model of the monitor
+   * - speculation cases
+     - ``top_spec_review``, ``top_spec_bias_wrap``, ``top_spec_pool_tie``, ``top_spec_cycles``,
+       ``top_spec_errors``
+     - the design-review case and its tie, a bias that wraps, max-pooling bounds that tie in mode W and the
+       same data in mode A, the cycles saved by dropped groups, and an abort, a watchdog expiry and an
+       accumulator double-bit error inside a speculative tile (see Speculation cases below)
    * - top level
      - ``top_*``
      - registers after reset and in the first cycle after it, a run from a random initial state, jobs and
@@ -180,10 +187,77 @@ What is not checked yet:
 - SKIP_ACT is modelled for convolution and matrix multiply only.
 - The specification does not say whether elementwise add tiles count in the TILES registers, so an add
   layer may add the same count to TILES_MODE_A and TILES_MERGED.
-- GROUPS_DROPPED is checked to be 0 only for jobs in which no layer meets the conditions of speculation,
-  which is not enabled in ``jnp_top``.
+- GROUPS_DROPPED is compared with the model's count for every job. Where the model drops a group,
+  SKIP_ACT and SKIP_WGT are only checked to lie in the range the specification gives, because they depend
+  on when the decision reaches the PEs.
+- The random speculation tests (``top_spec_relu_a``, ``_w``, ``_auto`` and ``top_spec_pool_a``, ``_w``,
+  ``_auto``) run 18 layers each, every precision pairing twice, conv and matrix multiply, each layer once
+  with SPEC_EN 1 and once with SPEC_EN 0 on the same data. Both runs must match the model and each other,
+  and at least four layers of each test must drop groups in the model. ``make model-check`` compares the
+  model's drop counts with a second implementation of the rule in NumPy on 48 random layers.
 - Line and branch coverage has been measured over a part of the suite only, and formal proofs and layout
   have not been run.
+
+Speculation cases
+~~~~~~~~~~~~~~~~~
+
+These tests give their operands element by element, so that the bounds of the specification come out as
+round numbers. Each test works the bounds out with its own recoding and asserts them before the run. Every
+layer runs in forced high-first order and is compared bit for bit with the model. GROUPS_DROPPED is compared
+with the model's count (``jnp_spec_groups_dropped``), and the model's count with a count by hand where the
+case has one. In a build without speculation (``SPEC_BUILT`` 0) GROUPS_DROPPED must read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Groups dropped
+   * - ``top_spec_review``
+     - Mode A, two pixels of 16 INT8 channels to 17 channels, INT16 outputs, ReLU, multiplier 1. Pixel 0 has
+       activations (-25, 7, 7) and channel 0 has weights of 125 on these channels and bias +2000. The top digit
+       of -25 is -2, so S = 375, P = -4000 and R = 3000, and the output is 625. Channel 16 has the same
+       weights with bias +1000 and drops at the tie P + b + R = 0. Pixel 1 has -41 in place of -25 (top
+       digit -3), so channel 0 drops there.
+     - 3
+   * - ``top_spec_bias_wrap``
+     - One input channel, activation 5, weight -20, bias -2,147,483,600, multiplier 1, shift 0, ReLU. M + |b|
+       is above 2^31, so nothing drops and the output is 127. A second layer adds channel 16 with bias
+       -2,147,480,000, which qualifies and drops.
+     - 0, then 1
+   * - ``top_spec_pool_tie``
+     - A 9x9x16 input, 1x1 kernel to 2 channels, max pooling 2x2 at stride 2, bias +3 and -5. Channel 0 has
+       weights (8, -8) and channel 1 (24, -8). In rows 0 and 1 every window holds two pixels of zeros and
+       two of (-1, -1), whose P + R = 0 in mode W ties with P' - R' = 0 of the zeros. Rows 2 to 7 hold
+       windows that drop only channel 1 or nothing, and row 8 and column 8 lie in no window. The same data
+       runs in mode A, where only those 17 pixels may drop.
+     - 15 in mode W, 17 in mode A
+   * - ``top_spec_cycles``
+     - An 8x16x128 input, 3x3 kernel to 64 channels, ReLU, mode A, every bias -R of its channel, so a pass
+       holds eight input-channel blocks. Inputs of rows and columns 0 to 8 lie in [-8, 7], so their top digit
+       is 0 and the four tiles of the left block drop whole. A second layer gives channels 32 to 63 a bias of
+       -30,000,000, so 6 of the 8 tiles drop whole. Each layer runs with SPEC_EN 1 and 0.
+     - the model's count, at least 256 and 384
+   * - ``top_spec_errors``
+     - A 16x16x32 input, 3x3 kernel to 32 channels, with inputs of rows 0 to 4 small, so output rows 0 to 3
+       drop and every tile of the upper blocks drops a part of its groups. After a clean run an abort lands
+       half a tile after the first high-first tile is counted, a watchdog expiry three quarters of a tile
+       after it, and accumulator bit flips start a quarter of a tile after it. A clean run follows each.
+     - the model's count, at least 128
+
+``top_spec_cycles`` prints both JOB_CYCLES figures of each layer in a ``PERF`` line. With speculation built
+it fails unless each layer is faster with SPEC_EN 1, and unless the second layer, which drops two more tiles
+whole, saves more cycles than the first. The specification lets a tile whose groups all drop end before its
+lower passes are complete, so the test asks for no figure beyond these. The cycle checks are skipped
+without speculation built.
+
+We ran the five tests with and without speculation built (``make test T="top_spec_review
+top_spec_bias_wrap top_spec_pool_tie top_spec_cycles top_spec_errors"``, and once more with
+``SIM_OPTS=-GSPEC_BUILT=0``), and all five pass both ways. With speculation built the first layer of
+``top_spec_cycles`` takes 17,736 cycles with SPEC_EN 1 against 20,183 (12.1% fewer), and the second 16,512
+against 20,179 (18.2% fewer). A 16x16x32 layer of the same kind, whose passes hold two blocks, saved no
+cycles (10,425 against 10,427 with 10 of its 16 tiles dropped whole), because every decision came after
+the sequencer had left the tile.
 
 Simulators and coverage
 -----------------------
@@ -301,12 +375,6 @@ Test plan for parts not built
 These cases wait for the features they test. Each becomes a top-level test, checked bit for bit against the
 reference model, when its feature lands.
 
-- Speculation with ReLU where a positive bias flips the decision: top-pass partial -4000, remaining bound
-  3000, bias +2000. The group must not be dropped.
-- Speculation whose bias wraps: INT8 1x1 layer, one input channel, activation 5, weight -20, multiplier 1,
-  shift 0, bias -2,147,483,600, ReLU. The full sum plus bias wraps to a large positive value, so the low
-  slice must not be dropped and the output is 127.
-- Max pooling where the speculation bound of two outputs of one window ties.
 - Cycle counts of a 1x1 conv with K = 64 at INT8 and of depthwise 3x3 against the budgets.
 - Mode W, high-first order and the monitor's choice are covered by the ``top_modes_*`` tests. The outputs
   already match, and the tests that check the tile counters, SKIP_WGT or the cycle counts of these modes are

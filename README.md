@@ -33,6 +33,8 @@ one 400 MHz clock in ASAP7. An SoC can place several instances, which differ onl
 - INT4, INT8 and INT16 activations and weights in any pairing, recoded into signed radix-16 slices. Zero
   slices of either operand are skipped (mode A skips activation slices, mode W weight slices), and a
   sparsity monitor picks the mode and the slice order (merged or high-first) for every super-tile.
+- High-slice-first output speculation: after the top slice pass, output groups that ReLU or max pooling
+  provably makes irrelevant skip their lower passes, with bit-exact results.
 - Per-channel requantization (32-bit multiplier, right shift, rounding to nearest with ties away from zero,
   saturation), bias, ReLU, a piecewise-linear activation table, and 2x2 or 3x3 max and average pooling
   with stride 1 or 2 on the output.
@@ -69,12 +71,14 @@ Each figure is printed by the make target named beside it. The targets are the s
 | MAC utilization, dense INT8 3x3 conv 56x56x64 to 64, stride 1, padding 1, data in the scratchpad, SKIP_MODE and SLICE_ORDER auto | at least 85% of 512 a cycle | 99.9% (226,084 cycles) | `make test T=top_perf_conv` |
 | Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 55.6% (125,503 cycles) of the MAC-bound minimum (225,792 cycles), which is stricter | `make test T=top_perf_conv_half_zero` |
 | Same layer, forced mode W | reported only | 48.4% | `make test T=top_perf_conv_mode_w` |
-| 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 92.1% | `make test T=top_perf_feed` |
-| Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 92.9% | `make test T=top_perf_feed` |
-| Depthwise 3x3 56x56x64, INT8 | at least 25% (architecture budget) | 16.2% | `make test T=top_perf_feed` |
+| 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 91.8% | `make test T=top_perf_feed` |
+| Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 92.2% | `make test T=top_perf_feed` |
+| Depthwise 3x3 56x56x64, INT8 | at least 25% (architecture budget) | 16.1% | `make test T=top_perf_feed` |
 | Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 7,422 against 4,901 dense cycles | `make test T=top_modes_wgt_sparse` |
 | Mode W with the weight buffer (`HOLD_WEIGHTS`, off in `jnp_top`), feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles | `make test T=feed_hold_mode_w_perf` |
 | High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.23 times | `make test T=top_modes_high_first` |
+| Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole | fewer cycles than without | 17,736 against 20,183 cycles (12.1% fewer) | `make test T=top_spec_cycles` |
+| Same layer, 6 of 8 tiles dropped whole | fewer cycles than without | 16,512 against 20,179 cycles (18.2% fewer) | `make test T=top_spec_cycles` |
 | DMA read, contiguous, 300-cycle memory | at least 10 GB/s | 12.5 GB/s | `make test T=top_perf_dma_read` |
 | DMA store, contiguous, 300-cycle memory | reported only | 10.2 GB/s | `make test T=top_perf_dma_store` |
 | DMA read, 256-byte rows at a 1 KiB pitch | reported only | 7.56 GB/s | `make test T=dma_bandwidth` |
@@ -83,36 +87,46 @@ Each figure is printed by the make target named beside it. The targets are the s
 | Same add with INT16 outputs | one beat a cycle | 0.928 beats a cycle | `make test T=top_perf_vpu_int16` |
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Error detection to ready | at most 2,000 cycles | 459 cycles at most | `make test T=top_err_abort` |
-| Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | worst slack -642 ps (unbuffered), -338 ps with the layout estimate; 2,762,253 cells, 712,816 um2, 72 fakeram7_2048x39, 646 fakeregfile_32x46, 77 fakeregfile_128x64 | `make synth` |
+| Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | worst slack -120 ps (unbuffered), -147 ps with the layout estimate; 2,985,642 cells, 740,741 um2, 72 fakeram7_2048x39, 646 fakeregfile_32x46, 77 fakeregfile_128x64, 8 fakeregfile_64x64 | `make synth` |
 | Line and branch coverage, 10 top-level tests under Verilator | reported only | 85.2% of lines, 83.7% of branches | `make coverage` (command in `doc/verification.rst`) |
-| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 49 rows: 46 killed, 3 proved equivalent, none waived | `make mutants` |
+| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 59 rows: 56 killed, 3 proved equivalent, none waived | `make mutants` |
 
-`make test` ran 142 simulation tests (139 passed, 3 known failures) and the model cross-check (432 cases)
-in 924 s on 8 cores, above the ten minutes the flow aims at, and the whole of `.ci/run` on a clean clone
-took about 22 minutes. Tests that use one instance of `jnp_top` are built with one (`+one_instance`), and
-the longest tests start first. The forced mode W run of the 3x3 layer (`top_perf_conv_mode_w`, 759 s)
-and the random ring tests (up to 645 s) set the tail.
+`make test` ran 165 simulation tests (162 passed, 3 known failures) and the model cross-check (721 cases)
+in 922 s on 8 cores, with 5,324 s of simulator CPU, while a synthesis run and two mutant runs shared the
+machine. That is above the ten minutes the flow aims at. Every simulation runs on one simulator thread,
+tests that use one instance of `jnp_top` are built with one (`+one_instance`), and the longest tests start
+first. The forced mode W run of the 3x3 layer (`top_perf_conv_mode_w`, 311 s of CPU) and the random ring
+tests (up to 297 s) set the tail.
 
-The synthesis figures are for the design as it stands. The run before the last timing fixes of the PE,
-the monitor, the post-processor and the accumulator unit gave -1,388 ps unbuffered and -169 ps with the
-layout estimate; the fixes closed those paths, and the held patch, the broadcast buffer and the
-speculation hooks added the new worst paths listed below. Place and route, hold timing and the fast
-corner have not been run.
+The synthesis figures are for the design with speculation built, taken before the last change of the
+accumulator unit's sum hold (a few gates of control). The run before this round's timing fixes gave
+-642 ps unbuffered and -338 ps with the layout estimate. Place and route, hold timing and the fast corner
+have not been run.
 
 ## Known issues
 
-- Speculation is not enabled. The accumulator unit decides the ReLU rule and counts drops (`acc_spec_*`),
-  and the PE array stops the lower passes of dropped groups (`pe_spec_*`), both behind `SPEC_BUILT`, which
-  is 0 in `jnp_top`. The post-processor still forwards bias and multiplier sign only when it loads a
-  parameter window, the distribution network does not hold its magnitude sums while the accumulator unit
-  is not ready (with both units built, `top_random_ring_s1` hangs after the checker reports a changed
-  sum), and the sums wrap instead of saturating. The max-pooling rule and the early end of a tile whose
-  groups all drop are not built, and the forwarded multiplier carries only its sign, so a multiplier of 0
-  would qualify. GROUPS_DROPPED stays 0.
+- Max pooling drops an output only when every window that holds it lies inside its own PE group, as the
+  specification states. A mode A group is one pixel, so mode A tiles drop only outputs that lie in no
+  window. Judging a window across groups would need the top-pass partials of the whole tile at once.
+- Speculation saves cycles only in layers whose passes hold several input-channel blocks. The sequencer
+  runs far ahead of the PEs, so a decision usually arrives after the tile's lower passes have been
+  fetched, and a tile can be cut only while both walkers are still on it. A 16x16x32 to 64 3x3 ReLU layer
+  with 10 of its 16 tiles dropped whole took 10,425 cycles against 10,427 without speculation. The
+  sequencer can hold a tile predicted to drop at the end of its top pass until its decision (`SPEC_WAIT`
+  of `jnp_seq`, checked by `feed_drop_wait` and `feed_hold_drop_wait`), which took `top_spec_cycles` from
+  18.2% to 22.3% fewer cycles, but it is 0 in `jnp_top`: with it set, a 1x1 INT16 x INT16 mode A layer of
+  `top_spec_relu_a` hangs with some PEs short of the top pass of one tile, and on a layer of two blocks a
+  pass it made the layer 8 to 18% slower.
+- A high-first tile of a layer that allows speculation waits for the bias entries of its 64-channel window
+  unless a table bank of the accumulator unit holds them, and bias reads go ahead of the post-processor's
+  parameter fetches on its read port 0. Neither cost has been measured at the top level.
 - With speculation built, the PE array holds the lower drain round of every high-first tile until the
   decision, which costs a drain-bound layer the decision latency once a tile (`pe_high_first_stall`: 18,855
   against 19,622 cycles). A PE that has finished a dropped group before the decision has done its full
-  work. `SPEC_BUILT` of the PE array and of the accumulator unit must be set together.
+  work. `SPEC_BUILT` of the PE array and of the accumulator unit must be set together, and `jnp_top` sets
+  both from its own parameter, which is 1.
+- The accumulator unit's decision assumes a mode A tile starts at a multiple of 8 channels, which the
+  sequencer gives and an assertion checks.
 - Mode W is bound by the fetch ports in `jnp_top`, because every weight word is fetched once per array tile.
   A dense INT8 3x3 layer runs at 48.4% of the MAC rate in forced mode W, and a layer with half its weight
   slices zero takes 7,422 cycles in auto mode against 4,901 dense (`top_modes_wgt_sparse`, a known failure;
@@ -123,7 +137,7 @@ corner have not been run.
 - The specification leaves the tile shape of a layer and the issue order of super-tiles to the design. The
   testbench therefore accepts mode counters that the reference model reproduces for some tile shape of each
   layer, one of four issue orders and either held-patch setting of each job.
-- Depthwise 3x3 reaches 16.2% against its 25% budget, because every 16-channel tile fetches its input patch
+- Depthwise 3x3 reaches 16.1% against its 25% budget, because every 16-channel tile fetches its input patch
   through one port. Splitting the fetch across both ports needs the monitor to count each operand on each
   port.
 - INT4 x INT4 layers gain almost nothing from zero activation slices (2,695 against 2,699 dense cycles,
@@ -138,17 +152,22 @@ corner have not been run.
 - A job whose LAST layer has finished still waits for descriptor fetches past its LAST entry, so a memory
   that never answers one ends the job with WATCHDOG, or never ends it with the watchdog off.
 - The scratchpad client wait bound of 32 cycles is measured (29 cycles at most), not proven.
-- `make synth` misses 400 MHz (table above). The worst paths, with their unbuffered slack, are the held
-  patch's read pipeline valid through the distribution network's ready into the sequencer's word fetch
-  register (-642 ps) and into the patch queue words (-377 ps), the monitor's dense estimate (-417 ps,
-  although the monitor alone meets timing by 63 ps), the PE's remaining-work counter of the speculation
-  hooks (-393 ps), and rst_n, which arrives at 40% of the cycle, into the post-processor's operand queue
-  count (-308 ps), the scratchpad bank operands (-90 ps) and the DMA read port head (-85 ps). The PE and
-  monitor fixes were checked by unit synthesis before the whole run. The reset term stays in the ready of
-  `jnp_fifo` and `jnp_skid`, because the checkers require every ready low in the first cycle that rst_n is
-  low, which a registered ready cannot give. The design is about ten times the planned size, mostly PE
-  pipeline and accumulator flops (the PE head register and decoded slice maps add about 1,130 flops a PE),
-  and synthesis needs up to 7.5 GB.
+- `make synth` misses 400 MHz (table above). Only two groups of paths fail: the post-processor's lane
+  multipliers and activation-table slope products (171 endpoints, -120 ps unbuffered; the post-processor
+  alone gives -87 ps, `make synth TOP=jnp_vpu`) and the accumulator unit's speculation bound
+  `R = 2048 S + 128 S + 8 S` (77 endpoints, -87 ps, although `make synth TOP=jnp_acc_spec` alone meets
+  timing by 77 ps). The held patch, the word fetch, the monitor, the PE's occupancy flags and the
+  post-processor's reset path, which failed in the previous run, now meet timing. `make synth
+  TOP=jnp_monitor` builds the monitor with `MODE_W_BUILT` and `HIGH_FIRST_BUILT` at 0, so it does not time
+  the choice datapath that `jnp_top` builds. The reset term stays in the ready of `jnp_fifo` and
+  `jnp_skid`, because the checkers require every ready low in the first cycle that rst_n is low, which a
+  registered ready cannot give. The design is about ten times the planned size, mostly PE pipeline and
+  accumulator flops, and synthesis needs up to 7.5 GB.
+- No test is known to reach the case where a high-first tile meets magnitude sum sets still owed to
+  tiles that have ended, where it must wait. On an earlier form of that hold, which read past the owed
+  sets, a mutant that ignored the owed count survived `acc_spec_*`, `top_spec_relu_auto`,
+  `top_spec_pool_auto` and `top_random_ring_s1`.
+- The bound checkers take about a quarter of the simulator's CPU time (measured on `top_layer_precision`).
 - The specification has no idle flag per unit, so after every failed job the top-level tests read the idle
   outputs of the top's internal interfaces. It does not say whether elementwise add layers count in the
   TILES registers.
@@ -156,8 +175,9 @@ corner have not been run.
   to build at `-O0` and runs about 85 cycles a second; 14 top-level tests pass there and the others have
   not been run. The accumulator backdoor is now kept in Verilator
   builds and translates there, but the tests that use it (the `acc_*` unit tests and four top-level tests)
-  have not run under Verilator yet and stay listed. The new benches of this release (`acc_spec_*`,
-  `pe_spec_*`, `feed_hold_mode_w_perf`) have not been run under Verilator either.
+  have not run under Verilator yet and stay listed. The speculation benches and tests (`acc_spec_*`,
+  `pe_spec_*`, `feed_drop*`, `top_spec_*`), `monitor_long` and `feed_hold_mode_w_perf` have not been run under
+  Verilator, and neither have the unit benches changed since the last Verilator run.
 - `make test` takes about 15 minutes on 8 cores, above the ten minutes the flow aims at. The longest tests
   (`top_perf_conv_mode_w`, about 467,000 cycles, the random ring tests and `top_pool_types`) set the tail
   and exceed the 900 s `TEST_TIMEOUT` on a heavily loaded machine.
