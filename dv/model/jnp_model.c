@@ -559,7 +559,8 @@ int jnp_layer_compute(const jnp_desc_t *d, uint8_t *spad, int32_t *acc)
 }
 
 /* SKIPPED ACTIVATION SLICES */
-static unsigned zero_slices(const uint8_t *word, unsigned bits)
+/* Zero digits among the lowest `digits` digits of every element of a word. */
+static unsigned zero_digits(const uint8_t *word, unsigned bits, unsigned digits)
 {
     unsigned count = 0;
     unsigned element;
@@ -568,7 +569,7 @@ static unsigned zero_slices(const uint8_t *word, unsigned bits)
         unsigned carry = 0;
         unsigned digit;
 
-        for (digit = 0; digit < bits / 4u; digit++) {
+        for (digit = 0; digit < digits; digit++) {
             unsigned position = element * (bits / 4u) + digit;
             unsigned nibble = (word[position / 2u] >> ((position & 1u) * 4u)) & 15u;
             int value = (nibble & 8u) ? (int)nibble - 16 : (int)nibble;
@@ -579,6 +580,11 @@ static unsigned zero_slices(const uint8_t *word, unsigned bits)
         }
     }
     return count;
+}
+
+static unsigned zero_slices(const uint8_t *word, unsigned bits)
+{
+    return zero_digits(word, bits, bits / 4u);
 }
 
 uint64_t jnp_skip_act(const jnp_desc_t *d, const uint8_t *spad)
@@ -920,24 +926,7 @@ static int spec_layer_applies(const jnp_desc_t *d, unsigned streamed_bits)
 /* Zero digits below the top digit of every element of a word. */
 static unsigned lower_zero_slices(const uint8_t *word, unsigned bits)
 {
-    unsigned count = 0;
-    unsigned element_index;
-
-    for (element_index = 0; element_index < 128u / bits; element_index++) {
-        unsigned carry = 0;
-        unsigned digit;
-
-        for (digit = 0; digit + 1u < bits / 4u; digit++) {
-            unsigned position = element_index * (bits / 4u) + digit;
-            unsigned nibble = (word[position / 2u] >> ((position & 1u) * 4u)) & 15u;
-            int value = (nibble & 8u) ? (int)nibble - 16 : (int)nibble;
-
-            if (value + (int)carry == 0)
-                count++;
-            carry = nibble >> 3;
-        }
-    }
-    return count;
+    return zero_digits(word, bits, bits / 4u - 1u);
 }
 
 /* Top-pass partial P, lower-pass bound R, qualification and the ReLU rule of every output in one mode,
