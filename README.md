@@ -91,9 +91,10 @@ Each figure is printed by the make target named beside it. The targets are the s
 | Line and branch coverage, 10 top-level tests under Verilator | reported only | 85.2% of lines, 83.7% of branches | `make coverage` (command in `doc/verification.rst`) |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 59 rows: 56 killed, 3 proved equivalent, none waived | `make mutants` |
 
-In the last run of `.ci/run` on a clean clone, `make test` ran 165 simulation tests (162 passed, 3 known
-failures) and the model cross-check (721 cases) in 769 s on 8 cores, with 5,721 s of simulator CPU, and
-the whole script took about 22 minutes. That is above the ten minutes the flow aims at. Every simulation runs on one simulator thread,
+In the last two runs of `.ci/run` on a clean clone, `make test` ran 165 simulation tests (162 passed, 3
+known failures) and the model cross-check (721 cases) in 769 s and 1,017 s on 8 cores, with 5,721 s and
+6,484 s of simulator CPU, and the whole script took 22 and 24 minutes. That is above the ten minutes the
+flow aims at. Every simulation runs on one simulator thread,
 tests that use one instance of `jnp_top` are built with one (`+one_instance`), and the longest tests start
 first. The forced mode W run of the 3x3 layer (`top_perf_conv_mode_w`, 311 s of CPU) and the random ring
 tests (up to 297 s) set the tail.
