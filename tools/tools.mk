@@ -18,6 +18,8 @@ LINT       := verilator
 LINT_OPTS  := --lint-only -Wall --quiet-stats $(VERILATOR_INCLUDES)
 SLANG      := slang
 SLANG_OPTS := -q -Werror
+FORMAT     := verible-verilog-format
+FORMAT_OPTS := --flagfile=rtl/lint/verible.flags
 
 # SYNTHESIS ELABORATION
 ELAB       := gatesyn
@@ -49,4 +51,4 @@ VERILATOR_COVERAGE := verilator_coverage
 EQY        := eqy
 
 # Every tool the flow calls, checked before a run
-TOOLS      := $(SIM) $(LINT) $(SLANG) $(ELAB) python3 timeout nproc awk
+TOOLS      := $(SIM) $(LINT) $(SLANG) $(FORMAT) $(ELAB) python3 timeout nproc awk
