@@ -32,7 +32,7 @@ OTHER_TESTS  := $(filter-out $(FIRST_TESTS),$(ALL_TESTS))
 SELECTED     := $(if $(T),$(T),$(foreach name,$(FIRST_TESTS),$(filter $(name),$(ALL_TESTS))) \
                   $(filter top_%,$(OTHER_TESTS)) $(filter-out top_%,$(OTHER_TESTS)))
 
-.PHONY: all lint lint-verilator lint-slang lint-tables test test-run model-check elab synth tools clean FORCE
+.PHONY: all lint lint-verilator lint-slang lint-tables lint-format test test-run model-check elab synth tools clean FORCE
 
 all: lint test elab
 
@@ -43,7 +43,7 @@ tools:
 	done
 
 # LINT
-lint: lint-verilator lint-slang lint-tables
+lint: lint-verilator lint-slang lint-tables lint-format
 
 lint-verilator: tools
 	@mkdir -p build/lint
@@ -54,6 +54,17 @@ lint-slang: tools
 	@mkdir -p build/lint
 	$(SLANG) $(SLANG_OPTS) -f rtl/lint/slang.f $(addprefix -f ,$(LINT_FILES)) --top $(LINT_TOP) \
 	  2>&1 | tee build/lint/slang.log
+
+# Every RTL and testbench file must be as the formatter writes it with the committed flags. The SECDED
+# package is left as its generator writes it, which lint-tables checks.
+FORMAT_FILES := $(filter-out rtl/common/jnp_secded_pkg.sv,$(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh')))
+
+lint-format: tools
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  $(FORMAT) $(FORMAT_OPTS) --verify $$file > /dev/null 2>&1 || { echo "error: $$file is not formatted"; status=1; }; \
+	done; \
+	exit $$status
 
 # The generated SECDED tables must match their generator.
 lint-tables:

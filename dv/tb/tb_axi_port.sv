@@ -3,40 +3,40 @@
 module tb_axi_port #(
     parameter int PORT = 0
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  longint       cycle,
+    input logic   clk,
+    input logic   rst_n,
+    input longint cycle,
 
-    input  logic [5:0]   awid,
-    input  logic [39:0]  awaddr,
-    input  logic [7:0]   awlen,
-    input  logic [2:0]   awsize,
-    input  logic [1:0]   awburst,
-    input  logic [3:0]   awcache,
-    input  logic [2:0]   awprot,
+    input  logic [  5:0] awid,
+    input  logic [ 39:0] awaddr,
+    input  logic [  7:0] awlen,
+    input  logic [  2:0] awsize,
+    input  logic [  1:0] awburst,
+    input  logic [  3:0] awcache,
+    input  logic [  2:0] awprot,
     input  logic         awvalid,
     output logic         awready,
     input  logic [255:0] wdata,
-    input  logic [31:0]  wstrb,
+    input  logic [ 31:0] wstrb,
     input  logic         wlast,
     input  logic         wvalid,
     output logic         wready,
-    output logic [5:0]   bid,
-    output logic [1:0]   bresp,
+    output logic [  5:0] bid,
+    output logic [  1:0] bresp,
     output logic         bvalid,
     input  logic         bready,
-    input  logic [5:0]   arid,
-    input  logic [39:0]  araddr,
-    input  logic [7:0]   arlen,
-    input  logic [2:0]   arsize,
-    input  logic [1:0]   arburst,
-    input  logic [3:0]   arcache,
-    input  logic [2:0]   arprot,
+    input  logic [  5:0] arid,
+    input  logic [ 39:0] araddr,
+    input  logic [  7:0] arlen,
+    input  logic [  2:0] arsize,
+    input  logic [  1:0] arburst,
+    input  logic [  3:0] arcache,
+    input  logic [  2:0] arprot,
     input  logic         arvalid,
     output logic         arready,
-    output logic [5:0]   rid,
+    output logic [  5:0] rid,
     output logic [255:0] rdata,
-    output logic [1:0]   rresp,
+    output logic [  1:0] rresp,
     output logic         rlast,
     output logic         rvalid,
     input  logic         rready
@@ -75,7 +75,8 @@ module tb_axi_port #(
   function automatic void error(string message);
     st.protocol_errors++;
     $error("[axi port %0d] cycle %0d: %s", PORT, cycle, message);
-    if (st.protocol_errors >= 200) $fatal(1, "axi port %0d stopped after %0d protocol errors", PORT, st.protocol_errors);
+    if (st.protocol_errors >= 200)
+      $fatal(1, "axi port %0d stopped after %0d protocol errors", PORT, st.protocol_errors);
   endfunction
 
   function automatic int outstanding();
@@ -95,9 +96,9 @@ module tb_axi_port #(
     return (longint'(burst.addr) & ~longint'(31)) + 32 * beat;
   endfunction
 
-  function automatic void check_address(string channel, logic [5:0] id, logic [39:0] addr, logic [7:0] len,
-                                        logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
-                                        logic [2:0] prot, int ids);
+  function automatic void check_address(string channel, logic [5:0] id, logic [39:0] addr,
+                                        logic [7:0] len, logic [2:0] size, logic [1:0] burst,
+                                        logic [3:0] cache, logic [2:0] prot, int ids);
     longint unsigned first = longint'(addr) & ~longint'(31);
     longint unsigned last = first + 32 * (longint'(len) + 1) - 1;
 
@@ -107,8 +108,8 @@ module tb_axi_port #(
     if (burst != 2'b01) error($sformatf("%s burst type %0d", channel, burst));
     if (cache != 4'b0010) error($sformatf("%s cache %b", channel, cache));
     if (prot != 3'd0) error($sformatf("%s prot %0d", channel, prot));
-    if ((first >> 12) != (last >> 12)) error($sformatf("%s burst at 0x%0h, %0d beats, crosses 4 KiB", channel, addr,
-                                                       len + 1));
+    if ((first >> 12) != (last >> 12))
+      error($sformatf("%s burst at 0x%0h, %0d beats, crosses 4 KiB", channel, addr, len + 1));
   endfunction
 
   function automatic int find_read(logic [5:0] id);
@@ -125,18 +126,34 @@ module tb_axi_port #(
   function automatic void note_error(logic [1:0] resp, logic [39:0] addr, bit write);
     if (resp == 2'b00 || st.first_error_cycle >= 0) return;
     st.first_error_cycle = cycle;
-    st.first_error_addr = addr;
+    st.first_error_addr  = addr;
     st.first_error_write = write;
   endfunction
 
   // HANDSHAKE CHECKS
   function automatic void check_stable();
     if (prev_arvalid && !prev_arready && (!arvalid || prev_ar != {arid, araddr, arlen, arsize, arburst, arcache, arprot}))
-      error($sformatf("AR changed or dropped before its handshake: id %0d addr 0x%0h len %0d became valid %0d id %0d addr 0x%0h len %0d",
-                      prev_ar[65:60], prev_ar[59:20], prev_ar[19:12], arvalid, arid, araddr, arlen));
+      error($sformatf(
+            "AR changed or dropped before its handshake: id %0d addr 0x%0h len %0d became valid %0d id %0d addr 0x%0h len %0d",
+            prev_ar[65:60],
+            prev_ar[59:20],
+            prev_ar[19:12],
+            arvalid,
+            arid,
+            araddr,
+            arlen
+            ));
     if (prev_awvalid && !prev_awready && (!awvalid || prev_aw != {awid, awaddr, awlen, awsize, awburst, awcache, awprot}))
-      error($sformatf("AW changed or dropped before its handshake: id %0d addr 0x%0h len %0d became valid %0d id %0d addr 0x%0h len %0d",
-                      prev_aw[65:60], prev_aw[59:20], prev_aw[19:12], awvalid, awid, awaddr, awlen));
+      error($sformatf(
+            "AW changed or dropped before its handshake: id %0d addr 0x%0h len %0d became valid %0d id %0d addr 0x%0h len %0d",
+            prev_aw[65:60],
+            prev_aw[59:20],
+            prev_aw[19:12],
+            awvalid,
+            awid,
+            awaddr,
+            awlen
+            ));
     if (prev_wvalid && !prev_wready && (!wvalid || prev_w != {wdata, wstrb, wlast}))
       error("W changed or dropped before its handshake");
   endfunction
@@ -147,7 +164,14 @@ module tb_axi_port #(
 
     check_address("AR", arid, araddr, arlen, arsize, arburst, arcache, arprot, READ_IDS);
     if (find_read(arid) >= 0) error($sformatf("AR id %0d reused while outstanding", arid));
-    burst = '{id: arid, addr: araddr, len: arlen, beat: 0, ready: cycle + latency(), resp: 2'b00};
+    burst = '{
+        id: arid,
+        addr: araddr,
+        len: arlen,
+        beat: 0,
+        ready: cycle + latency(),
+        resp: 2'b00
+    };
     reads.push_back(burst);
     st.ar_log.push_back(araddr);
     st.last_ar_cycle = cycle;
@@ -166,7 +190,7 @@ module tb_axi_port #(
       return;
     end
     burst = reads[index];
-    resp = memory::window_resp(beat_addr(burst, burst.beat));
+    resp  = memory::window_resp(beat_addr(burst, burst.beat));
     note_error(resp, burst.addr, 1'b0);
     if (longint'(burst.addr) >= st.measure_low && longint'(burst.addr) < st.measure_high) begin
       st.measure_beats++;
@@ -196,12 +220,12 @@ module tb_axi_port #(
       return;
     end
     if (st.interleave && st.fixed_latency == 0) begin
-      pick = choices[$urandom_range(choices.size() - 1)];
+      pick = choices[$urandom_range(choices.size()-1)];
     end else begin
       foreach (choices[i]) if (reads[choices[i]].beat != 0) pick = choices[i];
       if (pick < 0) pick = choices[0];
     end
-    r_id = reads[pick].id;
+    r_id   = reads[pick].id;
     r_busy = 1'b1;
     rvalid <= 1'b1;
     rid <= reads[pick].id;
@@ -232,7 +256,8 @@ module tb_axi_port #(
     longint unsigned addr = beat_addr(burst, burst.beat);
 
     if (wlast != (burst.beat == burst.len))
-      error($sformatf("WLAST %0d on beat %0d of a %0d-beat burst", wlast, burst.beat, burst.len + 1));
+      error($sformatf("WLAST %0d on beat %0d of a %0d-beat burst", wlast, burst.beat, burst.len + 1
+            ));
     if (burst.beat == 0 && (wstrb & ((32'd1 << burst.addr[4:0]) - 1)) != 0)
       error($sformatf("WSTRB 0x%08h below the start address 0x%0h", wstrb, burst.addr));
     if (st.failed && wstrb != 0) error("W beat with a nonzero WSTRB after the job failed");
@@ -240,7 +265,7 @@ module tb_axi_port #(
       st.last_data_cycle = cycle;
       if (memory::window_resp(addr) == 2'b00) begin
         memory::write_beat(addr, wdata, wstrb);
-        st.written[addr >> 5] = 1'b1;
+        st.written[addr>>5] = 1'b1;
       end
     end
     burst.beat++;
@@ -274,12 +299,14 @@ module tb_axi_port #(
       bvalid <= 1'b0;
       return;
     end
-    foreach (responses[i]) if (responses[i].ready <= cycle && !st.held(responses[i].addr)) choices.push_back(i);
+    foreach (responses[i])
+    if (responses[i].ready <= cycle && !st.held(responses[i].addr)) choices.push_back(i);
     if (choices.size() == 0) begin
       bvalid <= 1'b0;
       return;
     end
-    pick = st.interleave && st.fixed_latency == 0 ? choices[$urandom_range(choices.size() - 1)] : choices[0];
+    pick = st.interleave && st.fixed_latency == 0 ? choices[$urandom_range(choices.size()-1)] :
+        choices[0];
     b_id = responses[pick].id;
     b_busy = 1'b1;
     bvalid <= 1'b1;

@@ -3,67 +3,68 @@
 module tb_axil_host #(
     parameter int HOST = 0
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  longint      cycle,
+    input logic   clk,
+    input logic   rst_n,
+    input longint cycle,
 
     output logic [11:0] awaddr,
-    output logic [2:0]  awprot,
+    output logic [ 2:0] awprot,
     output logic        awvalid,
     input  logic        awready,
     output logic [31:0] wdata,
-    output logic [3:0]  wstrb,
+    output logic [ 3:0] wstrb,
     output logic        wvalid,
     input  logic        wready,
-    input  logic [1:0]  bresp,
+    input  logic [ 1:0] bresp,
     input  logic        bvalid,
     output logic        bready,
     output logic [11:0] araddr,
-    output logic [2:0]  arprot,
+    output logic [ 2:0] arprot,
     output logic        arvalid,
     input  logic        arready,
     input  logic [31:0] rdata,
-    input  logic [1:0]  rresp,
+    input  logic [ 1:0] rresp,
     input  logic        rvalid,
     output logic        rready
 );
 
   // CONFIGURATION
-  int max_delay = 3;
-  int ready_percent = 60;
+  int            max_delay = 3;
+  int            ready_percent = 60;
 
   // STATE
-  int     protocol_errors = 0;
-  bit     write_busy = 1'b0;
-  bit     read_busy = 1'b0;
-  longint last_write_cycle = -1;   // edge at which the last write had both AW and W accepted
-  longint last_read_cycle = -1;    // edge at which the last read address was accepted
-  bit     was_in_reset = 1'b0;
-  logic   prev_bvalid = 1'b0;
-  logic   prev_bready = 1'b0;
-  logic   prev_rvalid = 1'b0;
-  logic   prev_rready = 1'b0;
-  logic [1:0]  prev_bresp;
-  logic [33:0] prev_r;
+  int            protocol_errors = 0;
+  bit            write_busy = 1'b0;
+  bit            read_busy = 1'b0;
+  longint        last_write_cycle = -1;  // edge at which the last write had both AW and W accepted
+  longint        last_read_cycle = -1;  // edge at which the last read address was accepted
+  bit            was_in_reset = 1'b0;
+  logic          prev_bvalid = 1'b0;
+  logic          prev_bready = 1'b0;
+  logic          prev_rvalid = 1'b0;
+  logic          prev_rready = 1'b0;
+  logic   [ 1:0] prev_bresp;
+  logic   [33:0] prev_r;
 
   initial begin
     awvalid = 1'b0;
-    wvalid = 1'b0;
-    bready = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b0;
     arvalid = 1'b0;
-    rready = 1'b0;
-    awaddr = '0;
-    awprot = '0;
-    wdata = '0;
-    wstrb = '0;
-    araddr = '0;
-    arprot = '0;
+    rready  = 1'b0;
+    awaddr  = '0;
+    awprot  = '0;
+    wdata   = '0;
+    wstrb   = '0;
+    araddr  = '0;
+    arprot  = '0;
   end
 
   function automatic void error(string message);
     protocol_errors++;
     $error("[axil host %0d] cycle %0d: %s", HOST, cycle, message);
-    if (protocol_errors >= 200) $fatal(1, "axil host %0d stopped after %0d protocol errors", HOST, protocol_errors);
+    if (protocol_errors >= 200)
+      $fatal(1, "axil host %0d stopped after %0d protocol errors", HOST, protocol_errors);
   endfunction
 
   function automatic int delay();
@@ -83,8 +84,8 @@ module tb_axil_host #(
     fork
       begin
         repeat (aw_wait) @(posedge clk);
-        awaddr <= addr;
-        awprot <= 3'($urandom);
+        awaddr  <= addr;
+        awprot  <= 3'($urandom);
         awvalid <= 1'b1;
         do @(posedge clk); while (!awready);
         aw_cycle = cycle;
@@ -92,8 +93,8 @@ module tb_axil_host #(
       end
       begin
         repeat (w_wait) @(posedge clk);
-        wdata <= data;
-        wstrb <= strb;
+        wdata  <= data;
+        wstrb  <= strb;
         wvalid <= 1'b1;
         do @(posedge clk); while (!wready);
         w_cycle = cycle;
@@ -115,12 +116,13 @@ module tb_axil_host #(
     bready <= 1'b0;
   endtask
 
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
     wait (!read_busy);
     read_busy = 1'b1;
     repeat (delay()) @(posedge clk);
-    araddr <= addr;
-    arprot <= 3'($urandom);
+    araddr  <= addr;
+    arprot  <= 3'($urandom);
     arvalid <= 1'b1;
     do @(posedge clk); while (!arready);
     last_read_cycle = cycle;
@@ -146,14 +148,14 @@ module tb_axil_host #(
                                       output logic [1:0] write_resp, output logic [31:0] read_data,
                                       output logic [1:0] read_resp);
     write_busy = 1'b1;
-    read_busy = 1'b1;
+    read_busy  = 1'b1;
     do @(posedge clk); while (!rst_n);
-    awaddr <= write_addr;
+    awaddr  <= write_addr;
     awvalid <= 1'b1;
-    wdata <= data;
-    wstrb <= 4'hF;
-    wvalid <= 1'b1;
-    araddr <= read_addr;
+    wdata   <= data;
+    wstrb   <= 4'hF;
+    wvalid  <= 1'b1;
+    araddr  <= read_addr;
     arvalid <= 1'b1;
     @(posedge clk);
     accepted = awready && wready && arready;
@@ -178,7 +180,7 @@ module tb_axil_host #(
       wait_r(read_data, read_resp);
     join
     write_busy = 1'b0;
-    read_busy = 1'b0;
+    read_busy  = 1'b0;
   endtask
 
   // RESPONSE CHECKS

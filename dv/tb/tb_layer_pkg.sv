@@ -21,7 +21,7 @@ package tb_layer_pkg;
     style_e act_style;
     style_e wgt_style;
     int     quant_mode;
-    bit     auto_spad;    // place the regions in the scratchpad one after the other
+    bit     auto_spad;   // place the regions in the scratchpad one after the other
     bit     load_act;
     bit     load_wgt;
     bit     load_quant;
@@ -38,7 +38,8 @@ package tb_layer_pkg;
     endfunction
 
     // Returns a fresh address with a random offset within its 4 KiB page so that rows cross page and beat edges.
-    static function longint unsigned ext_alloc(int inst, longint unsigned bytes, bit misalign = 1'b1);
+    static function longint unsigned ext_alloc(int inst, longint unsigned bytes,
+                                               bit misalign = 1'b1);
       longint unsigned addr;
 
       if (next_ext[inst] == 0) next_ext[inst] = region_base(inst) + 40'h10_0000;
@@ -47,8 +48,8 @@ package tb_layer_pkg;
       return addr;
     endfunction
 
-    static function void put_tensor(longint unsigned addr, int vectors, int channels, int prec, style_e style,
-                                    bit random_padding);
+    static function void put_tensor(longint unsigned addr, int vectors, int channels, int prec,
+                                    style_e style, bit random_padding);
       byte unsigned data[$];
 
       stimulus::pack_tensor(data, vectors, channels, prec, style, random_padding);
@@ -65,15 +66,15 @@ package tb_layer_pkg;
     static function place_t defaults();
       place_t place;
 
-      place.act_style = STYLE_RANDOM;
-      place.wgt_style = STYLE_RANDOM;
+      place.act_style  = STYLE_RANDOM;
+      place.wgt_style  = STYLE_RANDOM;
       place.quant_mode = QUANT_SCALED;
-      place.auto_spad = 1'b1;
-      place.load_act = 1'b1;
-      place.load_wgt = 1'b1;
+      place.auto_spad  = 1'b1;
+      place.load_act   = 1'b1;
+      place.load_wgt   = 1'b1;
       place.load_quant = 1'b1;
-      place.store_out = 1'b1;
-      place.misalign = 1'b1;
+      place.store_out  = 1'b1;
+      place.misalign   = 1'b1;
       return place;
     endfunction
 
@@ -86,17 +87,19 @@ package tb_layer_pkg;
       longint unsigned addr;
 
       if (place.auto_spad) begin
-        layer.act_base = 0;
-        layer.wgt_base = layer.act_base + act_bytes;
+        layer.act_base   = 0;
+        layer.wgt_base   = layer.act_base + act_bytes;
         layer.quant_base = layer.wgt_base + wgt_bytes;
         layer.table_base = layer.table_en ? layer.quant_base + 16 * layer.out_c : 19'd0;
-        layer.out_base = layer.quant_base + quant_bytes;
-        if (longint'(layer.out_base) + out_bytes > SPAD_BYTES) check::fail("layer does not fit in the scratchpad");
+        layer.out_base   = layer.quant_base + quant_bytes;
+        if (longint'(layer.out_base) + out_bytes > SPAD_BYTES)
+          check::fail("layer does not fit in the scratchpad");
       end
 
       if (place.load_act) begin
         addr = ext_alloc(inst, act_bytes, place.misalign);
-        put_tensor(addr, int'(layer.in_h) * int'(layer.in_w), layer.in_c, layer.act_prec, place.act_style, 1'b1);
+        put_tensor(addr, int'(layer.in_h) * int'(layer.in_w), layer.in_c, layer.act_prec,
+                   place.act_style, 1'b1);
         layer.xfer[0] = layout::contiguous_xfer(1'b0, addr, layer.act_base, act_bytes);
       end
       if (place.load_wgt) begin

@@ -5,29 +5,63 @@ package tb_mem_pkg;
   // REFERENCE MODEL
   import "DPI-C" function void jnp_dpi_init();
   import "DPI-C" function void jnp_dpi_spad_clear(input int inst);
-  import "DPI-C" function void jnp_dpi_mem_write_beat(input longint addr, input bit [255:0] data,
-                                                      input bit [31:0] strb);
-  import "DPI-C" function void jnp_dpi_mem_read_beat(input longint addr, output bit [255:0] data);
-  import "DPI-C" function void jnp_dpi_mem_write_byte(input longint addr, input int value);
+  import "DPI-C" function void jnp_dpi_mem_write_beat(
+    input longint addr,
+    input bit [255:0] data,
+    input bit [31:0] strb
+  );
+  import "DPI-C" function void jnp_dpi_mem_read_beat(
+    input longint addr,
+    output bit [255:0] data
+  );
+  import "DPI-C" function void jnp_dpi_mem_write_byte(
+    input longint addr,
+    input int value
+  );
   import "DPI-C" function int jnp_dpi_mem_read_byte(input longint addr);
-  import "DPI-C" function void jnp_dpi_spad_read_word(input int inst, input int waddr, output bit [127:0] data);
-  import "DPI-C" function void jnp_dpi_spad_write_word(input int inst, input int waddr, input bit [127:0] data);
-  import "DPI-C" function int jnp_dpi_run_job(input int inst, input longint ring_base, input int ring_size,
-                                              input int head, input int tail, output int code,
-                                              output int sub_code, output longint err_addr,
-                                              output int new_head);
+  import "DPI-C" function void jnp_dpi_spad_read_word(
+    input int inst,
+    input int waddr,
+    output bit [127:0] data
+  );
+  import "DPI-C" function void jnp_dpi_spad_write_word(
+    input int inst,
+    input int waddr,
+    input bit [127:0] data
+  );
+  import "DPI-C" function int jnp_dpi_run_job(
+    input int inst,
+    input longint ring_base,
+    input int ring_size,
+    input int head,
+    input int tail,
+    output int code,
+    output int sub_code,
+    output longint err_addr,
+    output int new_head
+  );
   import "DPI-C" function int jnp_dpi_desc_check(input bit [2047:0] words);
   import "DPI-C" function void jnp_dpi_set_pooling(input int built);
   import "DPI-C" function int jnp_dpi_pooling_built();
-  import "DPI-C" function int jnp_dpi_layer_compute(input int inst, input bit [2047:0] words);
+  import "DPI-C" function int jnp_dpi_layer_compute(
+    input int inst,
+    input bit [2047:0] words
+  );
   import "DPI-C" function int jnp_dpi_acc_count(input int inst);
   import "DPI-C" function longint jnp_dpi_skip_act(input int inst);
-  import "DPI-C" function int jnp_dpi_acc(input int inst, input int index);
+  import "DPI-C" function int jnp_dpi_acc(
+    input int inst,
+    input int index
+  );
   import "DPI-C" function int jnp_dpi_dirty_snapshot(input int inst);
   import "DPI-C" function longint jnp_dpi_dirty_addr(input int index);
   import "DPI-C" function void jnp_dpi_dirty_clear(input int inst);
-  import "DPI-C" function longint jnp_dpi_spec_groups_dropped(input int inst, input bit [2047:0] words,
-                                                               input int mode_w, input int width_log2);
+  import "DPI-C" function longint jnp_dpi_spec_groups_dropped(
+    input int inst,
+    input bit [2047:0] words,
+    input int mode_w,
+    input int width_log2
+  );
   import "DPI-C" function longint jnp_dpi_modes_dropped(input int inst);
 
   localparam longint unsigned ADDR_MASK = 64'hFF_FFFF_FFFF;
@@ -45,40 +79,40 @@ package tb_mem_pkg;
 
   // PER-PORT CONFIGURATION AND CHECK STATE
   class port_state;
-    int          latency_min = 1;
-    int          latency_max = 48;
-    int          fixed_latency = 0;   // nonzero gives every burst this latency and removes backpressure
-    int          ar_ready_percent = 70;
-    int          aw_ready_percent = 70;
-    int          w_ready_percent = 70;
-    int          r_valid_percent = 75;
-    int          b_valid_percent = 75;
-    bit          interleave = 1'b1;
-    bit          hold = 1'b0;         // responses of bursts inside the hold window are kept back while set
+    int latency_min = 1;
+    int latency_max = 48;
+    int fixed_latency = 0;  // nonzero gives every burst this latency and removes backpressure
+    int ar_ready_percent = 70;
+    int aw_ready_percent = 70;
+    int w_ready_percent = 70;
+    int r_valid_percent = 75;
+    int b_valid_percent = 75;
+    bit interleave = 1'b1;
+    bit hold = 1'b0;  // responses of bursts inside the hold window are kept back while set
     longint unsigned hold_low = 0;
     longint unsigned hold_high = 64'hFF_FFFF_FFFF;
 
-    int          protocol_errors = 0;
-    int          outstanding = 0;
-    int          reads_outstanding = 0;
-    bit          failed = 1'b0;
-    longint      first_error_cycle = -1;
+    int protocol_errors = 0;
+    int outstanding = 0;
+    int reads_outstanding = 0;
+    bit failed = 1'b0;
+    longint first_error_cycle = -1;
     logic [39:0] first_error_addr = '0;
-    bit          first_error_write = 1'b0;
-    longint      last_ar_cycle = -1;
-    longint      last_aw_cycle = -1;
-    longint      last_data_cycle = -1;
-    longint      reads_done = 0;
-    longint      writes_done = 0;
-    bit          written[longint unsigned];
+    bit first_error_write = 1'b0;
+    longint last_ar_cycle = -1;
+    longint last_aw_cycle = -1;
+    longint last_data_cycle = -1;
+    longint reads_done = 0;
+    longint writes_done = 0;
+    bit written[longint unsigned];
     logic [39:0] ar_log[$];
-    longint      read_end_cycle[longint unsigned];
+    longint read_end_cycle[longint unsigned];
 
     longint unsigned measure_low = 0;
     longint unsigned measure_high = 0;
-    longint      measure_first_ar = -1;
-    longint      measure_last_r = -1;
-    longint      measure_beats = 0;
+    longint measure_first_ar = -1;
+    longint measure_last_r = -1;
+    longint measure_beats = 0;
 
     function bit held(longint unsigned addr);
       return hold && addr >= hold_low && addr <= hold_high;
@@ -146,7 +180,8 @@ package tb_mem_pkg;
 
     static function bit [1:0] window_resp(longint unsigned addr);
       foreach (windows[i]) begin
-        if ((addr & ADDR_MASK) >= windows[i].low && (addr & ADDR_MASK) <= windows[i].high) return windows[i].resp;
+        if ((addr & ADDR_MASK) >= windows[i].low && (addr & ADDR_MASK) <= windows[i].high)
+          return windows[i].resp;
       end
       return 2'b00;
     endfunction

@@ -128,42 +128,42 @@ package tb_pkg;
   } xfer_t;
 
   typedef struct packed {
-    logic [3:0]      layer_type;
-    logic            last;
-    logic [1:0]      act_prec;
-    logic [1:0]      wgt_prec;
-    logic [1:0]      out_prec;
-    logic            fence_load_compute;
-    logic            fence_load_store;
-    logic            fence_compute_store;
-    logic [1:0]      skip_mode;
-    logic [1:0]      slice_order;
-    logic            spec_en;
-    logic            relu_en;
-    logic            table_en;
-    logic            bias_en;
-    logic [1:0]      pool_mode;
-    logic [1:0]      pool_size;
-    logic [1:0]      pool_stride;
-    logic [15:0]     in_h;
-    logic [15:0]     in_w;
-    logic [15:0]     in_c;
-    logic [15:0]     out_c;
-    logic [3:0]      kernel_h;
-    logic [3:0]      kernel_w;
-    logic [1:0]      stride;
-    logic [3:0]      pad_top;
-    logic [3:0]      pad_bottom;
-    logic [3:0]      pad_left;
-    logic [3:0]      pad_right;
-    logic [15:0]     out_h;
-    logic [15:0]     out_w;
-    logic [18:0]     act_base;
-    logic [18:0]     wgt_base;
-    logic [18:0]     out_base;
-    logic [18:0]     quant_base;
-    logic [18:0]     table_base;
-    xfer_t [3:0]     xfer;
+    logic [3:0]  layer_type;
+    logic        last;
+    logic [1:0]  act_prec;
+    logic [1:0]  wgt_prec;
+    logic [1:0]  out_prec;
+    logic        fence_load_compute;
+    logic        fence_load_store;
+    logic        fence_compute_store;
+    logic [1:0]  skip_mode;
+    logic [1:0]  slice_order;
+    logic        spec_en;
+    logic        relu_en;
+    logic        table_en;
+    logic        bias_en;
+    logic [1:0]  pool_mode;
+    logic [1:0]  pool_size;
+    logic [1:0]  pool_stride;
+    logic [15:0] in_h;
+    logic [15:0] in_w;
+    logic [15:0] in_c;
+    logic [15:0] out_c;
+    logic [3:0]  kernel_h;
+    logic [3:0]  kernel_w;
+    logic [1:0]  stride;
+    logic [3:0]  pad_top;
+    logic [3:0]  pad_bottom;
+    logic [3:0]  pad_left;
+    logic [3:0]  pad_right;
+    logic [15:0] out_h;
+    logic [15:0] out_w;
+    logic [18:0] act_base;
+    logic [18:0] wgt_base;
+    logic [18:0] out_base;
+    logic [18:0] quant_base;
+    logic [18:0] table_base;
+    xfer_t [3:0] xfer;
   } layer_t;
 
   typedef logic [63:0][31:0] desc_t;
@@ -233,14 +233,44 @@ package tb_pkg;
     static function desc_t desc_pack(layer_t layer);
       desc_t words = '0;
 
-      words[0] = {13'd0, layer.fence_compute_store, layer.fence_load_store, layer.fence_load_compute, 2'd0,
-                  layer.out_prec, layer.wgt_prec, layer.act_prec, 3'd0, layer.last, layer.layer_type};
-      words[1] = {18'd0, layer.pool_stride, layer.pool_size, layer.pool_mode, layer.bias_en, layer.table_en,
-                  layer.relu_en, layer.spec_en, layer.slice_order, layer.skip_mode};
+      words[0] = {
+        13'd0,
+        layer.fence_compute_store,
+        layer.fence_load_store,
+        layer.fence_load_compute,
+        2'd0,
+        layer.out_prec,
+        layer.wgt_prec,
+        layer.act_prec,
+        3'd0,
+        layer.last,
+        layer.layer_type
+      };
+      words[1] = {
+        18'd0,
+        layer.pool_stride,
+        layer.pool_size,
+        layer.pool_mode,
+        layer.bias_en,
+        layer.table_en,
+        layer.relu_en,
+        layer.spec_en,
+        layer.slice_order,
+        layer.skip_mode
+      };
       words[2] = {layer.in_w, layer.in_h};
       words[3] = {layer.out_c, layer.in_c};
-      words[4] = {4'd0, layer.pad_right, layer.pad_left, layer.pad_bottom, layer.pad_top, 2'd0, layer.stride,
-                  layer.kernel_w, layer.kernel_h};
+      words[4] = {
+        4'd0,
+        layer.pad_right,
+        layer.pad_left,
+        layer.pad_bottom,
+        layer.pad_top,
+        2'd0,
+        layer.stride,
+        layer.kernel_w,
+        layer.kernel_h
+      };
       words[5] = {layer.out_w, layer.out_h};
       words[6] = {13'd0, layer.act_base};
       words[7] = {13'd0, layer.wgt_base};
@@ -252,23 +282,24 @@ package tb_pkg;
         int base = 16 + 12 * slot;
 
         words[base] = {30'd0, x.store, x.enable};
-        words[base + 1] = x.ext_addr[31:0];
-        words[base + 2] = {24'd0, x.ext_addr[39:32]};
-        words[base + 3] = {13'd0, x.spad_addr};
-        words[base + 4] = {x.count1, x.size0};
-        words[base + 5] = {x.count3, x.count2};
-        words[base + 6] = x.ext_stride1;
-        words[base + 7] = x.ext_stride2;
-        words[base + 8] = x.ext_stride3;
-        words[base + 9] = {13'd0, x.spad_stride1};
-        words[base + 10] = {13'd0, x.spad_stride2};
-        words[base + 11] = {13'd0, x.spad_stride3};
+        words[base+1] = x.ext_addr[31:0];
+        words[base+2] = {24'd0, x.ext_addr[39:32]};
+        words[base+3] = {13'd0, x.spad_addr};
+        words[base+4] = {x.count1, x.size0};
+        words[base+5] = {x.count3, x.count2};
+        words[base+6] = x.ext_stride1;
+        words[base+7] = x.ext_stride2;
+        words[base+8] = x.ext_stride3;
+        words[base+9] = {13'd0, x.spad_stride1};
+        words[base+10] = {13'd0, x.spad_stride2};
+        words[base+11] = {13'd0, x.spad_stride3};
       end
       return words;
     endfunction
 
     // A layer with every field valid and no transfers.
-    static function layer_t conv_layer(int in_h, int in_w, int in_c, int out_c, int kernel, int stride, int pad);
+    static function layer_t conv_layer(int in_h, int in_w, int in_c, int out_c, int kernel,
+                                       int stride, int pad);
       layer_t layer = '0;
 
       layer.layer_type = TYPE_CONV;
@@ -293,12 +324,15 @@ package tb_pkg;
     endfunction
 
     static function void fix_out_shape(ref layer_t layer);
-      layer.out_h = axis_out(layer.in_h, layer.pad_top, layer.pad_bottom, layer.kernel_h, layer.stride);
-      layer.out_w = axis_out(layer.in_w, layer.pad_left, layer.pad_right, layer.kernel_w, layer.stride);
+      layer.out_h =
+          axis_out(layer.in_h, layer.pad_top, layer.pad_bottom, layer.kernel_h, layer.stride);
+      layer.out_w =
+          axis_out(layer.in_w, layer.pad_left, layer.pad_right, layer.kernel_w, layer.stride);
     endfunction
 
     // Splits a contiguous copy into rows that fit SIZE0.
-    static function xfer_t contiguous_xfer(bit store, longint unsigned ext_addr, int spad_addr, int bytes);
+    static function xfer_t contiguous_xfer(bit store, longint unsigned ext_addr, int spad_addr,
+                                           int bytes);
       xfer_t x = '0;
       int row = bytes;
 
@@ -347,7 +381,9 @@ package tb_pkg;
         STYLE_ZERO: return 0;
         STYLE_SMALL: return $urandom_range(6) - 3;
         STYLE_EXTREME: begin
-          case ($urandom_range(4))
+          case ($urandom_range(
+              4
+          ))
             0: return low;
             1: return high;
             2: return 0;
@@ -356,11 +392,19 @@ package tb_pkg;
           endcase
         end
         STYLE_DENSE: begin
-          do value = $urandom_range(high - low) + low; while (layout::zero_digits(value, bits) != 0);
+          do
+          value = $urandom_range(high - low) + low;
+          while (layout::zero_digits(
+              value, bits
+          ) != 0);
           return value;
         end
         STYLE_HALF_ZERO: begin
-          do value = $urandom_range(high - low) + low; while (layout::zero_digits(value, bits) != bits / 8 && bits > 4);
+          do
+          value = $urandom_range(high - low) + low;
+          while (layout::zero_digits(
+              value, bits
+          ) != bits / 8 && bits > 4);
           if (bits == 4) return $urandom_range(1) ? 0 : ($urandom_range(1) ? 3 : -5);
           return value;
         end
@@ -369,8 +413,9 @@ package tb_pkg;
     endfunction
 
     // Packs vectors of channel elements in the scratchpad layout; padding is random or zero.
-    static function void pack_tensor(ref byte unsigned data[$], input int vectors, input int channels,
-                                        input int prec, input style_e style, input bit random_padding);
+    static function void pack_tensor(ref byte unsigned data[$], input int vectors,
+                                     input int channels, input int prec, input style_e style,
+                                     input bit random_padding);
       int bits = prec_bits(prec);
       int per_word = 128 / bits;
       int words = channel_words(channels, prec);
@@ -413,7 +458,8 @@ package tb_pkg;
         TYPE_ADD: terms = 2;
         default: terms = int'(layer.in_c) * int'(layer.kernel_h) * int'(layer.kernel_w);
       endcase
-      spread_bits = (clog2_int(terms) + 1) / 2 + prec_bits(layer.act_prec) - 1 + prec_bits(layer.wgt_prec) - 1;
+      spread_bits = (clog2_int(terms) + 1) / 2 + prec_bits(layer.act_prec) - 1 +
+          prec_bits(layer.wgt_prec) - 1;
       for (int o = 0; o < int'(layer.out_c); o++) begin
         logic [31:0] bias;
         logic [31:0] multiplier;
@@ -452,7 +498,7 @@ package tb_pkg;
         for (int i = 0; i < 15; i++) points.push_back(int'($urandom_range(4 * scale)) - 2 * scale);
         points.sort();
         for (int segment = 0; segment < 16; segment++) begin
-          logic [31:0] breakpoint = segment == 0 ? $urandom : points[segment - 1];
+          logic [31:0] breakpoint = segment == 0 ? $urandom : points[segment-1];
           logic [15:0] slope = 16'($urandom_range(1024) - 512);
           logic [31:0] offset = 32'($urandom_range(scale) - scale / 2);
 
@@ -481,7 +527,8 @@ package tb_pkg;
     endfunction
 
     static function void equal(string what, longint seen, longint expected);
-      if (seen !== expected) fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
+      if (seen !== expected)
+        fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
     endfunction
 
   endclass
@@ -496,18 +543,19 @@ package tb_pkg;
     logic [3:0]  strb;
   } reg_request_t;
 
-  event         tick;
+  event tick;
   reg_request_t reg_requests[2][$];
-  logic [33:0]  reg_results[int];
-  int           next_tag = 0;
+  logic [33:0] reg_results[int];
+  int next_tag = 0;
 
   class host;
 
-    static task access(int inst, bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
-                       output logic [31:0] read_data, output logic [1:0] resp);
+    static task access (int inst, bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                        output logic [31:0] read_data, output logic [1:0] resp);
       int tag = next_tag++;
 
-      reg_requests[inst].push_back('{tag: tag, write: write, addr: addr, data: data, strb: strb});
+      reg_requests[inst].push_back('{tag: tag, write: write, addr: addr, data: data, strb: strb
+                                   });
       forever begin
         @(tick);
         if (reg_results.exists(tag)) break;
@@ -518,17 +566,19 @@ package tb_pkg;
 
     static task write(int inst, logic [11:0] addr, logic [31:0] data);
       logic [31:0] unused;
-      logic [1:0] resp;
+      logic [ 1:0] resp;
 
-      access(inst, 1'b1, addr, data, 4'hF, unused, resp);
-      if (resp !== 2'b00) check::fail($sformatf("instance %0d: write of 0x%03h answered %0d", inst + 1, addr, resp));
+      access (inst, 1'b1, addr, data, 4'hF, unused, resp);
+      if (resp !== 2'b00)
+        check::fail($sformatf("instance %0d: write of 0x%03h answered %0d", inst + 1, addr, resp));
     endtask
 
     static task read(int inst, logic [11:0] addr, output logic [31:0] data);
       logic [1:0] resp;
 
-      access(inst, 1'b0, addr, '0, '0, data, resp);
-      if (resp !== 2'b00) check::fail($sformatf("instance %0d: read of 0x%03h answered %0d", inst + 1, addr, resp));
+      access (inst, 1'b0, addr, '0, '0, data, resp);
+      if (resp !== 2'b00)
+        check::fail($sformatf("instance %0d: read of 0x%03h answered %0d", inst + 1, addr, resp));
     endtask
 
     static task expect_value(int inst, logic [11:0] addr, logic [31:0] expected, logic [31:0] mask);
@@ -536,8 +586,14 @@ package tb_pkg;
 
       read(inst, addr, data);
       if ((data & mask) !== (expected & mask))
-        check::fail($sformatf("instance %0d: register 0x%03h reads 0x%08h, expected 0x%08h (mask 0x%08h)", inst + 1,
-                              addr, data, expected, mask));
+        check::fail($sformatf(
+                    "instance %0d: register 0x%03h reads 0x%08h, expected 0x%08h (mask 0x%08h)",
+                    inst + 1,
+                    addr,
+                    data,
+                    expected,
+                    mask
+                    ));
     endtask
 
   endclass

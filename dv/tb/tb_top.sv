@@ -1,7 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_top #(
-    parameter int INSTANCES = 2,
+    parameter int INSTANCES  = 2,
     parameter bit SPEC_BUILT = 1'b1
 );
   import tb_pkg::*;
@@ -18,68 +18,69 @@ module tb_top #(
   always #1.25 clk = ~clk;
 
   always @(posedge clk) begin
-    -> tick;
+    ->tick;
     cycle <= cycle + 1;
-    if (cycle >= cycle_limit) $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, cycle);
+    if (cycle >= cycle_limit)
+      $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, cycle);
   end
 
   // INSTANCES
-  logic   irq[INSTANCES];
-  logic   fault[INSTANCES];
-  longint irq_rise_cycle[INSTANCES];
-  longint fault_rise_cycle[INSTANCES];
+  logic   irq               [INSTANCES];
+  logic   fault             [INSTANCES];
+  longint irq_rise_cycle    [INSTANCES];
+  longint fault_rise_cycle  [INSTANCES];
   int     outstanding_at_irq[INSTANCES];
 
   for (genvar i = 0; i < INSTANCES; i++) begin : g_inst
-    logic [11:0]  s_axil_awaddr;
-    logic [2:0]   s_axil_awprot;
+    logic [ 11:0] s_axil_awaddr;
+    logic [  2:0] s_axil_awprot;
     logic         s_axil_awvalid;
     logic         s_axil_awready;
-    logic [31:0]  s_axil_wdata;
-    logic [3:0]   s_axil_wstrb;
+    logic [ 31:0] s_axil_wdata;
+    logic [  3:0] s_axil_wstrb;
     logic         s_axil_wvalid;
     logic         s_axil_wready;
-    logic [1:0]   s_axil_bresp;
+    logic [  1:0] s_axil_bresp;
     logic         s_axil_bvalid;
     logic         s_axil_bready;
-    logic [11:0]  s_axil_araddr;
-    logic [2:0]   s_axil_arprot;
+    logic [ 11:0] s_axil_araddr;
+    logic [  2:0] s_axil_arprot;
     logic         s_axil_arvalid;
     logic         s_axil_arready;
-    logic [31:0]  s_axil_rdata;
-    logic [1:0]   s_axil_rresp;
+    logic [ 31:0] s_axil_rdata;
+    logic [  1:0] s_axil_rresp;
     logic         s_axil_rvalid;
     logic         s_axil_rready;
-    logic [5:0]   m_axi_awid;
-    logic [39:0]  m_axi_awaddr;
-    logic [7:0]   m_axi_awlen;
-    logic [2:0]   m_axi_awsize;
-    logic [1:0]   m_axi_awburst;
-    logic [3:0]   m_axi_awcache;
-    logic [2:0]   m_axi_awprot;
+    logic [  5:0] m_axi_awid;
+    logic [ 39:0] m_axi_awaddr;
+    logic [  7:0] m_axi_awlen;
+    logic [  2:0] m_axi_awsize;
+    logic [  1:0] m_axi_awburst;
+    logic [  3:0] m_axi_awcache;
+    logic [  2:0] m_axi_awprot;
     logic         m_axi_awvalid;
     logic         m_axi_awready;
     logic [255:0] m_axi_wdata;
-    logic [31:0]  m_axi_wstrb;
+    logic [ 31:0] m_axi_wstrb;
     logic         m_axi_wlast;
     logic         m_axi_wvalid;
     logic         m_axi_wready;
-    logic [5:0]   m_axi_bid;
-    logic [1:0]   m_axi_bresp;
+    logic [  5:0] m_axi_bid;
+    logic [  1:0] m_axi_bresp;
     logic         m_axi_bvalid;
     logic         m_axi_bready;
-    logic [5:0]   m_axi_arid;
-    logic [39:0]  m_axi_araddr;
-    logic [7:0]   m_axi_arlen;
-    logic [2:0]   m_axi_arsize;
-    logic [1:0]   m_axi_arburst;
-    logic [3:0]   m_axi_arcache;
-    logic [2:0]   m_axi_arprot;
+    logic [  5:0] m_axi_arid;
+    logic [ 39:0] m_axi_araddr;
+    logic [  7:0] m_axi_arlen;
+    logic [  2:0] m_axi_arsize;
+    logic [  1:0] m_axi_arburst;
+    logic [  3:0] m_axi_arcache;
+    logic [  2:0] m_axi_arprot;
     logic         m_axi_arvalid;
     logic         m_axi_arready;
-    logic [5:0]   m_axi_rid;
+    logic [  5:0] m_axi_rid;
     logic [255:0] m_axi_rdata;
-    logic [1:0]   m_axi_rresp;
+    logic [  1:0] m_axi_rresp;
     logic         m_axi_rlast;
     logic         m_axi_rvalid;
     logic         m_axi_rready;
@@ -219,7 +220,7 @@ module tb_top #(
 
     // INTERRUPT AND FAULT EDGES
     always @(posedge clk) begin
-      irq_prev <= irq[i];
+      irq_prev   <= irq[i];
       fault_prev <= fault[i];
       if (rst_n[i] && irq[i] === 1'b1 && !irq_prev) begin
         irq_rise_cycle[i] = cycle;
@@ -254,7 +255,8 @@ module tb_top #(
   // The tests reach the second instance only through this block, so a one-instance build still
   // elaborates. There every access but the error count stops the test.
   if (INSTANCES > 1) begin : g_second
-    task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, output logic [1:0] resp);
+    task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                             output logic [1:0] resp);
       g_inst[1].u_host.reg_write(addr, data, strb, resp);
     endtask
 
@@ -287,9 +289,15 @@ module tb_top #(
     endtask
 
     function automatic logic [6:0] unit_idle();
-      return {g_inst[1].u_dut.dma_if.idle, g_inst[1].u_dut.ctl_if.seq_idle, g_inst[1].u_dut.ctl_if.monitor_idle,
-              g_inst[1].u_dut.ctl_if.dist_idle, g_inst[1].u_dut.ctl_if.pe_idle, g_inst[1].u_dut.ctl_if.acc_idle,
-              g_inst[1].u_dut.ctl_if.vpu_idle};
+      return {
+        g_inst[1].u_dut.dma_if.idle,
+        g_inst[1].u_dut.ctl_if.seq_idle,
+        g_inst[1].u_dut.ctl_if.monitor_idle,
+        g_inst[1].u_dut.ctl_if.dist_idle,
+        g_inst[1].u_dut.ctl_if.pe_idle,
+        g_inst[1].u_dut.ctl_if.acc_idle,
+        g_inst[1].u_dut.ctl_if.vpu_idle
+      };
     endfunction
 
     function automatic logic flush();
@@ -324,7 +332,8 @@ module tb_top #(
       $fatal(1, "test %s uses the second instance, which this build leaves out", test_name);
     endfunction
 
-    task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, output logic [1:0] resp);
+    task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                             output logic [1:0] resp);
       missing();
     endtask
 

@@ -1,549 +1,579 @@
-  // COUNTERS OF A MODE RUN
-  typedef struct {
-    longint unsigned cycles;
-    longint unsigned skip_act;
-    longint unsigned skip_wgt;
-    int              mode_a;
-    int              mode_w;
-    int              merged;
-    int              high_first;
-    int              dropped;
-    logic [31:0]     zeros_act;
-    logic [31:0]     zeros_wgt;
-    logic [31:0]     estimate_a;
-    logic [31:0]     estimate_w;
-    logic [31:0]     super_tile;
-  } mode_counts_t;
+// COUNTERS OF A MODE RUN
+typedef struct {
+  longint unsigned cycles;
+  longint unsigned skip_act;
+  longint unsigned skip_wgt;
+  int              mode_a;
+  int              mode_w;
+  int              merged;
+  int              high_first;
+  int              dropped;
+  logic [31:0]     zeros_act;
+  logic [31:0]     zeros_wgt;
+  logic [31:0]     estimate_a;
+  logic [31:0]     estimate_w;
+  logic [31:0]     super_tile;
+} mode_counts_t;
 
-  localparam logic [31:0] SUPER_TILE_VALID = 32'h1_0000;
+localparam logic [31:0] SUPER_TILE_VALID = 32'h1_0000;
 
-  task automatic read_mode_counts(int inst, output mode_counts_t counts);
-    logic [31:0] value;
+task automatic read_mode_counts(int inst, output mode_counts_t counts);
+  logic [31:0] value;
 
-    read_counter64(inst, REG_JOB_CYCLES_LO, counts.cycles);
-    read_counter64(inst, REG_SKIP_ACT_LO, counts.skip_act);
-    read_counter64(inst, REG_SKIP_WGT_LO, counts.skip_wgt);
-    reg_read(inst, REG_TILES_MODE_A, value);
-    counts.mode_a = value;
-    reg_read(inst, REG_TILES_MODE_W, value);
-    counts.mode_w = value;
-    reg_read(inst, REG_TILES_MERGED, value);
-    counts.merged = value;
-    reg_read(inst, REG_TILES_HIGH_FIRST, value);
-    counts.high_first = value;
-    reg_read(inst, REG_GROUPS_DROPPED, value);
-    counts.dropped = value;
-    reg_read(inst, REG_MONITOR_ZEROS_ACT, counts.zeros_act);
-    reg_read(inst, REG_MONITOR_ZEROS_WGT, counts.zeros_wgt);
-    reg_read(inst, REG_MONITOR_ESTIMATE_A, counts.estimate_a);
-    reg_read(inst, REG_MONITOR_ESTIMATE_W, counts.estimate_w);
-    reg_read(inst, REG_MONITOR_SUPER_TILE, counts.super_tile);
-  endtask
+  read_counter64(inst, REG_JOB_CYCLES_LO, counts.cycles);
+  read_counter64(inst, REG_SKIP_ACT_LO, counts.skip_act);
+  read_counter64(inst, REG_SKIP_WGT_LO, counts.skip_wgt);
+  reg_read(inst, REG_TILES_MODE_A, value);
+  counts.mode_a = value;
+  reg_read(inst, REG_TILES_MODE_W, value);
+  counts.mode_w = value;
+  reg_read(inst, REG_TILES_MERGED, value);
+  counts.merged = value;
+  reg_read(inst, REG_TILES_HIGH_FIRST, value);
+  counts.high_first = value;
+  reg_read(inst, REG_GROUPS_DROPPED, value);
+  counts.dropped = value;
+  reg_read(inst, REG_MONITOR_ZEROS_ACT, counts.zeros_act);
+  reg_read(inst, REG_MONITOR_ZEROS_WGT, counts.zeros_wgt);
+  reg_read(inst, REG_MONITOR_ESTIMATE_A, counts.estimate_a);
+  reg_read(inst, REG_MONITOR_ESTIMATE_W, counts.estimate_w);
+  reg_read(inst, REG_MONITOR_SUPER_TILE, counts.super_tile);
+endtask
 
-  // OPERAND DIGITS FROM THE MODEL SCRATCHPAD
-  function automatic int elements_per_word(int prec);
-    return 128 / prec_bits(prec);
-  endfunction
+// OPERAND DIGITS FROM THE MODEL SCRATCHPAD
+function automatic int elements_per_word(int prec);
+  return 128 / prec_bits(prec);
+endfunction
 
-  function automatic int word_zero_slices(int inst, int byte_base, int word, int prec);
-    bit [127:0] data;
-    int bits = prec_bits(prec);
-    int count = 0;
+function automatic int word_zero_slices(int inst, int byte_base, int word, int prec);
+  bit [127:0] data;
+  int bits = prec_bits(prec);
+  int count = 0;
 
-    jnp_dpi_spad_read_word(inst, byte_base / 16 + word, data);
-    for (int e = 0; e < 128 / bits; e++)
-      count += layout::zero_digits(int'(data >> (e * bits)) & ((1 << bits) - 1), bits);
-    return count;
-  endfunction
+  jnp_dpi_spad_read_word(inst, byte_base / 16 + word, data);
+  for (int e = 0; e < 128 / bits; e++)
+  count += layout::zero_digits(int'(data >> (e * bits)) & ((1 << bits) - 1), bits);
+  return count;
+endfunction
 
-  function automatic bit is_array_layer(layer_t layer);
-    return layer.layer_type != TYPE_ADD;
-  endfunction
+function automatic bit is_array_layer(layer_t layer);
+  return layer.layer_type != TYPE_ADD;
+endfunction
 
-  function automatic int channel_ranges(layer_t layer);
-    return (int'(layer.out_c) + 63) / 64;
-  endfunction
+function automatic int channel_ranges(layer_t layer);
+  return (int'(layer.out_c) + 63) / 64;
+endfunction
 
-  function automatic int range_channels(layer_t layer, int range);
-    return int'(layer.out_c) - 64 * range < 64 ? int'(layer.out_c) - 64 * range : 64;
-  endfunction
+function automatic int range_channels(layer_t layer, int range);
+  return int'(layer.out_c) - 64 * range < 64 ? int'(layer.out_c) - 64 * range : 64;
+endfunction
 
-  // Channels of one array tile in mode A.
-  function automatic int group_channels(layer_t layer);
-    int e_a = elements_per_word(layer.act_prec);
-    int e_w = elements_per_word(layer.wgt_prec);
+// Channels of one array tile in mode A.
+function automatic int group_channels(layer_t layer);
+  int e_a = elements_per_word(layer.act_prec);
+  int e_w = elements_per_word(layer.wgt_prec);
 
-    if (layer.layer_type == TYPE_DEPTHWISE) return e_a < e_w ? e_a : e_w;
-    return e_w;
-  endfunction
+  if (layer.layer_type == TYPE_DEPTHWISE) return e_a < e_w ? e_a : e_w;
+  return e_w;
+endfunction
 
-  // Mode A tiles of one pixel block over every channel range.
-  function automatic int block_tiles_a(layer_t layer);
-    int tiles = 0;
-    int group = group_channels(layer);
+// Mode A tiles of one pixel block over every channel range.
+function automatic int block_tiles_a(layer_t layer);
+  int tiles = 0;
+  int group = group_channels(layer);
 
-    for (int range = 0; range < channel_ranges(layer); range++)
-      tiles += (range_channels(layer, range) + group - 1) / group;
-    return tiles;
-  endfunction
+  for (int range = 0; range < channel_ranges(layer); range++)
+  tiles += (range_channels(layer, range) + group - 1) / group;
+  return tiles;
+endfunction
 
-  function automatic int block_tiles_w(layer_t layer);
-    return channel_ranges(layer) * 64 / elements_per_word(layer.act_prec);
-  endfunction
+function automatic int block_tiles_w(layer_t layer);
+  return channel_ranges(layer) * 64 / elements_per_word(layer.act_prec);
+endfunction
 
-  // Zero slices of every weight word a PE of a channel below OUT_C gets in one mode W tile, summed over channels.
-  function automatic longint tile_weight_zeros(int inst, layer_t layer);
-    int words = channel_words(layer.in_c, layer.wgt_prec);
-    int taps = int'(layer.kernel_h) * int'(layer.kernel_w);
-    longint total = 0;
+// Zero slices of every weight word a PE of a channel below OUT_C gets in one mode W tile, summed over channels.
+function automatic longint tile_weight_zeros(int inst, layer_t layer);
+  int words = channel_words(layer.in_c, layer.wgt_prec);
+  int taps = int'(layer.kernel_h) * int'(layer.kernel_w);
+  longint total = 0;
 
-    for (int word = 0; word < int'(layer.out_c) * taps * words; word++)
-      total += word_zero_slices(inst, layer.wgt_base, word, layer.wgt_prec);
-    return total;
-  endfunction
+  for (int word = 0; word < int'(layer.out_c) * taps * words; word++)
+  total += word_zero_slices(inst, layer.wgt_base, word, layer.wgt_prec);
+  return total;
+endfunction
 
-  function automatic int shape_blocks(layer_t layer, int height, int width);
-    return ((int'(layer.out_h) + height - 1) / height) * ((int'(layer.out_w) + width - 1) / width);
-  endfunction
+function automatic int shape_blocks(layer_t layer, int height, int width);
+  return ((int'(layer.out_h) + height - 1) / height) * ((int'(layer.out_w) + width - 1) / width);
+endfunction
 
-  // The last report of a layer names the last super-tile, so its index gives the number of pixel blocks. The
-  // counts and estimates themselves are compared with the model in check_job_end.
-  function automatic void check_monitor(int inst, layer_t layer, mode_counts_t counts, string what);
-    int super_tiles = int'(counts.super_tile[15:0]) + 1;
-    bit shape_found = 1'b0;
+// The last report of a layer names the last super-tile, so its index gives the number of pixel blocks. The
+// counts and estimates themselves are compared with the model in check_job_end.
+function automatic void check_monitor(int inst, layer_t layer, mode_counts_t counts, string what);
+  int super_tiles = int'(counts.super_tile[15:0]) + 1;
+  bit shape_found = 1'b0;
 
-    if (!is_array_layer(layer)) return;
-    if (!(counts.super_tile & SUPER_TILE_VALID)) begin
-      fail($sformatf("%s: MONITOR_SUPER_TILE 0x%0h without VALID", what, counts.super_tile));
-      return;
+  if (!is_array_layer(layer)) return;
+  if (!(counts.super_tile & SUPER_TILE_VALID)) begin
+    fail($sformatf("%s: MONITOR_SUPER_TILE 0x%0h without VALID", what, counts.super_tile));
+    return;
+  end
+  for (int width = 1; width <= 64; width *= 2) begin
+    int height = 64 / width;
+
+    if (shape_blocks(layer, height, width) * channel_ranges(layer) == super_tiles)
+      shape_found = 1'b1;
+  end
+  if (!shape_found)
+    fail($sformatf("%s: MONITOR_SUPER_TILE index %0d fits no tile shape", what, super_tiles - 1));
+endfunction
+
+// MODE AND ORDER RULES
+function automatic bit streams_one_slice(layer_t layer, bit mode_w);
+  return (mode_w ? layer.wgt_prec : layer.act_prec) == PREC_INT4;
+endfunction
+
+// Checks the tile, skip and monitor counters against the rules for the descriptor's fields.
+function automatic void check_mode_counts(int inst, layer_t layer, mode_counts_t counts,
+                                          longint model_skip_act, string what);
+  int total = counts.mode_a + counts.mode_w;
+  int blocks;
+  bit depthwise = layer.layer_type == TYPE_DEPTHWISE;
+
+  $display(
+      "MODES %s: skip %0d order %0d, tiles A %0d W %0d merged %0d high-first %0d, skipped %0d/%0d, %0d cycles",
+      what, layer.skip_mode, layer.slice_order, counts.mode_a, counts.mode_w, counts.merged,
+      counts.high_first, counts.skip_act, counts.skip_wgt, counts.cycles);
+  if (counts.merged + counts.high_first != total)
+    fail($sformatf(
+         "%s: %0d tiles by mode but %0d by order", what, total, counts.merged + counts.high_first));
+  if (!is_array_layer(layer)) return;
+
+  check_monitor(inst, layer, counts, what);
+  blocks = (int'(counts.super_tile[15:0]) + 1) / channel_ranges(layer);
+
+  // skip mode
+  if (depthwise || layer.skip_mode == SKIP_MODE_A) begin
+    check_value({what, ": TILES_MODE_A"}, counts.mode_a, blocks * block_tiles_a(layer));
+    check_value({what, ": TILES_MODE_W"}, counts.mode_w, 0);
+  end else if (layer.skip_mode == SKIP_MODE_W) begin
+    check_value({what, ": TILES_MODE_A"}, counts.mode_a, 0);
+    check_value({what, ": TILES_MODE_W"}, counts.mode_w, blocks * block_tiles_w(layer));
+  end else if (blocks * channel_ranges(layer) == 1) begin
+    check_value({what, ": TILES_MODE_A of super-tile 0 in auto mode"}, counts.mode_a, block_tiles_a(
+                layer));
+    check_value({what, ": TILES_MODE_W of super-tile 0 in auto mode"}, counts.mode_w, 0);
+  end
+  if (counts.mode_w == 0) begin
+    if (model_skip_act >= 0) check_value({what, ": SKIP_ACT"}, counts.skip_act, model_skip_act);
+    check_value({what, ": SKIP_WGT without mode W tiles"}, counts.skip_wgt, 0);
+  end
+  if (counts.mode_a == 0)
+    check_value({what, ": SKIP_ACT without mode A tiles"}, counts.skip_act, 0);
+  if (counts.mode_a == 0 && counts.mode_w != 0)
+    check_value({what, ": SKIP_WGT"}, counts.skip_wgt, longint'(counts.mode_w) / channel_ranges(
+                layer) * tile_weight_zeros(inst, layer));
+
+  // slice order
+  if (depthwise || layer.slice_order == ORDER_MERGED || (layer.slice_order == ORDER_AUTO && !layer.spec_en)) begin
+    check_value({what, ": TILES_HIGH_FIRST"}, counts.high_first, 0);
+  end else if (layer.slice_order == ORDER_HIGH_FIRST) begin
+    int expected_merged = (streams_one_slice(
+        layer, 1'b0
+    ) ? counts.mode_a : 0) + (streams_one_slice(
+        layer, 1'b1
+    ) ? counts.mode_w : 0);
+
+    check_value({what, ": TILES_MERGED in forced high-first order"}, counts.merged,
+                expected_merged);
+  end
+endfunction
+
+// RUNNING LAYERS
+function automatic layer_t with_modes(layer_t layer, int skip_mode, int slice_order);
+  layer.skip_mode   = skip_mode;
+  layer.slice_order = slice_order;
+  return layer;
+endfunction
+
+function automatic expect_t expect_mode_run();
+  expect_t expected = expect_model();
+
+  expected.timeout = 1_000_000;
+  return expected;
+endfunction
+
+// Runs a placed layer as a job of its own and checks outputs and counters.
+task automatic run_mode_layer(int inst, layer_t layer, string what, output mode_counts_t counts);
+  outcome_t outcome;
+  int errors_before = total_errors();
+
+  layer.last = 1'b1;
+  put_layer(inst, ring_head[inst], layer);
+  run_job(inst, (ring_head[inst] + 1) % ring_size[inst], expect_mode_run(), outcome, what);
+  read_mode_counts(inst, counts);
+  check_mode_counts(inst, layer, counts, jnp_dpi_skip_act(inst), what);
+  if (total_errors() != errors_before) $display("LAYER %s failed: %s", what, layer_text(layer));
+endtask
+
+task automatic run_mode_placed(int inst, layer_t layer, place_t place, string what,
+                               output mode_counts_t counts);
+  place_layer(inst, layer, place);
+  run_mode_layer(inst, layer, what, counts);
+endtask
+
+// Loads a layer's operands with a carrier job, so that later jobs of the layer only compute.
+task automatic load_operands(int inst, ref layer_t layer, input place_t place);
+  layer_t   loader = carrier_layer();
+  outcome_t outcome;
+
+  place.store_out = 1'b0;
+  place_layer(inst, layer, place);
+  loader.xfer = layer.xfer;
+  run_layer(inst, loader, "operand load", outcome);
+  layer.xfer = '0;
+endtask
+
+task automatic compute_mode_layer(int inst, layer_t layer, string what,
+                                  output mode_counts_t counts);
+  layer.xfer = '0;
+  run_mode_layer(inst, layer, what, counts);
+  compare_spad(inst, layer.out_base, out_words(layer), what);
+endtask
+
+// EVERY LAYER TYPE UNDER EVERY SKIP MODE AND SLICE ORDER
+function automatic layer_t type_layer(int layer_type);
+  layer_t layer;
+
+  case (layer_type)
+    TYPE_DEPTHWISE: begin
+      layer = layout::conv_layer(5, 5, 48, 48, 3, 1, 1);
+      layer.layer_type = TYPE_DEPTHWISE;
     end
-    for (int width = 1; width <= 64; width *= 2) begin
-      int height = 64 / width;
-
-      if (shape_blocks(layer, height, width) * channel_ranges(layer) == super_tiles) shape_found = 1'b1;
-    end
-    if (!shape_found) fail($sformatf("%s: MONITOR_SUPER_TILE index %0d fits no tile shape", what, super_tiles - 1));
-  endfunction
-
-  // MODE AND ORDER RULES
-  function automatic bit streams_one_slice(layer_t layer, bit mode_w);
-    return (mode_w ? layer.wgt_prec : layer.act_prec) == PREC_INT4;
-  endfunction
-
-  // Checks the tile, skip and monitor counters against the rules for the descriptor's fields.
-  function automatic void check_mode_counts(int inst, layer_t layer, mode_counts_t counts, longint model_skip_act,
-                                            string what);
-    int total = counts.mode_a + counts.mode_w;
-    int blocks;
-    bit depthwise = layer.layer_type == TYPE_DEPTHWISE;
-
-    $display("MODES %s: skip %0d order %0d, tiles A %0d W %0d merged %0d high-first %0d, skipped %0d/%0d, %0d cycles",
-             what, layer.skip_mode, layer.slice_order, counts.mode_a, counts.mode_w, counts.merged, counts.high_first,
-             counts.skip_act, counts.skip_wgt, counts.cycles);
-    if (counts.merged + counts.high_first != total)
-      fail($sformatf("%s: %0d tiles by mode but %0d by order", what, total, counts.merged + counts.high_first));
-    if (!is_array_layer(layer)) return;
-
-    check_monitor(inst, layer, counts, what);
-    blocks = (int'(counts.super_tile[15:0]) + 1) / channel_ranges(layer);
-
-    // skip mode
-    if (depthwise || layer.skip_mode == SKIP_MODE_A) begin
-      check_value({what, ": TILES_MODE_A"}, counts.mode_a, blocks * block_tiles_a(layer));
-      check_value({what, ": TILES_MODE_W"}, counts.mode_w, 0);
-    end else if (layer.skip_mode == SKIP_MODE_W) begin
-      check_value({what, ": TILES_MODE_A"}, counts.mode_a, 0);
-      check_value({what, ": TILES_MODE_W"}, counts.mode_w, blocks * block_tiles_w(layer));
-    end else if (blocks * channel_ranges(layer) == 1) begin
-      check_value({what, ": TILES_MODE_A of super-tile 0 in auto mode"}, counts.mode_a, block_tiles_a(layer));
-      check_value({what, ": TILES_MODE_W of super-tile 0 in auto mode"}, counts.mode_w, 0);
-    end
-    if (counts.mode_w == 0) begin
-      if (model_skip_act >= 0) check_value({what, ": SKIP_ACT"}, counts.skip_act, model_skip_act);
-      check_value({what, ": SKIP_WGT without mode W tiles"}, counts.skip_wgt, 0);
-    end
-    if (counts.mode_a == 0) check_value({what, ": SKIP_ACT without mode A tiles"}, counts.skip_act, 0);
-    if (counts.mode_a == 0 && counts.mode_w != 0)
-      check_value({what, ": SKIP_WGT"}, counts.skip_wgt,
-                  longint'(counts.mode_w) / channel_ranges(layer) * tile_weight_zeros(inst, layer));
-
-    // slice order
-    if (depthwise || layer.slice_order == ORDER_MERGED || (layer.slice_order == ORDER_AUTO && !layer.spec_en)) begin
-      check_value({what, ": TILES_HIGH_FIRST"}, counts.high_first, 0);
-    end else if (layer.slice_order == ORDER_HIGH_FIRST) begin
-      int expected_merged = (streams_one_slice(layer, 1'b0) ? counts.mode_a : 0) +
-                            (streams_one_slice(layer, 1'b1) ? counts.mode_w : 0);
-
-      check_value({what, ": TILES_MERGED in forced high-first order"}, counts.merged, expected_merged);
-    end
-  endfunction
-
-  // RUNNING LAYERS
-  function automatic layer_t with_modes(layer_t layer, int skip_mode, int slice_order);
-    layer.skip_mode = skip_mode;
-    layer.slice_order = slice_order;
-    return layer;
-  endfunction
-
-  function automatic expect_t expect_mode_run();
-    expect_t expected = expect_model();
-
-    expected.timeout = 1_000_000;
-    return expected;
-  endfunction
-
-  // Runs a placed layer as a job of its own and checks outputs and counters.
-  task automatic run_mode_layer(int inst, layer_t layer, string what, output mode_counts_t counts);
-    outcome_t outcome;
-    int errors_before = total_errors();
-
-    layer.last = 1'b1;
-    put_layer(inst, ring_head[inst], layer);
-    run_job(inst, (ring_head[inst] + 1) % ring_size[inst], expect_mode_run(), outcome, what);
-    read_mode_counts(inst, counts);
-    check_mode_counts(inst, layer, counts, jnp_dpi_skip_act(inst), what);
-    if (total_errors() != errors_before) $display("LAYER %s failed: %s", what, layer_text(layer));
-  endtask
-
-  task automatic run_mode_placed(int inst, layer_t layer, place_t place, string what, output mode_counts_t counts);
-    place_layer(inst, layer, place);
-    run_mode_layer(inst, layer, what, counts);
-  endtask
-
-  // Loads a layer's operands with a carrier job, so that later jobs of the layer only compute.
-  task automatic load_operands(int inst, ref layer_t layer, input place_t place);
-    layer_t loader = carrier_layer();
-    outcome_t outcome;
-
-    place.store_out = 1'b0;
-    place_layer(inst, layer, place);
-    loader.xfer = layer.xfer;
-    run_layer(inst, loader, "operand load", outcome);
-    layer.xfer = '0;
-  endtask
-
-  task automatic compute_mode_layer(int inst, layer_t layer, string what, output mode_counts_t counts);
-    layer.xfer = '0;
-    run_mode_layer(inst, layer, what, counts);
-    compare_spad(inst, layer.out_base, out_words(layer), what);
-  endtask
-
-  // EVERY LAYER TYPE UNDER EVERY SKIP MODE AND SLICE ORDER
-  function automatic layer_t type_layer(int layer_type);
-    layer_t layer;
-
-    case (layer_type)
-      TYPE_DEPTHWISE: begin
-        layer = layout::conv_layer(5, 5, 48, 48, 3, 1, 1);
-        layer.layer_type = TYPE_DEPTHWISE;
-      end
-      TYPE_MATMUL: begin
-        layer = layout::conv_layer(2, 5, 32, 40, 1, 1, 0);
-        layer.layer_type = TYPE_MATMUL;
-      end
-      TYPE_ADD: begin
-        layer = layout::conv_layer(3, 3, 48, 48, 1, 1, 0);
-        layer.layer_type = TYPE_ADD;
-      end
-      default: layer = layout::conv_layer(3, 4, 16, 80, 3, 1, 1);
-    endcase
-    return layer;
-  endfunction
-
-  task automatic test_modes_types(int skip_mode);
-    mode_counts_t counts;
-
-    port(0).random_mode();
-    for (int layer_type = 0; layer_type < 4; layer_type++) begin
-      for (int slice_order = ORDER_MERGED; slice_order <= ORDER_HIGH_FIRST; slice_order++) begin
-        layer_t layer = with_modes(type_layer(layer_type), skip_mode, slice_order);
-
-        run_mode_placed(0, layer, place_default(),
-                        $sformatf("type %0d skip %0d order %0d", layer_type, skip_mode, slice_order), counts);
-      end
-    end
-  endtask
-
-  // EVERY PRECISION PAIRING IN EVERY MODE
-  task automatic test_modes_precision(int skip_mode);
-    place_t place = place_default();
-    mode_counts_t counts;
-
-    port(0).random_mode();
-    for (int act = 0; act < 3; act++) begin
-      for (int wgt = 0; wgt < 3; wgt++) begin
-        layer_t layer = layout::conv_layer(2, 3, 32, 24, 3, 1, 1);
-        int slice_order = (act + wgt + skip_mode) % 2 ? ORDER_HIGH_FIRST : ORDER_MERGED;
-
-        layer.act_prec = act;
-        layer.wgt_prec = wgt;
-        layer.out_prec = (act + 2 * wgt) % 3;
-        layer = with_modes(layer, skip_mode, slice_order);
-        run_mode_placed(0, layer, place, $sformatf("skip %0d order %0d a%0d w%0d", skip_mode, slice_order,
-                                                   prec_bits(act), prec_bits(wgt)), counts);
-      end
-    end
-
-    // INT16 extremes, -32768 and 32767 among them
-    begin
-      layer_t layer = layout::conv_layer(2, 2, 64, 16, 3, 1, 1);
-      place_t extreme = place_default();
-      int slice_order = skip_mode == SKIP_MODE_A ? ORDER_MERGED : ORDER_HIGH_FIRST;
-
-      layer.act_prec = PREC_INT16;
-      layer.wgt_prec = PREC_INT16;
-      layer.out_prec = PREC_INT16;
-      extreme.act_style = STYLE_EXTREME;
-      extreme.wgt_style = STYLE_EXTREME;
-      extreme.quant_mode = QUANT_WIDE;
-      layer = with_modes(layer, skip_mode, slice_order);
-      run_mode_placed(0, layer, extreme, $sformatf("skip %0d order %0d int16 extremes", skip_mode, slice_order),
-                      counts);
-    end
-  endtask
-
-  // A STREAMED OPERAND OF ZERO SLICES ONLY
-  // In auto mode the layer gets a second channel range, so that super-tile 1 runs the mode chosen from the
-  // zero counts of super-tile 0. Its matrix multiply fills the whole pixel block, because the zero words of
-  // pixels outside the input would keep the mode A estimate within MONITOR_THRESHOLD of zero.
-  function automatic layer_t zero_layer(int layer_type, int skip_mode);
-    bit automatic_mode = skip_mode == SKIP_MODE_AUTO;
-    layer_t layer = layout::conv_layer(3, 4, 16, automatic_mode ? 96 : 24, 3, 1, 1);
-
-    if (layer_type == TYPE_MATMUL) begin
-      layer = automatic_mode ? layout::conv_layer(8, 8, 32, 96, 1, 1, 0) : layout::conv_layer(2, 4, 32, 24, 1, 1, 0);
+    TYPE_MATMUL: begin
+      layer = layout::conv_layer(2, 5, 32, 40, 1, 1, 0);
       layer.layer_type = TYPE_MATMUL;
     end
-    return layer;
-  endfunction
-
-  task automatic test_modes_zero();
-    mode_counts_t counts;
-
-    port(0).random_mode();
-    for (int skip_mode = 0; skip_mode < 3; skip_mode++) begin
-      for (int zero_weights = 0; zero_weights < 2; zero_weights++) begin
-        for (int layer_type = TYPE_CONV; layer_type <= TYPE_MATMUL; layer_type += 2) begin
-          layer_t layer = with_modes(zero_layer(layer_type, skip_mode), skip_mode, ORDER_MERGED);
-          place_t place = place_default();
-          string what = $sformatf("type %0d skip %0d, %s zero", layer_type, skip_mode,
-                                  zero_weights ? "weights" : "activations");
-
-          if (zero_weights) place.wgt_style = STYLE_ZERO;
-          else place.act_style = STYLE_ZERO;
-          layer.bias_en = 1'b1;
-          run_mode_placed(0, layer, place, what, counts);
-          if (skip_mode == SKIP_MODE_AUTO && zero_weights && counts.mode_w == 0)
-            fail($sformatf("%s: auto mode kept mode A on all-zero weights", what));
-        end
-      end
+    TYPE_ADD: begin
+      layer = layout::conv_layer(3, 3, 48, 48, 1, 1, 0);
+      layer.layer_type = TYPE_ADD;
     end
-  endtask
+    default: layer = layout::conv_layer(3, 4, 16, 80, 3, 1, 1);
+  endcase
+  return layer;
+endfunction
 
-  // AUTOMATIC MODE CHANGES INSIDE ONE LAYER
-  // Channels 0 to 63 get dense weights and channels 64 to 127 small ones, so mode A suits the first channel
-  // range and mode W the second, whatever order the super-tiles are issued in.
-  task automatic test_modes_switch();
-    layer_t layer = layout::conv_layer(16, 8, 32, 128, 3, 1, 1);
-    place_t place = place_default();
-    mode_counts_t counts;
-    byte unsigned data[$];
-    int vectors = 64 * int'(layer.kernel_h) * int'(layer.kernel_w);
+task automatic test_modes_types(int skip_mode);
+  mode_counts_t counts;
 
-    port(0).random_mode();
-    layer = with_modes(layer, SKIP_MODE_AUTO, ORDER_MERGED);
-    place_layer(0, layer, place);
-    stimulus::pack_tensor(data, vectors, layer.in_c, layer.wgt_prec, STYLE_DENSE, 1'b0);
-    stimulus::pack_tensor(data, vectors, layer.in_c, layer.wgt_prec, STYLE_SMALL, 1'b0);
-    memory::init_bytes(layer.xfer[1].ext_addr, data);
-    run_mode_layer(0, layer, "weights sparse in the second channel range", counts);
-    if (counts.mode_w <= 0 || counts.mode_a <= 0)
-      fail($sformatf("auto mode did not change inside the layer: %0d tiles in mode A, %0d in mode W", counts.mode_a,
-                     counts.mode_w));
-  endtask
-
-  // SPARSE OPERANDS AGAINST THE DENSE CYCLE COUNT
-  task automatic compare_sparse(layer_t layer, style_e dense_act, style_e dense_wgt, style_e sparse_act,
-                                style_e sparse_wgt, string what, output mode_counts_t dense,
-                                output mode_counts_t sparse);
-    place_t place = place_default();
-
-    port(0).random_mode();
-    place.act_style = dense_act;
-    place.wgt_style = dense_wgt;
-    load_operands(0, layer, place);
-    port(0).fixed_mode(20);
-    compute_mode_layer(0, layer, {what, ", dense operands"}, dense);
-
-    port(0).random_mode();
-    place.act_style = sparse_act;
-    place.wgt_style = sparse_wgt;
-    load_operands(0, layer, place);
-    port(0).fixed_mode(20);
-    compute_mode_layer(0, layer, {what, ", sparse operands"}, sparse);
-    $display("PERF %s: %0d cycles against %0d dense, %0.1f%%", what, sparse.cycles, dense.cycles,
-             100.0 * real'(sparse.cycles) / real'(dense.cycles));
-    if (sparse.cycles >= dense.cycles)
-      fail($sformatf("%s: %0d cycles, not below the dense %0d", what, sparse.cycles, dense.cycles));
-  endtask
-
-  // Half the weight slices zero and dense activations: auto mode keeps super-tile 0 in mode A and moves to mode W.
-  task automatic test_modes_wgt_sparse();
-    layer_t layer = layout::conv_layer(16, 8, 32, 64, 3, 1, 1);
-    mode_counts_t dense;
-    mode_counts_t sparse;
-    int blocks;
-
-    cycle_limit = 2_000_000;
-    layer = with_modes(layer, SKIP_MODE_AUTO, ORDER_MERGED);
-    compare_sparse(layer, STYLE_DENSE, STYLE_DENSE, STYLE_DENSE, STYLE_HALF_ZERO, "auto mode, half-zero weights", dense,
-                   sparse);
-    blocks = int'(sparse.super_tile[15:0]) + 1;
-    check_value("auto mode, half-zero weights: TILES_MODE_A", sparse.mode_a, block_tiles_a(layer));
-    check_value("auto mode, half-zero weights: TILES_MODE_W", sparse.mode_w, (blocks - 1) * block_tiles_w(layer));
-  endtask
-
-  task automatic test_modes_matmul_w();
-    layer_t layer = layout::conv_layer(4, 16, 16, 64, 1, 1, 0);
-    mode_counts_t counts;
-
-    port(0).random_mode();
-    layer.layer_type = TYPE_MATMUL;
+  port(0).random_mode();
+  for (int layer_type = 0; layer_type < 4; layer_type++) begin
     for (int slice_order = ORDER_MERGED; slice_order <= ORDER_HIGH_FIRST; slice_order++) begin
-      layer = with_modes(layer, SKIP_MODE_W, slice_order);
-      run_mode_placed(0, layer, place_default(), $sformatf("matmul K 16 N 64 mode W order %0d", slice_order), counts);
+      layer_t layer = with_modes(type_layer(layer_type), skip_mode, slice_order);
+
+      run_mode_placed(0, layer, place_default(), $sformatf(
+                      "type %0d skip %0d order %0d", layer_type, skip_mode, slice_order), counts);
     end
-    layer.in_h = 5;
-    layer.out_h = 5;
-    layer = with_modes(layer, SKIP_MODE_W, ORDER_MERGED);
-    run_mode_placed(0, layer, place_default(), "matmul M 80 K 16 N 64 mode W", counts);
-  endtask
+  end
+endtask
 
-  task automatic test_modes_int4_sparse();
-    layer_t layer = layout::conv_layer(16, 8, 64, 64, 3, 1, 1);
-    mode_counts_t dense;
-    mode_counts_t sparse;
+// EVERY PRECISION PAIRING IN EVERY MODE
+task automatic test_modes_precision(int skip_mode);
+  place_t place = place_default();
+  mode_counts_t counts;
 
-    cycle_limit = 2_000_000;
-    layer.act_prec = PREC_INT4;
-    layer.wgt_prec = PREC_INT4;
-    layer.out_prec = PREC_INT4;
-    layer = with_modes(layer, SKIP_MODE_A, ORDER_MERGED);
-    compare_sparse(layer, STYLE_DENSE, STYLE_RANDOM, STYLE_HALF_ZERO, STYLE_RANDOM,
-                   "int4 x int4, half-zero activations", dense, sparse);
-  endtask
+  port(0).random_mode();
+  for (int act = 0; act < 3; act++) begin
+    for (int wgt = 0; wgt < 3; wgt++) begin
+      layer_t layer = layout::conv_layer(2, 3, 32, 24, 3, 1, 1);
+      int slice_order = (act + wgt + skip_mode) % 2 ? ORDER_HIGH_FIRST : ORDER_MERGED;
 
-  // INT16 activations against INT8 weights may take at most 4.0 times the merged cycles in high-first order.
-  task automatic test_modes_high_first();
-    layer_t layer = layout::conv_layer(8, 8, 32, 32, 3, 1, 1);
-    place_t place = place_default();
-    mode_counts_t merged;
-    mode_counts_t high_first;
-    longint allowed;
+      layer.act_prec = act;
+      layer.wgt_prec = wgt;
+      layer.out_prec = (act + 2 * wgt) % 3;
+      layer = with_modes(layer, skip_mode, slice_order);
+      run_mode_placed(
+          0, layer, place, $sformatf(
+          "skip %0d order %0d a%0d w%0d", skip_mode, slice_order, prec_bits(act), prec_bits(wgt)),
+          counts);
+    end
+  end
 
-    cycle_limit = 2_000_000;
+  // INT16 extremes, -32768 and 32767 among them
+  begin
+    layer_t layer = layout::conv_layer(2, 2, 64, 16, 3, 1, 1);
+    place_t extreme = place_default();
+    int slice_order = skip_mode == SKIP_MODE_A ? ORDER_MERGED : ORDER_HIGH_FIRST;
+
     layer.act_prec = PREC_INT16;
-    layer.wgt_prec = PREC_INT8;
+    layer.wgt_prec = PREC_INT16;
     layer.out_prec = PREC_INT16;
-    port(0).random_mode();
-    load_operands(0, layer, place);
-    port(0).fixed_mode(20);
-    compute_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), "int16 x int8 merged", merged);
-    compute_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST), "int16 x int8 high-first", high_first);
-    check_value("int16 x int8 high-first: TILES_HIGH_FIRST", high_first.high_first, high_first.mode_a);
-    allowed = 4 * merged.cycles;
-    $display("PERF int16 x int8 high-first: %0d cycles against %0d merged, %0.2f times, allowed %0d",
-             high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles), allowed);
-    if (high_first.cycles > allowed)
-      fail($sformatf("high-first order %0d cycles, above 4.0 times merged %0d", high_first.cycles, merged.cycles));
-  endtask
+    extreme.act_style = STYLE_EXTREME;
+    extreme.wgt_style = STYLE_EXTREME;
+    extreme.quant_mode = QUANT_WIDE;
+    layer = with_modes(layer, skip_mode, slice_order);
+    run_mode_placed(0, layer, extreme, $sformatf(
+                    "skip %0d order %0d int16 extremes", skip_mode, slice_order), counts);
+  end
+endtask
 
-  // ERRORS INSIDE A HIGH-FIRST TILE
-  task automatic wait_high_first_tile(int inst, int limit, string what);
-    logic [31:0] tiles = 0;
-    longint start = cycle;
+// A STREAMED OPERAND OF ZERO SLICES ONLY
+// In auto mode the layer gets a second channel range, so that super-tile 1 runs the mode chosen from the
+// zero counts of super-tile 0. Its matrix multiply fills the whole pixel block, because the zero words of
+// pixels outside the input would keep the mode A estimate within MONITOR_THRESHOLD of zero.
+function automatic layer_t zero_layer(int layer_type, int skip_mode);
+  bit automatic_mode = skip_mode == SKIP_MODE_AUTO;
+  layer_t layer = layout::conv_layer(3, 4, 16, automatic_mode ? 96 : 24, 3, 1, 1);
 
-    while (tiles == 0 && cycle - start < limit && irq_rise_cycle[inst] <= doorbell_cycle[inst])
-      reg_read(inst, REG_TILES_HIGH_FIRST, tiles);
-    if (tiles == 0) fail($sformatf("%s: no high-first tile had started", what));
-  endtask
+  if (layer_type == TYPE_MATMUL) begin
+    layer = automatic_mode ? layout::conv_layer(8, 8, 32, 96, 1, 1, 0) :
+        layout::conv_layer(2, 4, 32, 24, 1, 1, 0);
+    layer.layer_type = TYPE_MATMUL;
+  end
+  return layer;
+endfunction
 
-  task automatic test_modes_high_first_errors();
-    layer_t layer;
-    expect_t expected;
-    outcome_t outcome;
+task automatic test_modes_zero();
+  mode_counts_t counts;
 
-    // abort
-    layer = layout::conv_layer(12, 12, 32, 64, 3, 1, 1);
-    layer.act_prec = PREC_INT16;
-    port(0).random_mode();
-    load_operands(0, layer, place_default());
-    layer = with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST);
-    layer.last = 1'b1;
-    put_layer(0, ring_head[0], layer);
-    expected = expect_error(ERR_ABORTED, entry_addr(0, ring_head[0]));
-    expected.later = 0;
-    start_job(0, (ring_head[0] + 1) % ring_size[0]);
-    wait_high_first_tile(0, 3_000, "abort");
-    repeat ($urandom_range(200, 50)) @(posedge clk);
-    reg_write(0, REG_ABORT, 1);
-    expected.detect_cycle = last_write_cycle(0) + 1;
-    wait_job(0, expected, outcome, "abort inside a high-first tile");
-    clean_job(0, "clean job after an abort in high-first order");
+  port(0).random_mode();
+  for (int skip_mode = 0; skip_mode < 3; skip_mode++) begin
+    for (int zero_weights = 0; zero_weights < 2; zero_weights++) begin
+      for (int layer_type = TYPE_CONV; layer_type <= TYPE_MATMUL; layer_type += 2) begin
+        layer_t layer = with_modes(zero_layer(layer_type, skip_mode), skip_mode, ORDER_MERGED);
+        place_t place = place_default();
+        string what = $sformatf(
+            "type %0d skip %0d, %s zero",
+            layer_type,
+            skip_mode,
+            zero_weights ? "weights" : "activations"
+        );
 
-    // accumulator double-bit error, found by the read of a stored top-pass partial sum
-    layer = layout::conv_layer(32, 32, 16, 32, 1, 1, 0);
-    layer.out_prec = PREC_INT16;
-    load_operands(0, layer, place_default());
-    layer = with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST);
-    layer.last = 1'b1;
-    put_layer(0, ring_head[0], layer);
-    expected = expect_error(ERR_ACC_DED, 0, 1'b0);
-    expected.detect_cycle = DETECT_FAULT;
-    start_job(0, (ring_head[0] + 1) % ring_size[0]);
-    wait_high_first_tile(0, 600, "accumulator double-bit error");
-    fork
-      acc_flip_from(0, cycle);
-      wait_job(0, expected, outcome, "accumulator double-bit error inside a high-first tile");
-    join
-    if (outcome.err_addr >= ACC_WORDS)
-      fail($sformatf("ACC_DED address %0d outside the accumulators", outcome.err_addr));
-    reg_expect(0, REG_FAULT_STATUS, FAULT_ACC_DED, FAULT_ACC_DED);
-    clear_faults(0);
-    clean_job(0, "clean job after a double-bit error in high-first order");
-  endtask
-
-  // MONITOR REGISTERS OF ONE-SUPER-TILE LAYERS
-  task automatic test_modes_monitor();
-    mode_counts_t counts;
-    place_t place = place_default();
-    layer_t layer;
-
-    port(0).random_mode();
-    for (int act = 0; act < 3; act++) begin
-      for (int wgt = 0; wgt < 3; wgt++) begin
-        layer = layout::conv_layer(3, 3, 40, 24, 3, 1, 0);
-        layer.act_prec = act;
-        layer.wgt_prec = wgt;
-        place.act_style = (act + wgt) % 2 ? STYLE_HALF_ZERO : STYLE_RANDOM;
-        place.wgt_style = STYLE_SMALL;
-        run_mode_placed(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place,
-                        $sformatf("monitor conv a%0d w%0d", prec_bits(act), prec_bits(wgt)), counts);
-        layer = layout::conv_layer(1, 1, 40, 24, 1, 1, 0);
-        layer.layer_type = TYPE_MATMUL;
-        layer.act_prec = act;
-        layer.wgt_prec = wgt;
-        run_mode_placed(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place,
-                        $sformatf("monitor matmul a%0d w%0d", prec_bits(act), prec_bits(wgt)), counts);
-        layer = layout::conv_layer(2, 2, 24, 24, 3, 2, 1);
-        layer.layer_type = TYPE_DEPTHWISE;
-        layer.act_prec = act;
-        layer.wgt_prec = wgt;
-        run_mode_placed(0, with_modes(layer, SKIP_MODE_AUTO, ORDER_AUTO), place,
-                        $sformatf("monitor depthwise a%0d w%0d", prec_bits(act), prec_bits(wgt)), counts);
+        if (zero_weights) place.wgt_style = STYLE_ZERO;
+        else place.act_style = STYLE_ZERO;
+        layer.bias_en = 1'b1;
+        run_mode_placed(0, layer, place, what, counts);
+        if (skip_mode == SKIP_MODE_AUTO && zero_weights && counts.mode_w == 0)
+          fail($sformatf("%s: auto mode kept mode A on all-zero weights", what));
       end
     end
-    layer = layout::conv_layer(8, 8, 64, 64, 3, 1, 1);
-    run_mode_placed(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place_default(), "monitor conv 8x8 output",
-                    counts);
-  endtask
+  end
+endtask
+
+// AUTOMATIC MODE CHANGES INSIDE ONE LAYER
+// Channels 0 to 63 get dense weights and channels 64 to 127 small ones, so mode A suits the first channel
+// range and mode W the second, whatever order the super-tiles are issued in.
+task automatic test_modes_switch();
+  layer_t layer = layout::conv_layer(16, 8, 32, 128, 3, 1, 1);
+  place_t place = place_default();
+  mode_counts_t counts;
+  byte unsigned data[$];
+  int vectors = 64 * int'(layer.kernel_h) * int'(layer.kernel_w);
+
+  port(0).random_mode();
+  layer = with_modes(layer, SKIP_MODE_AUTO, ORDER_MERGED);
+  place_layer(0, layer, place);
+  stimulus::pack_tensor(data, vectors, layer.in_c, layer.wgt_prec, STYLE_DENSE, 1'b0);
+  stimulus::pack_tensor(data, vectors, layer.in_c, layer.wgt_prec, STYLE_SMALL, 1'b0);
+  memory::init_bytes(layer.xfer[1].ext_addr, data);
+  run_mode_layer(0, layer, "weights sparse in the second channel range", counts);
+  if (counts.mode_w <= 0 || counts.mode_a <= 0)
+    fail($sformatf(
+         "auto mode did not change inside the layer: %0d tiles in mode A, %0d in mode W",
+         counts.mode_a,
+         counts.mode_w
+         ));
+endtask
+
+// SPARSE OPERANDS AGAINST THE DENSE CYCLE COUNT
+task automatic compare_sparse(layer_t layer, style_e dense_act, style_e dense_wgt,
+                              style_e sparse_act, style_e sparse_wgt, string what,
+                              output mode_counts_t dense, output mode_counts_t sparse);
+  place_t place = place_default();
+
+  port(0).random_mode();
+  place.act_style = dense_act;
+  place.wgt_style = dense_wgt;
+  load_operands(0, layer, place);
+  port(0).fixed_mode(20);
+  compute_mode_layer(0, layer, {what, ", dense operands"}, dense);
+
+  port(0).random_mode();
+  place.act_style = sparse_act;
+  place.wgt_style = sparse_wgt;
+  load_operands(0, layer, place);
+  port(0).fixed_mode(20);
+  compute_mode_layer(0, layer, {what, ", sparse operands"}, sparse);
+  $display("PERF %s: %0d cycles against %0d dense, %0.1f%%", what, sparse.cycles, dense.cycles,
+           100.0 * real'(sparse.cycles) / real'(dense.cycles));
+  if (sparse.cycles >= dense.cycles)
+    fail($sformatf("%s: %0d cycles, not below the dense %0d", what, sparse.cycles, dense.cycles));
+endtask
+
+// Half the weight slices zero and dense activations: auto mode keeps super-tile 0 in mode A and moves to mode W.
+task automatic test_modes_wgt_sparse();
+  layer_t layer = layout::conv_layer(16, 8, 32, 64, 3, 1, 1);
+  mode_counts_t dense;
+  mode_counts_t sparse;
+  int blocks;
+
+  cycle_limit = 2_000_000;
+  layer = with_modes(layer, SKIP_MODE_AUTO, ORDER_MERGED);
+  compare_sparse(layer, STYLE_DENSE, STYLE_DENSE, STYLE_DENSE, STYLE_HALF_ZERO,
+                 "auto mode, half-zero weights", dense, sparse);
+  blocks = int'(sparse.super_tile[15:0]) + 1;
+  check_value("auto mode, half-zero weights: TILES_MODE_A", sparse.mode_a, block_tiles_a(layer));
+  check_value("auto mode, half-zero weights: TILES_MODE_W", sparse.mode_w,
+              (blocks - 1) * block_tiles_w(layer));
+endtask
+
+task automatic test_modes_matmul_w();
+  layer_t layer = layout::conv_layer(4, 16, 16, 64, 1, 1, 0);
+  mode_counts_t counts;
+
+  port(0).random_mode();
+  layer.layer_type = TYPE_MATMUL;
+  for (int slice_order = ORDER_MERGED; slice_order <= ORDER_HIGH_FIRST; slice_order++) begin
+    layer = with_modes(layer, SKIP_MODE_W, slice_order);
+    run_mode_placed(0, layer, place_default(), $sformatf(
+                    "matmul K 16 N 64 mode W order %0d", slice_order), counts);
+  end
+  layer.in_h = 5;
+  layer.out_h = 5;
+  layer = with_modes(layer, SKIP_MODE_W, ORDER_MERGED);
+  run_mode_placed(0, layer, place_default(), "matmul M 80 K 16 N 64 mode W", counts);
+endtask
+
+task automatic test_modes_int4_sparse();
+  layer_t layer = layout::conv_layer(16, 8, 64, 64, 3, 1, 1);
+  mode_counts_t dense;
+  mode_counts_t sparse;
+
+  cycle_limit = 2_000_000;
+  layer.act_prec = PREC_INT4;
+  layer.wgt_prec = PREC_INT4;
+  layer.out_prec = PREC_INT4;
+  layer = with_modes(layer, SKIP_MODE_A, ORDER_MERGED);
+  compare_sparse(layer, STYLE_DENSE, STYLE_RANDOM, STYLE_HALF_ZERO, STYLE_RANDOM,
+                 "int4 x int4, half-zero activations", dense, sparse);
+endtask
+
+// INT16 activations against INT8 weights may take at most 4.0 times the merged cycles in high-first order.
+task automatic test_modes_high_first();
+  layer_t layer = layout::conv_layer(8, 8, 32, 32, 3, 1, 1);
+  place_t place = place_default();
+  mode_counts_t merged;
+  mode_counts_t high_first;
+  longint allowed;
+
+  cycle_limit = 2_000_000;
+  layer.act_prec = PREC_INT16;
+  layer.wgt_prec = PREC_INT8;
+  layer.out_prec = PREC_INT16;
+  port(0).random_mode();
+  load_operands(0, layer, place);
+  port(0).fixed_mode(20);
+  compute_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), "int16 x int8 merged",
+                     merged);
+  compute_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST), "int16 x int8 high-first",
+                     high_first);
+  check_value("int16 x int8 high-first: TILES_HIGH_FIRST", high_first.high_first,
+              high_first.mode_a);
+  allowed = 4 * merged.cycles;
+  $display("PERF int16 x int8 high-first: %0d cycles against %0d merged, %0.2f times, allowed %0d",
+           high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles),
+           allowed);
+  if (high_first.cycles > allowed)
+    fail($sformatf(
+         "high-first order %0d cycles, above 4.0 times merged %0d", high_first.cycles, merged.cycles
+         ));
+endtask
+
+// ERRORS INSIDE A HIGH-FIRST TILE
+task automatic wait_high_first_tile(int inst, int limit, string what);
+  logic [31:0] tiles = 0;
+  longint start = cycle;
+
+  while (tiles == 0 && cycle - start < limit && irq_rise_cycle[inst] <= doorbell_cycle[inst])
+    reg_read(inst, REG_TILES_HIGH_FIRST, tiles);
+  if (tiles == 0) fail($sformatf("%s: no high-first tile had started", what));
+endtask
+
+task automatic test_modes_high_first_errors();
+  layer_t   layer;
+  expect_t  expected;
+  outcome_t outcome;
+
+  // abort
+  layer = layout::conv_layer(12, 12, 32, 64, 3, 1, 1);
+  layer.act_prec = PREC_INT16;
+  port(0).random_mode();
+  load_operands(0, layer, place_default());
+  layer = with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST);
+  layer.last = 1'b1;
+  put_layer(0, ring_head[0], layer);
+  expected = expect_error(ERR_ABORTED, entry_addr(0, ring_head[0]));
+  expected.later = 0;
+  start_job(0, (ring_head[0] + 1) % ring_size[0]);
+  wait_high_first_tile(0, 3_000, "abort");
+  repeat ($urandom_range(200, 50)) @(posedge clk);
+  reg_write(0, REG_ABORT, 1);
+  expected.detect_cycle = last_write_cycle(0) + 1;
+  wait_job(0, expected, outcome, "abort inside a high-first tile");
+  clean_job(0, "clean job after an abort in high-first order");
+
+  // accumulator double-bit error, found by the read of a stored top-pass partial sum
+  layer = layout::conv_layer(32, 32, 16, 32, 1, 1, 0);
+  layer.out_prec = PREC_INT16;
+  load_operands(0, layer, place_default());
+  layer = with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST);
+  layer.last = 1'b1;
+  put_layer(0, ring_head[0], layer);
+  expected = expect_error(ERR_ACC_DED, 0, 1'b0);
+  expected.detect_cycle = DETECT_FAULT;
+  start_job(0, (ring_head[0] + 1) % ring_size[0]);
+  wait_high_first_tile(0, 600, "accumulator double-bit error");
+  fork
+    acc_flip_from(0, cycle);
+    wait_job(0, expected, outcome, "accumulator double-bit error inside a high-first tile");
+  join
+  if (outcome.err_addr >= ACC_WORDS)
+    fail($sformatf("ACC_DED address %0d outside the accumulators", outcome.err_addr));
+  reg_expect(0, REG_FAULT_STATUS, FAULT_ACC_DED, FAULT_ACC_DED);
+  clear_faults(0);
+  clean_job(0, "clean job after a double-bit error in high-first order");
+endtask
+
+// MONITOR REGISTERS OF ONE-SUPER-TILE LAYERS
+task automatic test_modes_monitor();
+  mode_counts_t counts;
+  place_t place = place_default();
+  layer_t layer;
+
+  port(0).random_mode();
+  for (int act = 0; act < 3; act++) begin
+    for (int wgt = 0; wgt < 3; wgt++) begin
+      layer = layout::conv_layer(3, 3, 40, 24, 3, 1, 0);
+      layer.act_prec = act;
+      layer.wgt_prec = wgt;
+      place.act_style = (act + wgt) % 2 ? STYLE_HALF_ZERO : STYLE_RANDOM;
+      place.wgt_style = STYLE_SMALL;
+      run_mode_placed(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place, $sformatf(
+                      "monitor conv a%0d w%0d", prec_bits(act), prec_bits(wgt)), counts);
+      layer = layout::conv_layer(1, 1, 40, 24, 1, 1, 0);
+      layer.layer_type = TYPE_MATMUL;
+      layer.act_prec = act;
+      layer.wgt_prec = wgt;
+      run_mode_placed(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place, $sformatf(
+                      "monitor matmul a%0d w%0d", prec_bits(act), prec_bits(wgt)), counts);
+      layer = layout::conv_layer(2, 2, 24, 24, 3, 2, 1);
+      layer.layer_type = TYPE_DEPTHWISE;
+      layer.act_prec = act;
+      layer.wgt_prec = wgt;
+      run_mode_placed(0, with_modes(layer, SKIP_MODE_AUTO, ORDER_AUTO), place, $sformatf(
+                      "monitor depthwise a%0d w%0d", prec_bits(act), prec_bits(wgt)), counts);
+    end
+  end
+  layer = layout::conv_layer(8, 8, 64, 64, 3, 1, 1);
+  run_mode_placed(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place_default(),
+                  "monitor conv 8x8 output", counts);
+endtask

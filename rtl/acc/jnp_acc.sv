@@ -48,143 +48,143 @@ module jnp_acc
     logic      half1;
   } read_meta_t;
 
-  logic                                                flush;
-  logic                                                spec_hold;  // magnitude sums are late
+  logic                                                    flush;
+  logic                                                    spec_hold;  // magnitude sums are late
 
   // TILE QUEUE
-  logic                                                rec_valid;
-  tile_rec_t                                           rec;
-  logic                                                rec_pop;
-  logic                                                intake_busy;
+  logic                                                    rec_valid;
+  tile_rec_t                                               rec;
+  logic                                                    rec_pop;
+  logic                                                    intake_busy;
 
   // DRAIN QUEUE
-  logic                                                beat_valid;
-  drain_beat_t                                         beat;
-  logic                                                beat_pop;
-  logic         [ $clog2(BEAT_DEPTH+1)-1:0]            beat_count;
+  logic                                                    beat_valid;
+  drain_beat_t                                             beat;
+  logic                                                    beat_pop;
+  logic         [ $clog2(BEAT_DEPTH+1)-1:0]                beat_count;
 
   // COLLECTION
-  logic                                                tile_started;
-  logic                                                tile_sram;
-  logic         [             REGION_W-1:0]            tile_region;
-  logic         [              BEATS_W-1:0]            tile_emitted;
-  out_beat_t                                           meta;
-  logic                                                emits;
-  logic                                                route_sram;
-  logic                                                start_sram;
-  logic                                                out_credit;
-  logic         [             CREDIT_W-1:0]            out_reserved;
+  logic                                                    tile_started;
+  logic                                                    tile_sram;
+  logic         [             REGION_W-1:0]                tile_region;
+  logic         [              BEATS_W-1:0]                tile_emitted;
+  out_beat_t                                               meta;
+  logic                                                    emits;
+  logic                                                    route_sram;
+  logic                                                    start_sram;
+  logic                                                    out_credit;
+  logic         [             CREDIT_W-1:0]                out_reserved;
 
   // STAGE P1
-  logic                                                p1_valid;
-  logic                                                p1_sram;
-  logic                                                p1_emit;
-  logic                                                p1_tile_end;
-  logic                                                p1_half1;
-  logic         [             ROTATE_W-1:0]            p1_rotate;
-  logic                                                p1_combine;
-  logic         [           ERR_ADDR_W-1:0]            p1_err_addr;
-  logic         [               SLOT_W-1:0]            p1_slot;
-  out_beat_t                                           p1_beat;
+  logic                                                    p1_valid;
+  logic                                                    p1_sram;
+  logic                                                    p1_emit;
+  logic                                                    p1_tile_end;
+  logic                                                    p1_half1;
+  logic         [             ROTATE_W-1:0]                p1_rotate;
+  logic                                                    p1_combine;
+  logic         [           ERR_ADDR_W-1:0]                p1_err_addr;
+  logic         [               SLOT_W-1:0]                p1_slot;
+  out_beat_t                                               p1_beat;
 
   // WRITE BUFFER
-  write_entry_t                                        write_in;
-  logic                                                write_push;
-  logic                                                write_valid;
-  write_entry_t                                        write_head;
-  logic                                                write_pop;
-  logic         [$clog2(WRITE_DEPTH+1)-1:0]            write_count;
-  logic                                                write_half;
-  logic                                                wr_valid;
-  logic                                                wr_grant;
-  logic                                                buffer_wr_valid;
-  logic                                                buffer_wr_grant;
-  logic         [            ACC_ROW_W-1:0]            wr_row;
-  logic         [             ROTATE_W-1:0]            wr_rotate;
-  logic         [           HALF_LANES-1:0][ACC_W-1:0] wr_data;
+  write_entry_t                                            write_in;
+  logic                                                    write_push;
+  logic                                                    write_valid;
+  write_entry_t                                            write_head;
+  logic                                                    write_pop;
+  logic         [$clog2(WRITE_DEPTH+1)-1:0]                write_count;
+  logic                                                    write_half;
+  logic                                                    wr_valid;
+  logic                                                    wr_grant;
+  logic                                                    buffer_wr_valid;
+  logic                                                    buffer_wr_grant;
+  logic         [            ACC_ROW_W-1:0]                wr_row;
+  logic         [             ROTATE_W-1:0]                wr_rotate;
+  logic         [           HALF_LANES-1:0][    ACC_W-1:0] wr_data;
 
   // REGIONS
-  region_rec_t                                         region_in;
-  logic                                                region_valid;
-  region_rec_t                                         region_head;
-  logic                                                region_pop;
-  logic         [               REGION_W:0]            region_count;
-  logic                                                region_push;  // tile started last cycle
-  logic         [             REGION_W-1:0]            region_next;
-  logic         [               REGION_W:0]            committed;
-  logic                                                commit;
+  region_rec_t                                             region_in;
+  logic                                                    region_valid;
+  region_rec_t                                             region_head;
+  logic                                                    region_pop;
+  logic         [               REGION_W:0]                region_count;
+  logic                                                    region_push;  // tile started last cycle
+  logic         [             REGION_W-1:0]                region_next;
+  logic         [               REGION_W:0]                committed;
+  logic                                                    commit;
 
   // READOUT
-  logic                                                rd_active;
-  logic         [               NUM_PE-1:0]            rd_mask;  // PEs or mode W pixels left
-  logic         [                      1:0]            rd_inner;  // beat of the PE or pixel
-  logic                                                rd_mode_w;
+  logic                                                    rd_active;
+  logic         [               NUM_PE-1:0]                rd_mask;  // PEs or mode W pixels left
+  logic         [                      1:0]                rd_inner;  // beat of the PE or pixel
+  logic                                                    rd_mode_w;
   logic         [            ACC_BANKS-1:0][ACC_ROW_W-1:0] rd_rows;
-  logic         [             ROTATE_W-1:0]            rd_rotate;
-  logic                                                rd_half;
-  logic                                                rd_first;
-  logic         [             PE_IDX_W-1:0]            rd_pe;
-  out_beat_t                                           rd_meta;
-  logic                                                rd_half1;
-  logic                                                rd_beat_last;
-  logic                                                rd_start;
-  logic                                                rd_valid;
-  logic                                                rd_grant;
-  logic                                                sram_rd_valid;
-  logic                                                sram_rd_grant;
+  logic         [             ROTATE_W-1:0]                rd_rotate;
+  logic                                                    rd_half;
+  logic                                                    rd_first;
+  logic         [             PE_IDX_W-1:0]                rd_pe;
+  out_beat_t                                               rd_meta;
+  logic                                                    rd_half1;
+  logic                                                    rd_beat_last;
+  logic                                                    rd_start;
+  logic                                                    rd_valid;
+  logic                                                    rd_grant;
+  logic                                                    sram_rd_valid;
+  logic                                                    sram_rd_grant;
   logic         [            ACC_BANKS-1:0][ACC_ROW_W-1:0] sram_rd_rows;
-  logic         [             ROTATE_W-1:0]            sram_rd_rotate;
-  logic                                                rd_beat_done;
-  read_meta_t                                          meta_in;
-  logic                                                meta_valid;
-  read_meta_t                                          meta_head;
-  logic                                                meta_pop;
-  logic         [ $clog2(META_DEPTH+1)-1:0]            meta_count;
+  logic         [             ROTATE_W-1:0]                sram_rd_rotate;
+  logic                                                    rd_beat_done;
+  read_meta_t                                              meta_in;
+  logic                                                    meta_valid;
+  read_meta_t                                              meta_head;
+  logic                                                    meta_pop;
+  logic         [ $clog2(META_DEPTH+1)-1:0]                meta_count;
 
   // SRAM RETURN
-  logic                                                ret_valid;
-  logic                                                ret_tag;  // a combine read
-  logic                                                out_ret_valid;
-  logic         [           HALF_LANES-1:0][ACC_W-1:0] ret_data;
-  logic                                                ret_high;
-  logic         [           HALF_LANES-1:0][ACC_W-1:0] ret_low;
-  logic                                                sram_busy;
-  logic         [                      3:0]            ce_count;
-  logic                                                ded_valid;
-  logic         [          DED_INDEX_W-1:0]            ded_index;
-  logic         [                      3:0]            ded_extra;
+  logic                                                    ret_valid;
+  logic                                                    ret_tag;  // a combine read
+  logic                                                    out_ret_valid;
+  logic         [           HALF_LANES-1:0][    ACC_W-1:0] ret_data;
+  logic                                                    ret_high;
+  logic         [           HALF_LANES-1:0][    ACC_W-1:0] ret_low;
+  logic                                                    sram_busy;
+  logic         [                      3:0]                ce_count;
+  logic                                                    ded_valid;
+  logic         [          DED_INDEX_W-1:0]                ded_index;
+  logic         [                      3:0]                ded_extra;
 
   // OUTPUT QUEUE
-  logic                                                out_push;
-  out_beat_t                                           out_in;
-  logic         [          OUT_COUNT_W-1:0]            out_count;
+  logic                                                    out_push;
+  out_beat_t                                               out_in;
+  logic         [          OUT_COUNT_W-1:0]                out_count;
 
   // COMBINE
-  logic                                                combine_in;
-  logic                                                combine_pop;
-  logic                                                combine_rd_valid;
-  logic                                                combine_rd_grant;
-  logic         [            ACC_ROW_W-1:0]            combine_rd_row;
-  logic         [             ROTATE_W-1:0]            combine_rd_rotate;
-  logic                                                combine_wb_valid;
-  logic                                                combine_wb_grant;
-  logic         [            ACC_ROW_W-1:0]            combine_wb_row;
-  logic         [             ROTATE_W-1:0]            combine_wb_rotate;
-  logic         [           HALF_LANES-1:0][ACC_W-1:0] combine_wb_data;
-  logic                                                combine_commit;
-  logic                                                combine_fail;
-  logic         [           ERR_ADDR_W-1:0]            combine_fail_addr;
-  logic                                                combine_busy;
+  logic                                                    combine_in;
+  logic                                                    combine_pop;
+  logic                                                    combine_rd_valid;
+  logic                                                    combine_rd_grant;
+  logic         [            ACC_ROW_W-1:0]                combine_rd_row;
+  logic         [             ROTATE_W-1:0]                combine_rd_rotate;
+  logic                                                    combine_wb_valid;
+  logic                                                    combine_wb_grant;
+  logic         [            ACC_ROW_W-1:0]                combine_wb_row;
+  logic         [             ROTATE_W-1:0]                combine_wb_rotate;
+  logic         [           HALF_LANES-1:0][    ACC_W-1:0] combine_wb_data;
+  logic                                                    combine_commit;
+  logic                                                    combine_fail;
+  logic         [           ERR_ADDR_W-1:0]                combine_fail_addr;
+  logic                                                    combine_busy;
 
   // RESIDUE AND ERRORS
-  logic                                                fail_valid;
-  logic         [           ERR_ADDR_W-1:0]            fail_addr;
-  logic                                                residue_busy;
-  logic                                                residue_fail;
-  logic         [           ERR_ADDR_W-1:0]            residue_addr;
-  logic                                                residue_pending;
-  logic         [           ERR_ADDR_W-1:0]            pending_addr;
-  logic                                                pending_extra;
+  logic                                                    fail_valid;
+  logic         [           ERR_ADDR_W-1:0]                fail_addr;
+  logic                                                    residue_busy;
+  logic                                                    residue_fail;
+  logic         [           ERR_ADDR_W-1:0]                residue_addr;
+  logic                                                    residue_pending;
+  logic         [           ERR_ADDR_W-1:0]                pending_addr;
+  logic                                                    pending_extra;
 
   assign flush = ctl.flush;
 
@@ -240,7 +240,9 @@ module jnp_acc
       rec.tile.c0,
       rec.lanes,
       beat.pe,
-      {1'b0, beat.upper}
+      {
+        1'b0, beat.upper
+      }
   );
   assign beat_pixels = beat.upper ? rec.pixel_mask[PIXELS_W-1:DRAIN_LANES] :
       rec.pixel_mask[DRAIN_LANES-1:0];
@@ -295,19 +297,19 @@ module jnp_acc
 
   always_ff @(posedge clk) begin
     if (beat_pop) begin
-      p1_sram            <= route_sram;
-      p1_emit            <= emits;
-      p1_tile_end        <= beat.tile_last && !beat.top_pass;
-      p1_combine         <= rec.tile.high_first && !beat.top_pass;
-      p1_err_addr        <= rec.err_addr;
+      p1_sram <= route_sram;
+      p1_emit <= emits;
+      p1_tile_end <= beat.tile_last && !beat.top_pass;
+      p1_combine <= rec.tile.high_first && !beat.top_pass;
+      p1_err_addr <= rec.err_addr;
       p1_half1           <= rec.tile.mode_w ? beat_pixels[DRAIN_LANES-1:HALF_LANES] != '0 :
           meta.lane_valid[DRAIN_LANES-1:HALF_LANES] != '0;
-      p1_rotate          <= rec.tile.mode_w ? beat.pe[ROTATE_W-1:0] : '0;
-      p1_slot            <= {tile_started ? tile_region : region_next, beat.pe, beat.upper};
-      p1_beat            <= meta;
-      p1_beat.values     <= beat.values;
+      p1_rotate <= rec.tile.mode_w ? beat.pe[ROTATE_W-1:0] : '0;
+      p1_slot <= {tile_started ? tile_region : region_next, beat.pe, beat.upper};
+      p1_beat <= meta;
+      p1_beat.values <= beat.values;
       p1_beat.tile_first <= tile_emitted == '0;
-      p1_beat.tile_last  <= tile_emitted + 1'b1 == rec.out_beats;
+      p1_beat.tile_last <= tile_emitted + 1'b1 == rec.out_beats;
       p1_beat.layer_last <= tile_emitted + 1'b1 == rec.out_beats && rec.tile.layer_last;
     end
   end
@@ -604,12 +606,12 @@ module jnp_acc
       if (meta_head.half1) out_in.values = {ret_data, ret_low};
       else out_in.values = {(HALF_LANES * ACC_W)'(0), ret_data};
     end else if (empty_push) begin
-      out_push              = 1'b1;
-      out_in                = rd_meta;
-      out_in.lane_valid     = '0;
-      out_in.tile_first     = 1'b1;
-      out_in.tile_last      = 1'b1;
-      out_in.layer_last     = 1'b1;
+      out_push          = 1'b1;
+      out_in            = rd_meta;
+      out_in.lane_valid = '0;
+      out_in.tile_first = 1'b1;
+      out_in.tile_last  = 1'b1;
+      out_in.layer_last = 1'b1;
     end else if (p1_valid && !p1_sram && p1_emit) begin
       out_push = 1'b1;
     end

@@ -55,28 +55,29 @@ module jnp_acc_combine
   } pending_t;
 
   typedef struct packed {
-    logic [ACC_ROW_W-1:0]                 row;
-    logic [ROTATE_W-1:0]                  rotate;
-    logic [HALF_LANES-1:0][ACC_W-1:0]     data;
-    logic                                 tile_end;
+    logic [ACC_ROW_W-1:0]             row;
+    logic [ROTATE_W-1:0]              rotate;
+    logic [HALF_LANES-1:0][ACC_W-1:0] data;
+    logic                             tile_end;
   } write_back_t;
 
-  write_back_t                   wb_head;
+  write_back_t                               wb_head;
 
   // READ ISSUE
   // A read is issued only against room for its write-back, so returns never wait.
-  logic                          issue_half;
-  logic                          pending_push;
-  logic                          pending_valid;
-  pending_t                      pending_in;
-  pending_t                      pending_head;
-  logic                          pending_pop;
-  logic [$clog2(PENDING_DEPTH+1)-1:0] pending_count;
-  logic [HALF_COUNT_W-1:0]       halves_out;  // reads granted and not yet written back
-  logic                          room;
+  logic                                      issue_half;
+  logic                                      pending_push;
+  logic                                      pending_valid;
+  pending_t                                  pending_in;
+  pending_t                                  pending_head;
+  logic                                      pending_pop;
+  logic        [$clog2(PENDING_DEPTH+1)-1:0] pending_count;
+  logic        [           HALF_COUNT_W-1:0] halves_out;  // reads granted and not yet written back
+  logic                                      room;
 
-  assign room = halves_out < HALF_COUNT_W'(WB_DEPTH) &&
-      (issue_half || pending_count < ($clog2(PENDING_DEPTH + 1))'(PENDING_DEPTH));
+  assign room = halves_out < HALF_COUNT_W'(WB_DEPTH) && (issue_half || pending_count < ($clog2(
+      PENDING_DEPTH + 1
+  ))'(PENDING_DEPTH));
   assign rd_valid = in_valid && in_write && room;
   assign rd_row = {in_slot, issue_half};
   assign rd_rotate = in_rotate;
@@ -119,16 +120,16 @@ module jnp_acc_combine
   );
 
   // ADD
-  logic                                  ret_half;
-  logic [HALF_LANES-1:0][ACC_W-1:0]      lower;
-  logic [HALF_LANES-1:0][ACC_W-1:0]      sum;
-  logic [HALF_LANES-1:0][1:0]            wrap;
-  logic [HALF_LANES-1:0][1:0]            operand_res;
-  logic                                  added;
-  write_back_t                           added_entry;
-  logic [1:0]                            added_wrap;
-  logic [1:0]                            added_res;
-  logic [ERR_ADDR_W-1:0]                 added_addr;
+  logic                                    ret_half;
+  logic        [HALF_LANES-1:0][ACC_W-1:0] lower;
+  logic        [HALF_LANES-1:0][ACC_W-1:0] sum;
+  logic        [HALF_LANES-1:0][      1:0] wrap;
+  logic        [HALF_LANES-1:0][      1:0] operand_res;
+  logic                                    added;
+  write_back_t                             added_entry;
+  logic        [           1:0]            added_wrap;
+  logic        [           1:0]            added_res;
+  logic        [ERR_ADDR_W-1:0]            added_addr;
 
   assign lower = ret_half ? pending_head.values[DRAIN_LANES-1:HALF_LANES] :
       pending_head.values[HALF_LANES-1:0];

@@ -15,14 +15,14 @@ module jnp_acc_sram
     input  logic [HALF_LANES-1:0][ACC_W-1:0] wr_data,
 
     // READ PORT, data returns three cycles after the grant
-    input  logic                             rd_valid,
-    output logic                             rd_grant,
-    input  logic [ACC_BANKS-1:0][ACC_ROW_W-1:0] rd_rows,  // own row per bank
-    input  logic [  ROTATE_W-1:0]            rd_rotate,  // lane l comes from bank l + rotate
-    input  logic                             rd_tag,     // returned with the data
-    output logic                             ret_valid,
-    output logic                             ret_tag,
-    output logic [HALF_LANES-1:0][ACC_W-1:0] ret_data,
+    input  logic                                 rd_valid,
+    output logic                                 rd_grant,
+    input  logic [ ACC_BANKS-1:0][ACC_ROW_W-1:0] rd_rows,    // own row per bank
+    input  logic [  ROTATE_W-1:0]                rd_rotate,  // lane l comes from bank l + rotate
+    input  logic                                 rd_tag,     // returned with the data
+    output logic                                 ret_valid,
+    output logic                                 ret_tag,
+    output logic [HALF_LANES-1:0][    ACC_W-1:0] ret_data,
 
     // ERROR EVENTS
     output logic [                            3:0] ce_count,
@@ -41,11 +41,11 @@ module jnp_acc_sram
   // READ PIPELINE
   logic                                 r1_valid;
   logic [ACC_BANKS-1:0][ ACC_ROW_W-1:0] r1_rows;
-  logic [  ROTATE_W-1:0]                r1_rotate;
+  logic [ ROTATE_W-1:0]                 r1_rotate;
   logic                                 r1_tag;
   logic                                 r2_valid;
   logic [ACC_BANKS-1:0][ ACC_ROW_W-1:0] r2_rows;
-  logic [  ROTATE_W-1:0]                r2_rotate;
+  logic [ ROTATE_W-1:0]                 r2_rotate;
   logic                                 r2_tag;
   logic [ACC_BANKS-1:0][ACC_CODE_W-1:0] r2_code;
   logic [ACC_BANKS-1:0][     ACC_W-1:0] decoded;

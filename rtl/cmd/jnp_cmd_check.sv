@@ -330,10 +330,12 @@ module jnp_cmd_check
       pool_area_big_q <= |pooled_w_q[15:9] || |layer.out_c[15:12];
     end
     if (active_q && step_q == 5'd2) begin
-      case ({layer.pool_stride == 2'd2, layer.pool_size == 2'd3})
-        2'b00: bad_pool_buffer_q <= (pool_area_q << 3) + pool_area_q > POOL_BUFFER_ENTRIES;
-        2'b01: bad_pool_buffer_q <= (pool_area_q << 3) + (pool_area_q << 1) > POOL_BUFFER_ENTRIES;
-        2'b10: bad_pool_buffer_q <= pool_area_q << 2 > POOL_BUFFER_ENTRIES;
+      case ({
+        layer.pool_stride == 2'd2, layer.pool_size == 2'd3
+      })
+        2'b00:   bad_pool_buffer_q <= (pool_area_q << 3) + pool_area_q > POOL_BUFFER_ENTRIES;
+        2'b01:   bad_pool_buffer_q <= (pool_area_q << 3) + (pool_area_q << 1) > POOL_BUFFER_ENTRIES;
+        2'b10:   bad_pool_buffer_q <= pool_area_q << 2 > POOL_BUFFER_ENTRIES;
         default: bad_pool_buffer_q <= (pool_area_q << 2) + pool_area_q > POOL_BUFFER_ENTRIES;
       endcase
       if (pool_area_big_q) bad_pool_buffer_q <= 1'b1;

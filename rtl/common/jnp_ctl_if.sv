@@ -2,16 +2,16 @@
 interface jnp_ctl_if;
   import jnp_pkg::*;
 
-  layer_t                     cfg;          // stable from start until done
-  logic                       start;        // one cycle, compute of cfg begins
-  logic                       flush;        // level, held until every unit is idle
-  logic                       done;         // one cycle, every output of the layer has landed
-  logic                       seq_idle;
-  logic                       monitor_idle;
-  logic                       dist_idle;
-  logic                       pe_idle;
-  logic                       acc_idle;
-  logic                       vpu_idle;
+  layer_t cfg;  // stable from start until done
+  logic   start;  // one cycle, compute of cfg begins
+  logic   flush;  // level, held until every unit is idle
+  logic   done;  // one cycle, every output of the layer has landed
+  logic   seq_idle;
+  logic   monitor_idle;
+  logic   dist_idle;
+  logic   pe_idle;
+  logic   acc_idle;
+  logic   vpu_idle;
 
   modport cmd(
       output cfg, start, flush,

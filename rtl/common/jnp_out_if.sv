@@ -2,9 +2,9 @@
 interface jnp_out_if;
   import jnp_pkg::*;
 
-  logic                       valid;
-  logic                       ready;
-  out_beat_t                  beat;
+  logic      valid;
+  logic      ready;
+  out_beat_t beat;
 
   modport acc(output valid, beat, input ready);
   modport vpu(input valid, beat, output ready);

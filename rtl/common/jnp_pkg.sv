@@ -81,9 +81,9 @@ package jnp_pkg;
   } layer_type_e;
 
   typedef enum logic [1:0] {
-    SKIP_AUTO  = 2'd0,
-    SKIP_ACT   = 2'd1,  // mode A forced
-    SKIP_WGT   = 2'd2   // mode W forced
+    SKIP_AUTO = 2'd0,
+    SKIP_ACT  = 2'd1,  // mode A forced
+    SKIP_WGT  = 2'd2   // mode W forced
   } skip_mode_e;
 
   typedef enum logic [1:0] {
@@ -113,21 +113,21 @@ package jnp_pkg;
 
   // validation sub-codes of ERR_DESC_INVALID
   typedef enum logic [7:0] {
-    SUB_NONE          = 8'd0,
-    SUB_RESERVED      = 8'd1,
-    SUB_LAYER_TYPE    = 8'd2,
-    SUB_PRECISION     = 8'd3,
-    SUB_SHAPE         = 8'd4,
-    SUB_KERNEL        = 8'd5,
-    SUB_OUT_SHAPE     = 8'd6,
-    SUB_TYPE_RULE     = 8'd7,
-    SUB_POOL          = 8'd8,
-    SUB_OPTION        = 8'd9,
-    SUB_ALIGN         = 8'd10,
-    SUB_SPAD_BOUNDS   = 8'd11,
-    SUB_XFER          = 8'd12,
-    SUB_XFER_BOUNDS   = 8'd13,
-    SUB_PAST_TAIL     = 8'd14
+    SUB_NONE        = 8'd0,
+    SUB_RESERVED    = 8'd1,
+    SUB_LAYER_TYPE  = 8'd2,
+    SUB_PRECISION   = 8'd3,
+    SUB_SHAPE       = 8'd4,
+    SUB_KERNEL      = 8'd5,
+    SUB_OUT_SHAPE   = 8'd6,
+    SUB_TYPE_RULE   = 8'd7,
+    SUB_POOL        = 8'd8,
+    SUB_OPTION      = 8'd9,
+    SUB_ALIGN       = 8'd10,
+    SUB_SPAD_BOUNDS = 8'd11,
+    SUB_XFER        = 8'd12,
+    SUB_XFER_BOUNDS = 8'd13,
+    SUB_PAST_TAIL   = 8'd14
   } sub_code_e;
 
   // fault status bits
@@ -146,156 +146,156 @@ package jnp_pkg;
 
   // DMA TRANSFER
   typedef struct packed {
-    logic                     store;      // 1: scratchpad to memory
-    logic [AXI_ADDR_W-1:0]    ext_addr;
-    logic [SPAD_ADDR_W-1:0]   spad_addr;
-    logic [15:0]              size0;      // bytes per row, at least 1
-    logic [15:0]              count1;
-    logic [15:0]              count2;
-    logic [15:0]              count3;
-    logic [31:0]              ext_stride1;
-    logic [31:0]              ext_stride2;
-    logic [31:0]              ext_stride3;
-    logic [SPAD_ADDR_W-1:0]   spad_stride1;
-    logic [SPAD_ADDR_W-1:0]   spad_stride2;
-    logic [SPAD_ADDR_W-1:0]   spad_stride3;
+    logic                   store;         // 1: scratchpad to memory
+    logic [AXI_ADDR_W-1:0]  ext_addr;
+    logic [SPAD_ADDR_W-1:0] spad_addr;
+    logic [15:0]            size0;         // bytes per row, at least 1
+    logic [15:0]            count1;
+    logic [15:0]            count2;
+    logic [15:0]            count3;
+    logic [31:0]            ext_stride1;
+    logic [31:0]            ext_stride2;
+    logic [31:0]            ext_stride3;
+    logic [SPAD_ADDR_W-1:0] spad_stride1;
+    logic [SPAD_ADDR_W-1:0] spad_stride2;
+    logic [SPAD_ADDR_W-1:0] spad_stride3;
   } xfer_t;
 
   // DECODED LAYER
   typedef struct packed {
-    layer_type_e              layer_type;
-    logic                     last;
-    prec_e                    act_prec;
-    prec_e                    wgt_prec;
-    prec_e                    out_prec;
-    logic                     fence_load_after_compute;
-    logic                     fence_load_after_store;
-    logic                     fence_compute_after_store;
-    skip_mode_e               skip_mode;
-    slice_order_e             slice_order;
-    logic                     spec_en;
-    logic                     relu_en;
-    logic                     table_en;
-    logic                     bias_en;
-    pool_mode_e               pool_mode;
-    logic [1:0]               pool_size;    // 2 or 3
-    logic [1:0]               pool_stride;  // 1 or 2
-    logic [DIM_W-1:0]         in_h;
-    logic [DIM_W-1:0]         in_w;
-    logic [DIM_W-1:0]         in_c;
-    logic [DIM_W-1:0]         out_c;
-    logic [3:0]               kernel_h;
-    logic [3:0]               kernel_w;
-    logic [1:0]               stride;       // 1 or 2
-    logic [3:0]               pad_top;
-    logic [3:0]               pad_bottom;
-    logic [3:0]               pad_left;
-    logic [3:0]               pad_right;
-    logic [DIM_W-1:0]         out_h;        // convolution output, before pooling
-    logic [DIM_W-1:0]         out_w;
-    logic [SPAD_ADDR_W-1:0]   act_base;
-    logic [SPAD_ADDR_W-1:0]   wgt_base;
-    logic [SPAD_ADDR_W-1:0]   out_base;
-    logic [SPAD_ADDR_W-1:0]   quant_base;
-    logic [SPAD_ADDR_W-1:0]   table_base;
-    logic [AXI_ADDR_W-1:0]    desc_addr;
+    layer_type_e            layer_type;
+    logic                   last;
+    prec_e                  act_prec;
+    prec_e                  wgt_prec;
+    prec_e                  out_prec;
+    logic                   fence_load_after_compute;
+    logic                   fence_load_after_store;
+    logic                   fence_compute_after_store;
+    skip_mode_e             skip_mode;
+    slice_order_e           slice_order;
+    logic                   spec_en;
+    logic                   relu_en;
+    logic                   table_en;
+    logic                   bias_en;
+    pool_mode_e             pool_mode;
+    logic [1:0]             pool_size;                  // 2 or 3
+    logic [1:0]             pool_stride;                // 1 or 2
+    logic [DIM_W-1:0]       in_h;
+    logic [DIM_W-1:0]       in_w;
+    logic [DIM_W-1:0]       in_c;
+    logic [DIM_W-1:0]       out_c;
+    logic [3:0]             kernel_h;
+    logic [3:0]             kernel_w;
+    logic [1:0]             stride;                     // 1 or 2
+    logic [3:0]             pad_top;
+    logic [3:0]             pad_bottom;
+    logic [3:0]             pad_left;
+    logic [3:0]             pad_right;
+    logic [DIM_W-1:0]       out_h;                      // convolution output, before pooling
+    logic [DIM_W-1:0]       out_w;
+    logic [SPAD_ADDR_W-1:0] act_base;
+    logic [SPAD_ADDR_W-1:0] wgt_base;
+    logic [SPAD_ADDR_W-1:0] out_base;
+    logic [SPAD_ADDR_W-1:0] quant_base;
+    logic [SPAD_ADDR_W-1:0] table_base;
+    logic [AXI_ADDR_W-1:0]  desc_addr;
   } layer_t;
 
   // SLICE WORD
   typedef logic signed [SLICE_W-1:0] slice_t;
 
   typedef struct packed {
-    slice_t [LANES-1:0]       slices;
-    logic [LANES-1:0]         zero_map;    // 1: slice is zero
-    logic [LANES-1:0][1:0]    elem_res;    // mod-3 residue per element, element e at [e]
-    logic [LANES-1:0][1:0]    slice_res;   // mod-3 residue per slice, carried apart from the slice
-    logic [MAG_W-1:0]         mag_sum;     // sum of element magnitudes
-    prec_e                    prec;
+    slice_t [LANES-1:0]    slices;
+    logic [LANES-1:0]      zero_map;   // 1: slice is zero
+    logic [LANES-1:0][1:0] elem_res;   // mod-3 residue per element, element e at [e]
+    logic [LANES-1:0][1:0] slice_res;  // mod-3 residue per slice, carried apart from the slice
+    logic [MAG_W-1:0]      mag_sum;    // sum of element magnitudes
+    prec_e                 prec;
   } slice_word_t;
 
   // operand word with its stream tag, from the sequencer to the recoder
   typedef struct packed {
-    logic                     operand;     // 0: activations, 1: weights
-    logic                     first;       // first word of a tile step
-    logic                     last;        // last word of a tile step
-    logic                     high_first;  // the word belongs to a high-first pass
-    logic [1:0]               position;    // slice position of that pass
-    logic                     pass_end;    // last word of the pass
-    logic                     super_end;   // last word of the super-tile on this stream
-    logic [7:0]               tag;         // opaque to the recoder
+    logic       operand;     // 0: activations, 1: weights
+    logic       first;       // first word of a tile step
+    logic       last;        // last word of a tile step
+    logic       high_first;  // the word belongs to a high-first pass
+    logic [1:0] position;    // slice position of that pass
+    logic       pass_end;    // last word of the pass
+    logic       super_end;   // last word of the super-tile on this stream
+    logic [7:0] tag;         // opaque to the recoder
   } word_meta_t;
 
   // how a PE reads a queue word against its ring rows
   typedef struct packed {
-    prec_e                    row_prec;    // broadcast operand
-    prec_e                    queue_prec;  // streamed operand
-    logic                     diagonal;    // depthwise lane mode
-    logic                     high_first;
+    prec_e row_prec;    // broadcast operand
+    prec_e queue_prec;  // streamed operand
+    logic  diagonal;    // depthwise lane mode
+    logic  high_first;
   } array_mode_t;
 
   // ring row, broadcast into every PE
   typedef struct packed {
-    slice_t [LANES-1:0]       slices;
-    logic [LANES-1:0][1:0]    elem_res;
-    logic                     pass_last;   // last row of a pass over the reduction
-    logic                     group_last;  // last row of the output group
+    slice_t [LANES-1:0]    slices;
+    logic [LANES-1:0][1:0] elem_res;
+    logic                  pass_last;   // last row of a pass over the reduction
+    logic                  group_last;  // last row of the output group
   } ring_row_t;
 
   // queue word, own per PE
   typedef struct packed {
-    slice_t [LANES-1:0]       slices;
-    logic [LANES-1:0]         zero_map;
-    logic [LANES-1:0][1:0]    slice_res;
-    logic [5:0]               rows;        // ring rows the word spans, 1 to 32
-    logic [1:0]               position;    // slice position in high-first order
-    array_mode_t              mode;
-    logic                     group_last;  // last word of the output group
+    slice_t [LANES-1:0]    slices;
+    logic [LANES-1:0]      zero_map;
+    logic [LANES-1:0][1:0] slice_res;
+    logic [5:0]            rows;        // ring rows the word spans, 1 to 32
+    logic [1:0]            position;    // slice position in high-first order
+    array_mode_t           mode;
+    logic                  group_last;  // last word of the output group
   } queue_word_t;
 
   // TILES
   typedef struct packed {
-    logic                     mode_w;      // 0: mode A, 1: mode W
-    logic                     high_first;
-    logic                     layer_last;  // last tile of the layer
-    logic [DIM_W-1:0]         y0;          // first output pixel
-    logic [DIM_W-1:0]         x0;
-    logic [2:0]               width_log2;  // pixel i sits at (y0 + i >> width_log2, x0 + i mod width)
-    logic [6:0]               pixels;      // pixels in the tile, before edge clipping
-    logic [DIM_W-1:0]         c0;          // first output channel
-    logic [6:0]               channels;    // channels in the tile, before edge clipping
-    logic [NUM_PE-1:0]        pe_active;
+    logic              mode_w;      // 0: mode A, 1: mode W
+    logic              high_first;
+    logic              layer_last;  // last tile of the layer
+    logic [DIM_W-1:0]  y0;          // first output pixel
+    logic [DIM_W-1:0]  x0;
+    logic [2:0]        width_log2;  // pixel i sits at (y0 + i >> width_log2, x0 + i mod width)
+    logic [6:0]        pixels;      // pixels in the tile, before edge clipping
+    logic [DIM_W-1:0]  c0;          // first output channel
+    logic [6:0]        channels;    // channels in the tile, before edge clipping
+    logic [NUM_PE-1:0] pe_active;
   } tile_t;
 
   // drained accumulator beat
   typedef struct packed {
-    logic [PE_IDX_W-1:0]                    pe;
-    logic                                   upper;       // outputs 16 to 31 of the group
-    logic [DRAIN_LANES-1:0][ACC_W-1:0]      values;
-    logic                                   pe_last;     // last beat of this PE's group
-    logic [1:0]                             lane_res;    // residue lane of the PE, on pe_last
-    logic [1:0]                             wrap_res;    // wrap correction mod 3, on pe_last
-    logic                                   res_fault;   // a skipped slice carried a nonzero residue, on pe_last
-    logic                                   top_pass;    // top-pass partial sums of a high-first group
-    logic                                   tile_last;   // last beat of the tile
+    logic [PE_IDX_W-1:0] pe;
+    logic upper;  // outputs 16 to 31 of the group
+    logic [DRAIN_LANES-1:0][ACC_W-1:0] values;
+    logic pe_last;  // last beat of this PE's group
+    logic [1:0] lane_res;  // residue lane of the PE, on pe_last
+    logic [1:0] wrap_res;  // wrap correction mod 3, on pe_last
+    logic res_fault;  // a skipped slice carried a nonzero residue, on pe_last
+    logic top_pass;  // top-pass partial sums of a high-first group
+    logic tile_last;  // last beat of the tile
   } drain_beat_t;
 
   // finished output beat, 16 consecutive channels of one pixel
   typedef struct packed {
-    logic [DRAIN_LANES-1:0][ACC_W-1:0]      values;
-    logic [DRAIN_LANES-1:0]                 lane_valid;
-    logic [DIM_W-1:0]                       y;
-    logic [DIM_W-1:0]                       x;
-    logic [DIM_W-1:0]                       c0;
-    logic                                   tile_first;
-    logic                                   tile_last;
-    logic                                   layer_last;
+    logic [DRAIN_LANES-1:0][ACC_W-1:0] values;
+    logic [DRAIN_LANES-1:0]            lane_valid;
+    logic [DIM_W-1:0]                  y;
+    logic [DIM_W-1:0]                  x;
+    logic [DIM_W-1:0]                  c0;
+    logic                              tile_first;
+    logic                              tile_last;
+    logic                              layer_last;
   } out_beat_t;
 
   // bias and multiplier sign forwarded for speculation
   typedef struct packed {
-    logic [DIM_W-1:0]         channel;
-    logic signed [31:0]       bias;
-    logic                     mult_positive;  // multiplier above 0
+    logic [DIM_W-1:0]   channel;
+    logic signed [31:0] bias;
+    logic               mult_positive;  // multiplier above 0
   } bias_fwd_t;
 
   // SCRATCHPAD BANK HASH

@@ -2,10 +2,10 @@
 interface jnp_slice_if;
   import jnp_pkg::*;
 
-  logic                       valid;
-  logic                       ready;
-  slice_word_t                word;
-  word_meta_t                 meta;
+  logic        valid;
+  logic        ready;
+  slice_word_t word;
+  word_meta_t  meta;
 
   modport src(output valid, word, meta, input ready);
   modport dst(input valid, word, meta, output ready);

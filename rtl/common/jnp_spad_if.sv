@@ -6,14 +6,14 @@ interface jnp_spad_if;
   logic                       req_valid;
   logic                       req_ready;
   logic                       req_write;
-  logic [SPAD_WADDR_W-1:0]    req_addr;      // word address
-  logic [SPAD_WORD_W-1:0]     req_wdata;
-  logic [SPAD_WORD_BYTES-1:0] req_wmask;     // byte enables, all ones for a full-word write
+  logic [   SPAD_WADDR_W-1:0] req_addr;  // word address
+  logic [    SPAD_WORD_W-1:0] req_wdata;
+  logic [SPAD_WORD_BYTES-1:0] req_wmask;  // byte enables, all ones for a full-word write
 
   // READ RESPONSE, in request order, SPAD_RD_LATENCY cycles after acceptance
   logic                       rsp_valid;
-  logic [SPAD_WORD_W-1:0]     rsp_rdata;
-  logic                       rsp_error;     // uncorrectable, data is not to be used
+  logic [    SPAD_WORD_W-1:0] rsp_rdata;
+  logic                       rsp_error;  // uncorrectable, data is not to be used
 
   modport client(
       output req_valid, req_write, req_addr, req_wdata, req_wmask,

@@ -252,7 +252,8 @@ module jnp_dist_patch
       streaming <= 1'b0;
       blocks_written <= '0;
     end else begin
-      if (take) streaming <= !word_in.meta.last && (word_in.meta.first ? word_in.meta.tag[TAG_HOLD]
+      if (take)
+        streaming <= !word_in.meta.last && (word_in.meta.first ? word_in.meta.tag[TAG_HOLD]
           : streaming);
       if (take && word_in.meta.first) blocks_written <= PATCH_ADDR_W'(block_end);
       else if (block_end) blocks_written <= blocks_written + 1'b1;
@@ -447,22 +448,22 @@ module jnp_dist_patch
 
   // READ PIPELINE
   // Issue, bank addresses and RAM read, RAM output register, lane assembly.
-  logic   [             2:0] issue_group;
-  logic                      issue_last;
-  logic                      issue_high_first;
-  logic   [             1:0] issue_position;
-  logic                      read_last;
-  logic   [             1:0] pipe_valid;
-  logic   [             2:0] pipe_group       [2];
-  logic   [             2:0] pipe_rotate      [2];
-  logic                      pipe_last        [2];
-  logic                      pipe_high_first  [2];
-  logic   [             1:0] pipe_position    [2];
-  logic   [PATCH_ADDR_W-1:0] group_word;  // first word of the group being issued
-  logic   [PATCH_ADDR_W-1:0] first_word;
-  logic   [ PATCH_BANKS-1:0][PATCH_ADDR_W-1:0] bank_offset;  // lane offset read by each bank
-  entry_t [ PATCH_BANKS-1:0] read_data;
-  logic                      data_valid;
+  logic [2:0] issue_group;
+  logic issue_last;
+  logic issue_high_first;
+  logic [1:0] issue_position;
+  logic read_last;
+  logic [1:0] pipe_valid;
+  logic [2:0] pipe_group[2];
+  logic [2:0] pipe_rotate[2];
+  logic pipe_last[2];
+  logic pipe_high_first[2];
+  logic [1:0] pipe_position[2];
+  logic [PATCH_ADDR_W-1:0] group_word;  // first word of the group being issued
+  logic [PATCH_ADDR_W-1:0] first_word;
+  logic [PATCH_BANKS-1:0][PATCH_ADDR_W-1:0] bank_offset;  // lane offset read by each bank
+  entry_t [PATCH_BANKS-1:0] read_data;
+  logic data_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) pipe_valid <= '0;
@@ -482,7 +483,7 @@ module jnp_dist_patch
   always_ff @(posedge clk) begin
     if (issue) begin
       issue_group <= group;
-      first_word <= group_word;
+      first_word  <= group_word;
       for (int k = 0; k < PATCH_BANKS; k++) begin
         bank_offset[k] <= plan.lane_offset[PATCH_BANK_W'(k)-group_word[PATCH_BANK_W-1:0]];
       end
@@ -552,7 +553,7 @@ module jnp_dist_patch
   end
 
   assign direct_ok = patch_empty && weights_idle && has_credit[direct_pe];
-  assign fill_ok = patch_empty && weights_ready;
+  assign fill_ok   = patch_empty && weights_ready;
 
   // HELD WEIGHTS
   // The buffer issues only while no mode A word is on its way, and the patch waits for the
@@ -561,24 +562,24 @@ module jnp_dist_patch
     jnp_dist_weights #(
         .ENTRY_W(ENTRY_W)
     ) u_weights (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .flush       (flush),
-        .plan        (plan),
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(flush),
+        .plan(plan),
         .fill_valid  (word_in.valid && word_mode_w && word_held && patch_empty && plan_ready
             && live && !flush),
-        .fill_ready  (weights_ready),
-        .fill_entry  ({word_in.word.slices, word_in.word.zero_map, word_in.word.slice_res}),
+        .fill_ready(weights_ready),
+        .fill_entry({word_in.word.slices, word_in.word.zero_map, word_in.word.slice_res}),
         .fill_channel(word_in.meta.tag[TAG_CHANNEL]),
-        .allowed     (state == READ_IDLE && pipe_valid == '0 && !data_valid),
-        .has_credit  (has_credit),
-        .spend       (weights_spend),
-        .out_valid   (weights_valid),
-        .out_group   (weights_group),
-        .out_entry   (weights_entry),
-        .out_active  (weights_active),
-        .out_last    (weights_last),
-        .idle        (weights_idle)
+        .allowed(state == READ_IDLE && pipe_valid == '0 && !data_valid),
+        .has_credit(has_credit),
+        .spend(weights_spend),
+        .out_valid(weights_valid),
+        .out_group(weights_group),
+        .out_entry(weights_entry),
+        .out_active(weights_active),
+        .out_last(weights_last),
+        .idle(weights_idle)
     );
   end else begin : g_no_weights
     assign weights_ready  = 1'b0;
@@ -633,11 +634,11 @@ module jnp_dist_patch
   // A direct word waits a cycle in its own register, which is loaded every cycle, so the take
   // steers only the lane flags on its way to the queue words. Mode A and held words reach the
   // lanes at least three cycles after the patch was last empty, so the slot is free.
-  logic [QUEUE_LANES-1:0] direct_lanes;  // lane of the waiting direct word
-  logic                   direct_valid;
-  logic [   PE_IDX_W-1:0] direct_word_pe;
-  logic                   direct_active;
-  queue_word_t            direct_word_held;
+  logic        [QUEUE_LANES-1:0] direct_lanes;  // lane of the waiting direct word
+  logic                          direct_valid;
+  logic        [   PE_IDX_W-1:0] direct_word_pe;
+  logic                          direct_active;
+  queue_word_t                   direct_word_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) direct_lanes <= '0;

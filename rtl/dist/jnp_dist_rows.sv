@@ -61,8 +61,8 @@ module jnp_dist_rows
   assign group_size = 6'd1 << word_elems_log2;
 
   // MAGNITUDES
-  logic [31:0] mag_acc                       [LANES];
-  logic [31:0] mag_out                       [LANES];
+  logic [31:0] mag_acc                                              [LANES];
+  logic [31:0] mag_out                                              [LANES];
   logic        mag_busy;
   logic [ 5:0] mag_count;
   logic [ 5:0] mag_base;
@@ -261,7 +261,7 @@ module jnp_dist_rows
   logic [32:0] mag_add;
   logic [31:0] mag_final;
 
-  assign mag_add = 33'(mag_acc[lane[4:0]]) + (count_mag ? 33'(row_in.word.mag_sum) : '0);
+  assign mag_add   = 33'(mag_acc[lane[4:0]]) + (count_mag ? 33'(row_in.word.mag_sum) : '0);
   assign mag_final = mag_add[32] ? '1 : mag_add[31:0];
 
   always_ff @(posedge clk) begin

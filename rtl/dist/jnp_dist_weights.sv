@@ -17,17 +17,17 @@ module jnp_dist_weights
     input  logic               fill_valid,
     output logic               fill_ready,
     input  logic [ENTRY_W-1:0] fill_entry,
-    input  logic               fill_channel,  // the PE holds a channel of the layer
+    input  logic               fill_channel, // the PE holds a channel of the layer
 
     // QUEUE FILL
-    input  logic                                       allowed,     // no mode A word is in flight
-    input  logic [        NUM_PE-1:0]                  has_credit,
-    output logic [        NUM_PE-1:0]                  spend,
-    output logic                                       out_valid,
-    output logic [                 2:0]                out_group,   // PEs 8 x out_group and up
-    output logic [WEIGHT_BANKS-1:0][ENTRY_W-1:0]       out_entry,
-    output logic [WEIGHT_BANKS-1:0]                    out_active,
-    output logic                                       out_last,    // last group of the tile
+    input  logic                                 allowed,     // no mode A word is in flight
+    input  logic [      NUM_PE-1:0]              has_credit,
+    output logic [      NUM_PE-1:0]              spend,
+    output logic                                 out_valid,
+    output logic [             2:0]              out_group,   // PEs 8 x out_group and up
+    output logic [WEIGHT_BANKS-1:0][ENTRY_W-1:0] out_entry,
+    output logic [WEIGHT_BANKS-1:0]              out_active,
+    output logic                                 out_last,    // last group of the tile
 
     output logic idle
 );
@@ -36,12 +36,12 @@ module jnp_dist_weights
   localparam int DATA_W = ENTRY_W + 1;
 
   // BANKS
-  logic [WEIGHT_BANKS-1:0]                   bank_we;
-  logic [WEIGHT_ROW_W-1:0]                   bank_waddr;
-  logic [      DATA_W-1:0]                   bank_wdata;
-  logic                                      bank_re;
-  logic [WEIGHT_ROW_W-1:0]                   bank_raddr;
-  logic [WEIGHT_BANKS-1:0][      DATA_W-1:0] bank_rdata;
+  logic [WEIGHT_BANKS-1:0]             bank_we;
+  logic [WEIGHT_ROW_W-1:0]             bank_waddr;
+  logic [      DATA_W-1:0]             bank_wdata;
+  logic                                bank_re;
+  logic [WEIGHT_ROW_W-1:0]             bank_raddr;
+  logic [WEIGHT_BANKS-1:0][DATA_W-1:0] bank_rdata;
 
   for (genvar k = 0; k < WEIGHT_BANKS; k++) begin : g_bank
     jnp_ram_1r1w #(
@@ -124,7 +124,7 @@ module jnp_dist_weights
         tile_row <= tile_row + 1'b1;
       end else begin
         tile_row <= '0;
-        replay <= last_replay ? '0 : replay + 1'b1;
+        replay   <= last_replay ? '0 : replay + 1'b1;
         if (last_replay) super_base <= read_row + 1'b1;
       end
     end

@@ -42,19 +42,19 @@ module jnp_monitor
   localparam int TAPS_W = 8;
   localparam int BASE_W = DIM_W + TAPS_W;  // B x K never needs more
 
-  logic                depthwise;
-  logic [         2:0] act_log2;
-  logic [         2:0] wgt_log2;
-  logic [         2:0] group_log2;  // output channels of an array tile
-  logic [         2:0] dense_log2;
-  logic [   DIM_W-1:0] blocks;
-  logic [  TAPS_W-1:0] taps;
-  logic [  BASE_W-1:0] base;  // B x K
-  logic [  BASE_W-1:0] base_addend;  // B shifted to the tap bit of this step
-  logic [         3:0] base_step;
-  logic                base_done;
-  logic [         2:0] layer_group_log2;  // registered factors of the estimates
-  logic [         2:0] layer_dense_log2;
+  logic              depthwise;
+  logic [       2:0] act_log2;
+  logic [       2:0] wgt_log2;
+  logic [       2:0] group_log2;  // output channels of an array tile
+  logic [       2:0] dense_log2;
+  logic [ DIM_W-1:0] blocks;
+  logic [TAPS_W-1:0] taps;
+  logic [BASE_W-1:0] base;  // B x K
+  logic [BASE_W-1:0] base_addend;  // B shifted to the tap bit of this step
+  logic [       3:0] base_step;
+  logic              base_done;
+  logic [       2:0] layer_group_log2;  // registered factors of the estimates
+  logic [       2:0] layer_dense_log2;
 
   always_comb begin
     depthwise  = ctl.cfg.layer_type == LAYER_DWCONV;
@@ -98,40 +98,31 @@ module jnp_monitor
   // operand bit of a super-tile's words tells which tally holds the activations. Only the
   // first pass of a high-first super-tile is counted, because the later passes send the same
   // words again.
-  tally_t             word_head;
-  tally_t             row_head;
-  logic [COUNT_W-1:0] act_words;
-  logic [COUNT_W-1:0] act_zeros;
-  logic [COUNT_W-1:0] wgt_words;
-  logic [COUNT_W-1:0] wgt_zeros;
-  logic               word_head_valid;
-  logic               row_head_valid;
-  logic               heads_pop;
-  logic               word_first_pass;
-  logic               row_first_pass;
+  tally_t               word_head;
+  tally_t               row_head;
+  logic   [COUNT_W-1:0] act_words;
+  logic   [COUNT_W-1:0] act_zeros;
+  logic   [COUNT_W-1:0] wgt_words;
+  logic   [COUNT_W-1:0] wgt_zeros;
+  logic                 word_head_valid;
+  logic                 row_head_valid;
+  logic                 heads_pop;
+  logic                 word_first_pass;
+  logic                 row_first_pass;
 
   // The streamed operand is the word port's own and the other one on the row port.
-  function automatic logic first_pass(input logic high_first, input logic [1:0] position,
-                                      input logic streamed_weights,
-                                      input logic [2:0] act_elems_log2,
-                                      input logic [2:0] wgt_elems_log2);
+  function automatic logic first_pass(
+      input logic high_first, input logic [1:0] position, input logic streamed_weights,
+      input logic [2:0] act_elems_log2, input logic [2:0] wgt_elems_log2);
     return !high_first ||
         position == top_position(streamed_weights ? wgt_elems_log2 : act_elems_log2);
   endfunction
 
   assign word_first_pass = first_pass(
-      word_mon.meta.high_first,
-      word_mon.meta.position,
-      word_mon.meta.operand,
-      act_log2,
-      wgt_log2
+      word_mon.meta.high_first, word_mon.meta.position, word_mon.meta.operand, act_log2, wgt_log2
   );
   assign row_first_pass = first_pass(
-      row_mon.meta.high_first,
-      row_mon.meta.position,
-      !row_mon.meta.operand,
-      act_log2,
-      wgt_log2
+      row_mon.meta.high_first, row_mon.meta.position, !row_mon.meta.operand, act_log2, wgt_log2
   );
 
   jnp_monitor_tally u_word_tally (
@@ -220,7 +211,7 @@ module jnp_monitor
 
   // Both streams finish super-tiles in issue order, so their queue heads belong together.
   // They stay queued until both estimates are stored.
-  logic pair_waiting;
+  logic                            pair_waiting;
 
   assign pair_waiting = word_head_valid && row_head_valid;
   assign estimate_start = state == EST_IDLE && pair_waiting && base_done;
@@ -341,13 +332,14 @@ module jnp_monitor
 
   logic [KEPT_W-1:0] product_upper;
 
-  assign product_upper = product[EST_W+FRACTION_W-1:SCALE_LOW_W] + KEPT_W'(product_carry);
+  assign product_upper   = product[EST_W+FRACTION_W-1:SCALE_LOW_W] + KEPT_W'(product_carry);
   assign scaled_estimate = {product_upper, product[SCALE_LOW_W-1:FRACTION_W+1], 1'b0};
 
   // NEXT CHANNEL RANGE
   always_ff @(posedge clk) begin
     if (!rst_n || clear) chunk <= '0;
-    else if (estimate_end) chunk <= chunk_left <= (DIM_W + 1)'(NUM_PE) ? '0 : chunk + DIM_W'(NUM_PE);
+    else if (estimate_end)
+      chunk <= chunk_left <= (DIM_W + 1)'(NUM_PE) ? '0 : chunk + DIM_W'(NUM_PE);
   end
 
   // REPORT

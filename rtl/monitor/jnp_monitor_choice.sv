@@ -6,28 +6,28 @@ module jnp_monitor_choice
     parameter bit MODE_W_BUILT     = 1'b0,
     parameter bit HIGH_FIRST_BUILT = 1'b0
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               flush,
-    input  logic               start,
-    input  logic               depthwise,
-    input  skip_mode_e         skip_mode,
-    input  slice_order_e       slice_order,
-    input  logic               spec_en,
-    input  prec_e              act_prec,
-    input  prec_e              wgt_prec,
-    input  logic [        7:0] margin,
-    input  logic [       15:0] threshold,
-    input  logic               report,
-    input  logic [COUNT_W-1:0] estimate_act,
-    input  logic [COUNT_W-1:0] estimate_wgt,
-    input  logic [COUNT_W-1:0] dense,
-    input  logic               super_tile_end,
-    input  logic               ready,
-    output logic               valid,
-    output logic               mode_w,
-    output logic               high_first,
-    output logic               busy
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  logic                       start,
+    input  logic                       depthwise,
+    input  skip_mode_e                 skip_mode,
+    input  slice_order_e               slice_order,
+    input  logic                       spec_en,
+    input  prec_e                      act_prec,
+    input  prec_e                      wgt_prec,
+    input  logic         [        7:0] margin,
+    input  logic         [       15:0] threshold,
+    input  logic                       report,
+    input  logic         [COUNT_W-1:0] estimate_act,
+    input  logic         [COUNT_W-1:0] estimate_wgt,
+    input  logic         [COUNT_W-1:0] dense,
+    input  logic                       super_tile_end,
+    input  logic                       ready,
+    output logic                       valid,
+    output logic                       mode_w,
+    output logic                       high_first,
+    output logic                       busy
 );
 
   localparam int DIFF_W = COUNT_W + 1;
@@ -66,26 +66,26 @@ module jnp_monitor_choice
 
   // DECISION
   decide_state_e                state;
-  logic          [COUNT_W-1:0] held_act;
-  logic          [COUNT_W-1:0] held_wgt;
-  logic          [COUNT_W-1:0] held_half;  // ring-row floor of high-first order
-  logic          [ DIFF_W-1:0] gain_w;  // cycles saved by moving to mode W
-  logic          [ DIFF_W-1:0] gain_a;
-  logic                        gain_w_borrow;  // owed by the upper half of gain_w
-  logic                        gain_a_borrow;
-  logic                        next_mode_w;
-  logic          [COUNT_W-1:0] merged;  // estimate of the chosen mode
+  logic          [ COUNT_W-1:0] held_act;
+  logic          [ COUNT_W-1:0] held_wgt;
+  logic          [ COUNT_W-1:0] held_half;  // ring-row floor of high-first order
+  logic          [  DIFF_W-1:0] gain_w;  // cycles saved by moving to mode W
+  logic          [  DIFF_W-1:0] gain_a;
+  logic                         gain_w_borrow;  // owed by the upper half of gain_w
+  logic                         gain_a_borrow;
+  logic                         next_mode_w;
+  logic          [ COUNT_W-1:0] merged;  // estimate of the chosen mode
   logic          [SCALED_W-1:0] scaled;
   logic                         scaled_carry;  // owed to the upper half of scaled
   logic          [SCALED_W-1:0] margin_term;  // the merged estimate shifted to the bit of this step
   logic          [SCALED_W-1:0] margin_addend;
-  logic          [        2:0] step;
-  logic          [ DIFF_W-1:0] limit;
-  logic                        next_high_first;
-  logic                        decided;
-  logic                        ended;  // the sequencer closed the current super-tile
-  logic                        offer_fixed;
-  logic                        offer_decided;
+  logic          [         2:0] step;
+  logic          [  DIFF_W-1:0] limit;
+  logic                         next_high_first;
+  logic                         decided;
+  logic                         ended;  // the sequencer closed the current super-tile
+  logic                         offer_fixed;
+  logic                         offer_decided;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
@@ -113,8 +113,8 @@ module jnp_monitor_choice
   always_ff @(posedge clk) begin
     case (state)
       DEC_IDLE: begin
-        held_act  <= estimate_act;
-        held_wgt  <= estimate_wgt;
+        held_act <= estimate_act;
+        held_wgt <= estimate_wgt;
         held_half <= dense >> 1;
         {gain_w_borrow, gain_w[GAIN_LOW_W-1:0]} <= {1'b0, estimate_act[GAIN_LOW_W-1:0]}
             - {1'b0, estimate_wgt[GAIN_LOW_W-1:0]};
@@ -169,7 +169,7 @@ module jnp_monitor_choice
   // OFFER
   // Without an automatic field the choice is the same for every super-tile and is offered as
   // soon as the sequencer closes the previous one. Otherwise it also waits for the decision.
-  assign offer_fixed = !waits && super_tile_end;
+  assign offer_fixed   = !waits && super_tile_end;
   assign offer_decided = waits && decided && (ended || super_tile_end);
 
   always_ff @(posedge clk) begin

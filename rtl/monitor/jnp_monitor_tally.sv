@@ -3,17 +3,17 @@ module jnp_monitor_tally
   import jnp_pkg::*;
   import jnp_monitor_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             clear,      // layer start or flush
-    input  logic             take,
-    input  logic             count,      // the word belongs to the first pass of its super-tile
-    input  logic             operand,
-    input  logic [LANES-1:0] zero_map,
-    input  logic             super_end,  // last word of the super-tile on this port
-    output logic             head_valid,
-    input  logic             head_pop,
-    output tally_t           head
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               clear,       // layer start or flush
+    input  logic               take,
+    input  logic               count,       // the word belongs to the first pass of its super-tile
+    input  logic               operand,
+    input  logic   [LANES-1:0] zero_map,
+    input  logic               super_end,   // last word of the super-tile on this port
+    output logic               head_valid,
+    input  logic               head_pop,
+    output tally_t             head
 );
 
   // SLICE COUNT
@@ -44,7 +44,7 @@ module jnp_monitor_tally
   logic [COUNT_W-1:0] open_words;
   logic [COUNT_W-1:0] open_zeros;
   logic               open_operand;
-  logic               fresh;   // the next counted word starts a super-tile
+  logic               fresh;  // the next counted word starts a super-tile
   logic               closed;  // the open counts are final in this cycle
 
   always_ff @(posedge clk) begin
@@ -61,8 +61,8 @@ module jnp_monitor_tally
   always_ff @(posedge clk) begin
     if (counted) begin
       open_operand <= counted_operand;
-      open_words <= fresh ? COUNT_W'(1) : open_words + 1'b1;
-      open_zeros <= (fresh ? '0 : open_zeros) + COUNT_W'(counted_zeros);
+      open_words   <= fresh ? COUNT_W'(1) : open_words + 1'b1;
+      open_zeros   <= (fresh ? '0 : open_zeros) + COUNT_W'(counted_zeros);
     end
   end
 

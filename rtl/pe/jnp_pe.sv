@@ -20,7 +20,7 @@ module jnp_pe
     output logic                              drain_req,
     output logic                              drain_upper,
     output logic                              drain_last,
-    output logic                              drain_top,  // partial sums of a top pass
+    output logic                              drain_top,        // partial sums of a top pass
     output logic [DRAIN_LANES-1:0][ACC_W-1:0] drain_values,
     output logic [            1:0]            drain_lane_res,
     output logic [            1:0]            drain_wrap_res,
@@ -210,7 +210,7 @@ module jnp_pe
 
   // Reset and flush gate only the write enables, because a reset term in the data select would
   // fan out to every ring bit.
-  assign write_on = rst_n && !flush && row_valid[0];
+  assign write_on   = rst_n && !flush && row_valid[0];
 
   always_comb begin
     if (ring_wptr[0]) begin
@@ -286,9 +286,9 @@ module jnp_pe
 
   // HEAD WORD FORMAT
   assign high_first = head.mode.high_first;
-  assign queue_lg   = queue_log(head.mode.high_first, head.mode.queue_prec);
-  assign row_lg     = prec_log(head.mode.row_prec);
-  assign step_mask  = {queue_lg == 2'd2, queue_lg != 2'd0};
+  assign queue_lg = queue_log(head.mode.high_first, head.mode.queue_prec);
+  assign row_lg = prec_log(head.mode.row_prec);
+  assign step_mask = {queue_lg == 2'd2, queue_lg != 2'd0};
 
   // SLICE SELECTION
   // Rows before word_row hold no remaining slice, so the window of two rows is tested with masks

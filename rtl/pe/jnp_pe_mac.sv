@@ -15,7 +15,7 @@ module jnp_pe_mac
     input logic      [LANES-1:0][1:0] in_res,
     input logic      [      1:0]      in_row_lg,
     input logic                       in_close,
-    input logic                       in_top,    // the close ends a top pass
+    input logic                       in_top,        // the close ends a top pass
     input logic                       in_fault,
     // verilator lint_off UNUSEDSIGNAL
     // The row flags are not read here. Groups end by the queue words, and the scheduler keeps its
@@ -51,79 +51,79 @@ module jnp_pe_mac
   typedef logic signed [TERM_W-1:0] term_t;
 
   // ROW CAPTURE
-  slice_t   [    LANES-1:0]      even_slices;
-  slice_t   [    LANES-1:0]      odd_slices;
-  logic     [    LANES-1:0][1:0] even_res;
-  logic     [    LANES-1:0][1:0] odd_res;
+  slice_t [LANES-1:0] even_slices;
+  slice_t [LANES-1:0] odd_slices;
+  logic [LANES-1:0][1:0] even_res;
+  logic [LANES-1:0][1:0] odd_res;
 
   // STAGE 2
-  logic                          s2_valid;
-  logic                          s2_close;
-  logic                          s2_top;
-  logic                          s2_bank;
-  logic                          s2_ring_bank;
-  logic     [          1:0]      s2_shift;
-  slice_t   [    LANES-1:0]      s2_operand;
-  logic     [    LANES-1:0][1:0] s2_res;
-  logic     [          1:0]      s2_row_lg;
+  logic s2_valid;
+  logic s2_close;
+  logic s2_top;
+  logic s2_bank;
+  logic s2_ring_bank;
+  logic [1:0] s2_shift;
+  slice_t [LANES-1:0] s2_operand;
+  logic [LANES-1:0][1:0] s2_res;
+  logic [1:0] s2_row_lg;
 
   // STAGE 3
-  logic                          s3_valid;
-  logic                          s3_close;
-  logic                          s3_top;
-  logic                          s3_bank;
-  logic     [          1:0]      s3_shift;
-  logic     [          1:0]      s3_row_lg;
-  product_t [    LANES-1:0]      s3_product;
-  logic     [RES_PARTS-1:0][1:0] s3_res;
+  logic s3_valid;
+  logic s3_close;
+  logic s3_top;
+  logic s3_bank;
+  logic [1:0] s3_shift;
+  logic [1:0] s3_row_lg;
+  product_t [LANES-1:0] s3_product;
+  logic [RES_PARTS-1:0][1:0] s3_res;
 
   // STAGE 4
-  logic                          s4_valid;
-  logic                          s4_close;
-  logic                          s4_top;
-  logic                          s4_bank;
-  logic     [          1:0]      s4_shift;
-  logic     [          1:0]      s4_row_lg;
-  pair_t    [    LANES-1:0]      s4_lane;
-  logic     [          1:0]      s4_res;
+  logic s4_valid;
+  logic s4_close;
+  logic s4_top;
+  logic s4_bank;
+  logic [1:0] s4_shift;
+  logic [1:0] s4_row_lg;
+  pair_t [LANES-1:0] s4_lane;
+  logic [1:0] s4_res;
 
   // STAGE 5
-  logic                          s5_valid;
-  logic                          s5_close;
-  logic                          s5_top;
-  logic                          s5_bank;
-  logic     [    LANES-1:0][BYTES-1:0] s5_lane_bank;  // copies of s5_bank, one per byte
-  logic                          s5_wide;
-  logic     [    LANES-1:0][ACC_W-1:0] s5_addend;
-  logic     [          1:0]      s5_res;
+  logic s5_valid;
+  logic s5_close;
+  logic s5_top;
+  logic s5_bank;
+  logic [LANES-1:0][BYTES-1:0] s5_lane_bank;  // copies of s5_bank, one per byte
+  logic s5_wide;
+  logic [LANES-1:0][ACC_W-1:0] s5_addend;
+  logic [1:0] s5_res;
 
   // STAGE 6
-  logic                          s6_valid;
-  logic                          s6_close;
-  logic                          s6_top;
-  logic                          s6_bank;
-  logic                          s6_wide;
-  logic     [    LANES-1:0][1:0] s6_wrap;
+  logic s6_valid;
+  logic s6_close;
+  logic s6_top;
+  logic s6_bank;
+  logic s6_wide;
+  logic [LANES-1:0][1:0] s6_wrap;
 
   // ACCUMULATOR BANKS
-  logic     [    ACC_W-1:0]      acc          [    2] [LANES];
-  logic     [          1:0][1:0] lane_res;
-  logic     [          1:0][1:0] wrap_res;
-  logic     [          1:0]      res_fault;
-  logic     [          1:0]      bank_final;
-  logic     [          1:0]      bank_wide;
-  logic     [          1:0]      bank_top;
-  logic                          drain_bank;
-  logic                          drain_beat;
+  logic [ACC_W-1:0] acc[2][LANES];
+  logic [1:0][1:0] lane_res;
+  logic [1:0][1:0] wrap_res;
+  logic [1:0] res_fault;
+  logic [1:0] bank_final;
+  logic [1:0] bank_wide;
+  logic [1:0] bank_top;
+  logic drain_bank;
+  logic drain_beat;
 
   // COMBINATIONAL STAGE RESULTS
-  product_t [    LANES-1:0]      product;
-  logic     [RES_PARTS-1:0][1:0] res_part;
-  pair_t    [    LANES-1:0]      lane;
-  term_t    [    LANES-1:0]      term;
-  logic     [    LANES-1:0][ACC_W-1:0] addend;
-  logic     [    ACC_W-1:0]      sum          [LANES];
-  logic     [    LANES-1:0][1:0] wrap_step;
+  product_t [LANES-1:0] product;
+  logic [RES_PARTS-1:0][1:0] res_part;
+  pair_t [LANES-1:0] lane;
+  term_t [LANES-1:0] term;
+  logic [LANES-1:0][ACC_W-1:0] addend;
+  logic [ACC_W-1:0] sum[LANES];
+  logic [LANES-1:0][1:0] wrap_step;
 
   // ROW CAPTURE
   // The RAM output goes straight into flops, and the bank is chosen in the next stage.
@@ -257,7 +257,7 @@ module jnp_pe_mac
     for (int g = 0; g < LANES; g++) begin
       logic [ACC_W-1:0] current;
       for (int k = 0; k < BYTES; k++) current[8*k+:8] = acc[s5_lane_bank[g][k]][g][8*k+:8];
-      sum[g]  = current + s5_addend[g];
+      sum[g] = current + s5_addend[g];
       if (!current[ACC_W-1] && !s5_addend[g][ACC_W-1] && sum[g][ACC_W-1]) wrap_step[g] = 2'd1;
       else if (current[ACC_W-1] && s5_addend[g][ACC_W-1] && !sum[g][ACC_W-1]) wrap_step[g] = 2'd2;
       else wrap_step[g] = 2'd0;

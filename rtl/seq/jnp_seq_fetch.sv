@@ -145,8 +145,7 @@ module jnp_seq_fetch
   logic      [1:0] out_count;
   logic            out_pop;
 
-  assign pop = slot_count != '0 && (!head.fetch || data_count != '0) && out_count != 2'd2
-      && !flush;
+  assign pop = slot_count != '0 && (!head.fetch || data_count != '0) && out_count != 2'd2 && !flush;
   assign out_pop = out.valid && out.ready;
 
   always_ff @(posedge clk) begin

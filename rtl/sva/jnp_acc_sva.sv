@@ -12,7 +12,7 @@ module jnp_acc_sva
     input logic      [       6:0] tile_pixels,
     input logic      [NUM_PE-1:0] tile_pe_active,
     input logic                   drain_ready,
-    input logic                   drain_valid,  // head of the drain queue
+    input logic                   drain_valid,     // head of the drain queue
     input logic                   drain_top,
     input logic                   out_valid,
     input logic                   out_ready,
@@ -268,7 +268,7 @@ module jnp_acc_spec_sva
     input logic              mag_ready,
     input logic [      31:0] mag_value,
     input logic              mag_last,
-    input logic              sums_full,  // the sums of the write slot are still in use
+    input logic              sums_full,     // the sums of the write slot are still in use
     input logic              sums_pop,
     input logic              sums_empty,
     input logic              beat_take,
@@ -277,60 +277,65 @@ module jnp_acc_spec_sva
     input logic [NUM_PE-1:0] drop,
     input logic [       6:0] dropped,
     input logic              tile_dropped,
-    input logic              mode_a_take,  // a mode A beat taken
-    input logic [       2:0] c0_low        // low bits of that tile's first channel
+    input logic              mode_a_take,   // a mode A beat taken
+    input logic [       2:0] c0_low         // low bits of that tile's first channel
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || flush);
-
-  sums_refused : assert property (mag_valid && sums_full |-> !mag_ready)
+  default disable iff (!rst_n || flush); sums_refused :
+  assert property (mag_valid && sums_full |-> !mag_ready)
   else begin
     jnp_sva_pkg::failures++;
     $error("magnitude sum taken with every slot in use");
   end
 
-  mag_hold : assert property (mag_valid && !mag_ready |=>
-                              mag_valid && $stable(mag_value) && $stable(mag_last))
+  mag_hold :
+  assert property (mag_valid && !mag_ready |=> mag_valid && $stable(mag_value) && $stable(mag_last))
   else begin
     jnp_sva_pkg::failures++;
     $error("magnitude sum changed while held");
   end
 
-  sums_underflow : assert property (sums_pop |-> !sums_empty)
+  sums_underflow :
+  assert property (sums_pop |-> !sums_empty)
   else begin
     jnp_sva_pkg::failures++;
     $error("tile ended without magnitude sums");
   end
 
-  held_take : assert property (beat_take |-> !beat_hold)
+  held_take :
+  assert property (beat_take |-> !beat_hold)
   else begin
     jnp_sva_pkg::failures++;
     $error("beat taken while its sums were missing");
   end
 
-  drop_count : assert property (drop_valid |-> dropped == 7'($countones(drop)))
+  drop_count :
+  assert property (drop_valid |-> dropped == 7'($countones(drop)))
   else begin
     jnp_sva_pkg::failures++;
     $error("GROUPS_DROPPED increment differs from the decision");
   end
 
-  whole_tile_decided : assert property (tile_dropped |-> drop_valid && drop != '0)
+  whole_tile_decided :
+  assert property (tile_dropped |-> drop_valid && drop != '0)
   else begin
     jnp_sva_pkg::failures++;
     $error("tile_dropped without a dropped group");
   end
 
   // Mode A lanes read the bias table in runs of eight channels.
-  mode_a_aligned : assert property (mode_a_take |-> c0_low == '0)
+  mode_a_aligned :
+  assert property (mode_a_take |-> c0_low == '0)
   else begin
     jnp_sva_pkg::failures++;
     $error("mode A tile starts at channel offset %0d", c0_low);
   end
 
-  count_only_on_decision : assert property (!drop_valid |-> dropped == '0)
+  count_only_on_decision :
+  assert property (!drop_valid |-> dropped == '0)
   else begin
     jnp_sva_pkg::failures++;
     $error("GROUPS_DROPPED increment without a decision");
@@ -339,24 +344,24 @@ module jnp_acc_spec_sva
 endmodule
 
 bind jnp_acc_spec jnp_acc_spec_sva u_spec_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .mag_valid (mag_valid),
-    .mag_ready (mag_ready),
-    .mag_value (mag_value),
-    .mag_last  (mag_last),
-    .sums_full (sums_complete[sums_write]),
-    .sums_pop  (sums_pop),
-    .sums_empty(!sums_complete[sums_read]),
-    .beat_take (beat_take),
-    .beat_hold (beat_hold),
-    .drop_valid(drop_valid),
-    .drop      (drop),
-    .dropped   (dropped),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .mag_valid   (mag_valid),
+    .mag_ready   (mag_ready),
+    .mag_value   (mag_value),
+    .mag_last    (mag_last),
+    .sums_full   (sums_complete[sums_write]),
+    .sums_pop    (sums_pop),
+    .sums_empty  (!sums_complete[sums_read]),
+    .beat_take   (beat_take),
+    .beat_hold   (beat_hold),
+    .drop_valid  (drop_valid),
+    .drop        (drop),
+    .dropped     (dropped),
     .tile_dropped(tile_dropped),
-    .mode_a_take(beat_take && !tile.mode_w && tile.high_first),
-    .c0_low    (tile.c0[2:0])
+    .mode_a_take (beat_take && !tile.mode_w && tile.high_first),
+    .c0_low      (tile.c0[2:0])
 );
 
 // Assertions on the bias windows.
@@ -376,27 +381,29 @@ module jnp_acc_bias_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
-
-  req_held : assert property (req_valid && !req_ready |=> req_valid && $stable(req_window))
+  default disable iff (!rst_n || flush); req_held :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req_window))
   else begin
     jnp_sva_pkg::failures++;
     $error("bias window request withdrawn or changed before ready");
   end
 
-  response_requested : assert property (fwd_valid |-> load_active)
+  response_requested :
+  assert property (fwd_valid |-> load_active)
   else begin
     jnp_sva_pkg::failures++;
     $error("bias entry without an outstanding request");
   end
 
-  slot_room : assert property (tile_push |-> !slots_full)
+  slot_room :
+  assert property (tile_push |-> !slots_full)
   else begin
     jnp_sva_pkg::failures++;
     $error("tile accepted with every tile slot in use");
   end
 
-  users_counted : assert property (!release_empty)
+  users_counted :
+  assert property (!release_empty)
   else begin
     jnp_sva_pkg::failures++;
     $error("tile released a bank without users");
@@ -420,37 +427,37 @@ bind jnp_acc_bias jnp_acc_bias_sva u_bias_sva (
 
 // ACCUMULATOR UNIT
 bind jnp_acc jnp_acc_sva u_acc_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (flush),
-    .tile_valid     (tile.valid),
-    .tile_ready     (tile.ready),
-    .tile_mode_w    (tile.tile.mode_w),
-    .rec_high_first (rec.tile.high_first),
-    .tile_pixels    (tile.tile.pixels),
-    .tile_pe_active (tile.tile.pe_active),
-    .drain_ready    (drain.ready),
-    .drain_valid    (beat_valid),
-    .drain_top      (beat.top_pass),
-    .out_valid      (out.valid),
-    .out_ready      (out.ready),
-    .out_beat       (out.beat),
-    .err_valid      (err.valid),
-    .err_code       (err.code),
-    .bypass_push    (p1_valid && !p1_sram && p1_emit),
-    .sram_push      (meta_pop),
-    .out_push       (out_push),
-    .out_space      (u_out.in_ready),
-    .write_push     (write_push),
-    .write_space    (u_writes.in_ready),
-    .region_push    (u_regions.in_valid),
-    .region_space   (u_regions.in_ready),
-    .meta_push      (u_meta.in_valid),
-    .meta_space     (u_meta.in_ready),
-    .tile_push      (u_intake.u_queue.in_valid),
-    .tile_space     (u_intake.u_queue.in_ready),
-    .rec_pop        (rec_pop),
-    .rec_valid      (rec_valid)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .tile_valid    (tile.valid),
+    .tile_ready    (tile.ready),
+    .tile_mode_w   (tile.tile.mode_w),
+    .rec_high_first(rec.tile.high_first),
+    .tile_pixels   (tile.tile.pixels),
+    .tile_pe_active(tile.tile.pe_active),
+    .drain_ready   (drain.ready),
+    .drain_valid   (beat_valid),
+    .drain_top     (beat.top_pass),
+    .out_valid     (out.valid),
+    .out_ready     (out.ready),
+    .out_beat      (out.beat),
+    .err_valid     (err.valid),
+    .err_code      (err.code),
+    .bypass_push   (p1_valid && !p1_sram && p1_emit),
+    .sram_push     (meta_pop),
+    .out_push      (out_push),
+    .out_space     (u_out.in_ready),
+    .write_push    (write_push),
+    .write_space   (u_writes.in_ready),
+    .region_push   (u_regions.in_valid),
+    .region_space  (u_regions.in_ready),
+    .meta_push     (u_meta.in_valid),
+    .meta_space    (u_meta.in_ready),
+    .tile_push     (u_intake.u_queue.in_valid),
+    .tile_space    (u_intake.u_queue.in_ready),
+    .rec_pop       (rec_pop),
+    .rec_valid     (rec_valid)
 );
 
 bind jnp_acc_combine jnp_acc_combine_sva u_combine_sva (

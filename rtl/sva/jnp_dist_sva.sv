@@ -56,7 +56,7 @@ module jnp_dist_patch_sva
     input logic              clk,
     input logic              rst_n,
     input logic              flush,
-    input logic [       2:0] credit     [NUM_PE],
+    input logic [       2:0] credit        [NUM_PE],
     input logic [NUM_PE-1:0] spend,
     input logic [NUM_PE-1:0] q_pop,
     input logic              take,
@@ -176,16 +176,14 @@ module jnp_dist_weights_sva
     input logic [WEIGHT_ROW_W:0] written,
     input logic [WEIGHT_ROW_W:0] released,
     input logic [WEIGHT_ROW_W:0] read_row,
-    input logic [         3:0]   replay,
-    input logic [         3:0]   replays,
+    input logic [           3:0] replay,
+    input logic [           3:0] replays,
     input logic                  issue
 );
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
-
-  fill_room_a :
+  default disable iff (!rst_n || flush); fill_room_a :
   assert property (fill_take |-> (WEIGHT_ROW_W + 1)'(fill_rows - released) < (WEIGHT_ROW_W + 1)'(WEIGHT_ROWS))
   else begin
     jnp_sva_pkg::failures++;
@@ -209,15 +207,15 @@ module jnp_dist_weights_sva
 endmodule
 
 module jnp_dist_rows_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       flush,
-    input logic       take,
-    input logic       last,
-    input logic       depthwise,
-    input logic [5:0] lane,
-    input logic [5:0] group_size,
-    input logic [5:0] mag_size,
+    input logic        clk,
+    input logic        rst_n,
+    input logic        flush,
+    input logic        take,
+    input logic        last,
+    input logic        depthwise,
+    input logic [ 5:0] lane,
+    input logic [ 5:0] group_size,
+    input logic [ 5:0] mag_size,
     input logic        mag_valid,
     input logic [ 5:0] mag_index,
     input logic [31:0] mag_value,
@@ -321,47 +319,47 @@ bind jnp_dist jnp_dist_sva u_dist_sva (
 );
 
 bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .flush         (flush),
-    .credit        (credit),
-    .spend         (spend),
-    .q_pop         (q_pop),
-    .take          (take),
-    .first         (word_in.meta.first),
-    .last          (word_in.meta.last),
-    .half_full     (half_full),
-    .write_half    (write_half),
-    .read_half     (read_half),
-    .issue         (issue),
-    .hold          (word_in.meta.tag[TAG_HOLD]),
-    .at_start      (plane == '0 && row == '0 && col == '0 && fill_base == '0),
-    .at_end        (next_plane == '0 && row == plane_rows - 1'b1 && col == plane_cols - 1'b1),
-    .direct_take   (direct_take),
-    .read_idle     (state == READ_IDLE),
-    .replay        (replay),
-    .replays       (replays),
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .credit(credit),
+    .spend(spend),
+    .q_pop(q_pop),
+    .take(take),
+    .first(word_in.meta.first),
+    .last(word_in.meta.last),
+    .half_full(half_full),
+    .write_half(write_half),
+    .read_half(read_half),
+    .issue(issue),
+    .hold(word_in.meta.tag[TAG_HOLD]),
+    .at_start(plane == '0 && row == '0 && col == '0 && fill_base == '0),
+    .at_end(next_plane == '0 && row == plane_rows - 1'b1 && col == plane_cols - 1'b1),
+    .direct_take(direct_take),
+    .read_idle(state == READ_IDLE),
+    .replay(replay),
+    .replays(replays),
     .fill_take     (word_in.valid && word_in.ready && !flush && word_in.meta.operand
         && word_in.meta.tag[TAG_HOLD_WEIGHTS]),
-    .weights_valid (weights_valid),
-    .data_valid    (data_valid),
+    .weights_valid(weights_valid),
+    .data_valid(data_valid),
     .blocks_written(blocks_written),
-    .read_block    (read_block),
-    .write_done    (write_done)
+    .read_block(read_block),
+    .write_done(write_done)
 );
 
 bind jnp_dist_weights jnp_dist_weights_sva u_weights_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .fill_take (fill_take),
-    .fill_rows (fill_words[WEIGHT_ROW_W+3:3]),
-    .written   (written),
-    .released  (released),
-    .read_row  (read_row),
-    .replay    (replay),
-    .replays   (replays),
-    .issue     (issue)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .fill_take(fill_take),
+    .fill_rows(fill_words[WEIGHT_ROW_W+3:3]),
+    .written  (written),
+    .released (released),
+    .read_row (read_row),
+    .replay   (replay),
+    .replays  (replays),
+    .issue    (issue)
 );
 
 bind jnp_dist_rows jnp_dist_rows_sva u_rows_sva (

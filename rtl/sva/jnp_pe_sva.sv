@@ -102,7 +102,9 @@ module jnp_pe_sva
 
   a_word_rows :
   assert property (head_valid |-> (mode.high_first ? rows != '0 && rows <= 6'(LANES) :
-      rows == (mode.diagonal ? 6'd1 : 6'(LANES >> prec_lg(mode.queue_prec)))))
+      rows == (mode.diagonal ? 6'd1 : 6'(LANES >> prec_lg(
+      mode.queue_prec
+  )))))
   else begin
     jnp_sva_pkg::failures++;
     $error("queue word spans %0d rows", rows);

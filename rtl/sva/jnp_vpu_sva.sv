@@ -65,21 +65,21 @@ module jnp_vpu_sva
     input logic             second_chunk_ready,
 
     // POOLING
-    input logic                   pool_take,
-    input logic [            2:0] pool_c0,         // low bits of the first channel
-    input logic                   pool_sweep,
-    input logic [            6:1] pool_step_valid,
-    input logic                   pool_update,      // at the first step stage
-    input logic [      DIM_W-1:0] pool_py,
-    input logic [      DIM_W-1:0] pool_px,
-    input logic [      DIM_W-5:0] pool_group,
-    input logic [      DIM_W-1:0] pooled_h,
-    input logic [      DIM_W-1:0] pooled_w,
-    input logic [            9:0] pool_groups,
-    input logic                   pool_merge,       // an update at the merge stage
-    input logic [            1:0] pool_halves,
-    input logic [            1:0][3:0] pool_count,
-    input logic [            3:0] pool_window_pixels
+    input logic                  pool_take,
+    input logic [      2:0]      pool_c0,            // low bits of the first channel
+    input logic                  pool_sweep,
+    input logic [      6:1]      pool_step_valid,
+    input logic                  pool_update,        // at the first step stage
+    input logic [DIM_W-1:0]      pool_py,
+    input logic [DIM_W-1:0]      pool_px,
+    input logic [DIM_W-5:0]      pool_group,
+    input logic [DIM_W-1:0]      pooled_h,
+    input logic [DIM_W-1:0]      pooled_w,
+    input logic [      9:0]      pool_groups,
+    input logic                  pool_merge,         // an update at the merge stage
+    input logic [      1:0]      pool_halves,
+    input logic [      1:0][3:0] pool_count,
+    input logic [      3:0]      pool_window_pixels
 );
 
   localparam int OPERAND_SLOTS = 16;
@@ -148,8 +148,7 @@ module jnp_vpu_sva
   a_requests_after_reset_edge :
   assert property (@(posedge clk) disable iff (1'b0) clocked && $past(
       !rst_n
-  ) && !rst_n |-> !rd_req_valid && !wr_req_valid && !rd1_req_valid && !wr1_req_valid &&
-      !bias_valid)
+  ) && !rst_n |-> !rd_req_valid && !wr_req_valid && !rd1_req_valid && !wr1_req_valid && !bias_valid)
   else fail("request or bias entry after the first reset edge");
   a_read_port_reads :
   assert property (rd_req_valid || rd1_req_valid |-> !(rd_req_valid && rd_req_write) &&
@@ -215,9 +214,9 @@ module jnp_vpu_sva
     if (!rst_n || flush) begin
       bias_open <= 1'b0;
     end else if (bias_req_valid && bias_req_ready) begin
-      bias_open     <= 1'b1;
-      bias_window   <= bias_req_window;
-      bias_sent     <= '0;
+      bias_open <= 1'b1;
+      bias_window <= bias_req_window;
+      bias_sent <= '0;
       bias_channels <= (DIM_W - 5)'(bias_req_window) + 1'b1 == layer_windows && out_c[5:0] != '0 ?
           {1'b0, out_c[5:0]} : 7'd64;
     end else if (bias_valid) begin

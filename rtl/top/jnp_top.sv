@@ -5,101 +5,101 @@ module jnp_top
     parameter logic [7:0] INSTANCE_ID = 8'd0,
     parameter bit         SPEC_BUILT  = 1'b1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // AXI4-LITE SUBORDINATE
-    input  logic [AXIL_ADDR_W-1:0]       s_axil_awaddr,
-    input  logic [2:0]                   s_axil_awprot,
-    input  logic                         s_axil_awvalid,
-    output logic                         s_axil_awready,
-    input  logic [AXIL_DATA_W-1:0]       s_axil_wdata,
-    input  logic [AXIL_DATA_W/8-1:0]     s_axil_wstrb,
-    input  logic                         s_axil_wvalid,
-    output logic                         s_axil_wready,
-    output logic [1:0]                   s_axil_bresp,
-    output logic                         s_axil_bvalid,
-    input  logic                         s_axil_bready,
-    input  logic [AXIL_ADDR_W-1:0]       s_axil_araddr,
-    input  logic [2:0]                   s_axil_arprot,
-    input  logic                         s_axil_arvalid,
-    output logic                         s_axil_arready,
-    output logic [AXIL_DATA_W-1:0]       s_axil_rdata,
-    output logic [1:0]                   s_axil_rresp,
-    output logic                         s_axil_rvalid,
-    input  logic                         s_axil_rready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [              2:0] s_axil_awprot,
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    output logic [              1:0] s_axil_bresp,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [              2:0] s_axil_arprot,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready,
 
     // AXI4 MANAGER
-    output logic [AXI_ID_W-1:0]          m_axi_awid,
-    output logic [AXI_ADDR_W-1:0]        m_axi_awaddr,
-    output logic [7:0]                   m_axi_awlen,
-    output logic [2:0]                   m_axi_awsize,
-    output logic [1:0]                   m_axi_awburst,
-    output logic [3:0]                   m_axi_awcache,
-    output logic [2:0]                   m_axi_awprot,
-    output logic                         m_axi_awvalid,
-    input  logic                         m_axi_awready,
-    output logic [AXI_DATA_W-1:0]        m_axi_wdata,
-    output logic [AXI_STRB_W-1:0]        m_axi_wstrb,
-    output logic                         m_axi_wlast,
-    output logic                         m_axi_wvalid,
-    input  logic                         m_axi_wready,
-    input  logic [AXI_ID_W-1:0]          m_axi_bid,
-    input  logic [1:0]                   m_axi_bresp,
-    input  logic                         m_axi_bvalid,
-    output logic                         m_axi_bready,
-    output logic [AXI_ID_W-1:0]          m_axi_arid,
-    output logic [AXI_ADDR_W-1:0]        m_axi_araddr,
-    output logic [7:0]                   m_axi_arlen,
-    output logic [2:0]                   m_axi_arsize,
-    output logic [1:0]                   m_axi_arburst,
-    output logic [3:0]                   m_axi_arcache,
-    output logic [2:0]                   m_axi_arprot,
-    output logic                         m_axi_arvalid,
-    input  logic                         m_axi_arready,
-    input  logic [AXI_ID_W-1:0]          m_axi_rid,
-    input  logic [AXI_DATA_W-1:0]        m_axi_rdata,
-    input  logic [1:0]                   m_axi_rresp,
-    input  logic                         m_axi_rlast,
-    input  logic                         m_axi_rvalid,
-    output logic                         m_axi_rready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
 
     // SOC SIGNALS
-    output logic                         irq,
-    output logic                         fault
+    output logic irq,
+    output logic fault
 );
 
   // UNIT BOUNDARIES
-  jnp_job_if   job_if ();
-  jnp_csr_if   csr_if ();
+  jnp_job_if job_if ();
+  jnp_csr_if csr_if ();
   jnp_stats_if stats_if ();
-  jnp_err_if   err_dma_if ();
-  jnp_err_if   err_spad_if ();
-  jnp_err_if   err_acc_if ();
-  jnp_ctl_if   ctl_if ();
-  jnp_dma_if   dma_if ();
-  jnp_spad_if  spad_dma_wr0_if ();
-  jnp_spad_if  spad_dma_wr1_if ();
-  jnp_spad_if  spad_dma_rd_if ();
-  jnp_spad_if  spad_dma_rd1_if ();
-  jnp_spad_if  spad_row_if ();
-  jnp_spad_if  spad_word_if ();
-  jnp_spad_if  spad_vpu_rd_if ();
-  jnp_spad_if  spad_vpu_wr_if ();
-  jnp_spad_if  spad_vpu_rd1_if ();
-  jnp_spad_if  spad_vpu_wr1_if ();
-  jnp_word_if  row_word_if ();
-  jnp_word_if  stream_word_if ();
+  jnp_err_if err_dma_if ();
+  jnp_err_if err_spad_if ();
+  jnp_err_if err_acc_if ();
+  jnp_ctl_if ctl_if ();
+  jnp_dma_if dma_if ();
+  jnp_spad_if spad_dma_wr0_if ();
+  jnp_spad_if spad_dma_wr1_if ();
+  jnp_spad_if spad_dma_rd_if ();
+  jnp_spad_if spad_dma_rd1_if ();
+  jnp_spad_if spad_row_if ();
+  jnp_spad_if spad_word_if ();
+  jnp_spad_if spad_vpu_rd_if ();
+  jnp_spad_if spad_vpu_wr_if ();
+  jnp_spad_if spad_vpu_rd1_if ();
+  jnp_spad_if spad_vpu_wr1_if ();
+  jnp_word_if row_word_if ();
+  jnp_word_if stream_word_if ();
   jnp_slice_if row_slice_if ();
   jnp_slice_if stream_slice_if ();
   jnp_choice_if choice_if ();
-  jnp_ring_if  ring_if ();
-  jnp_mag_if   mag_if ();
-  jnp_tile_if  tile_if ();
+  jnp_ring_if ring_if ();
+  jnp_mag_if mag_if ();
+  jnp_tile_if tile_if ();
   jnp_drain_if drain_if ();
-  jnp_spec_if  spec_if ();
-  jnp_out_if   out_if ();
-  jnp_bias_if  bias_if ();
+  jnp_spec_if spec_if ();
+  jnp_out_if out_if ();
+  jnp_bias_if bias_if ();
 
   // REGISTERS AND INTERRUPTS
   jnp_regs #(

@@ -101,35 +101,35 @@ module jnp_vpu
   logic  [ POOL_ADDR_W-1:0] pool_row_entries;
 
   always_ff @(posedge clk) begin
-    eltwise              <= ctl.cfg.layer_type == LAYER_ELTWISE;
-    bias_en              <= ctl.cfg.bias_en;
-    relu_en              <= ctl.cfg.relu_en;
-    table_en             <= ctl.cfg.table_en;
-    act_prec             <= ctl.cfg.act_prec;
-    second_prec          <= ctl.cfg.wgt_prec;
-    out_prec             <= ctl.cfg.out_prec;
-    out_c                <= ctl.cfg.out_c;
-    out_w                <= ctl.cfg.out_w;
-    in_h                 <= ctl.cfg.in_h;
-    in_w                 <= ctl.cfg.in_w;
-    out_words            <= words_per_group(ctl.cfg.out_c, ctl.cfg.out_prec);
-    act_words            <= words_per_group(ctl.cfg.in_c, ctl.cfg.act_prec);
-    second_words         <= words_per_group(ctl.cfg.in_c, ctl.cfg.wgt_prec);
-    out_base             <= ctl.cfg.out_base[SPAD_ADDR_W-1:4];
-    act_base             <= ctl.cfg.act_base[SPAD_ADDR_W-1:4];
-    second_base          <= ctl.cfg.wgt_base[SPAD_ADDR_W-1:4];
-    quant_base           <= ctl.cfg.quant_base[SPAD_ADDR_W-1:4];
-    table_base           <= ctl.cfg.table_base[SPAD_ADDR_W-1:4];
-    windows              <= (WINDOW_IDX_W + 1)'(({1'b0, ctl.cfg.out_c} + 17'd63) >> 6);
+    eltwise <= ctl.cfg.layer_type == LAYER_ELTWISE;
+    bias_en <= ctl.cfg.bias_en;
+    relu_en <= ctl.cfg.relu_en;
+    table_en <= ctl.cfg.table_en;
+    act_prec <= ctl.cfg.act_prec;
+    second_prec <= ctl.cfg.wgt_prec;
+    out_prec <= ctl.cfg.out_prec;
+    out_c <= ctl.cfg.out_c;
+    out_w <= ctl.cfg.out_w;
+    in_h <= ctl.cfg.in_h;
+    in_w <= ctl.cfg.in_w;
+    out_words <= words_per_group(ctl.cfg.out_c, ctl.cfg.out_prec);
+    act_words <= words_per_group(ctl.cfg.in_c, ctl.cfg.act_prec);
+    second_words <= words_per_group(ctl.cfg.in_c, ctl.cfg.wgt_prec);
+    out_base <= ctl.cfg.out_base[SPAD_ADDR_W-1:4];
+    act_base <= ctl.cfg.act_base[SPAD_ADDR_W-1:4];
+    second_base <= ctl.cfg.wgt_base[SPAD_ADDR_W-1:4];
+    quant_base <= ctl.cfg.quant_base[SPAD_ADDR_W-1:4];
+    table_base <= ctl.cfg.table_base[SPAD_ADDR_W-1:4];
+    windows <= (WINDOW_IDX_W + 1)'(({1'b0, ctl.cfg.out_c} + 17'd63) >> 6);
     last_window_channels <= ctl.cfg.out_c[5:0] == '0 ? 7'd64 : {1'b0, ctl.cfg.out_c[5:0]};
-    pool_en              <= ctl.cfg.pool_mode != POOL_NONE;
-    pool_max             <= ctl.cfg.pool_mode == POOL_MAX;
-    pool_size            <= ctl.cfg.pool_size;
-    pool_stride          <= ctl.cfg.pool_stride;
+    pool_en <= ctl.cfg.pool_mode != POOL_NONE;
+    pool_max <= ctl.cfg.pool_mode == POOL_MAX;
+    pool_size <= ctl.cfg.pool_size;
+    pool_stride <= ctl.cfg.pool_stride;
     pooled_h             <= ((ctl.cfg.out_h - DIM_W'(ctl.cfg.pool_size)) >> (ctl.cfg.pool_stride == 2'd2)) + 1'b1;
     pooled_w             <= ((ctl.cfg.out_w - DIM_W'(ctl.cfg.pool_size)) >> (ctl.cfg.pool_stride == 2'd2)) + 1'b1;
-    pool_groups          <= POOL_ADDR_W'(({1'b0, ctl.cfg.out_c} + 17'd15) >> 4);
-    pool_row_entries     <= POOL_ADDR_W'(pooled_w * pool_groups);
+    pool_groups <= POOL_ADDR_W'(({1'b0, ctl.cfg.out_c} + 17'd15) >> 4);
+    pool_row_entries <= POOL_ADDR_W'(pooled_w * pool_groups);
   end
 
   // READ PORTS
@@ -328,12 +328,12 @@ module jnp_vpu
   assign in.ready      = intake_ready && running && !eltwise;
   assign front_advance = advance && (!pool_en || pool_ready);
 
-  assign beat_valid   = eltwise ? elt_beat_valid : intake_valid;
-  assign beat         = eltwise ? elt_beat : intake_beat;
-  assign lookup_valid = running && beat_valid;
-  assign lookup_c0    = beat.c0;
-  assign beat_ok      = running && front_advance && table_loaded && lookup_hit;
-  assign take         = beat_valid && beat_ok;
+  assign beat_valid    = eltwise ? elt_beat_valid : intake_valid;
+  assign beat          = eltwise ? elt_beat : intake_beat;
+  assign lookup_valid  = running && beat_valid;
+  assign lookup_c0     = beat.c0;
+  assign beat_ok       = running && front_advance && table_loaded && lookup_hit;
+  assign take          = beat_valid && beat_ok;
 
   // LANES
   logic                                            res_valid;
@@ -344,29 +344,29 @@ module jnp_vpu
   logic                                            write_busy;
 
   jnp_vpu_datapath u_datapath (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (ctl.flush),
-      .advance    (front_advance),
-      .bias_en    (bias_en),
-      .relu_en    (relu_en),
-      .table_en   (table_en),
-      .out_prec   (out_prec),
-      .out_c      (out_c),
-      .out_w      (out_w),
-      .out_words  (out_words),
-      .out_base   (out_base),
-      .breakpoints(breakpoints),
-      .slopes     (slopes),
-      .offsets    (offsets),
-      .take       (take),
-      .beat       (beat),
-      .lane_param (lane_param),
-      .res_valid  (res_valid),
-      .res_value  (res_value),
-      .res_meta   (res_meta),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (ctl.flush),
+      .advance     (front_advance),
+      .bias_en     (bias_en),
+      .relu_en     (relu_en),
+      .table_en    (table_en),
+      .out_prec    (out_prec),
+      .out_c       (out_c),
+      .out_w       (out_w),
+      .out_words   (out_words),
+      .out_base    (out_base),
+      .breakpoints (breakpoints),
+      .slopes      (slopes),
+      .offsets     (offsets),
+      .take        (take),
+      .beat        (beat),
+      .lane_param  (lane_param),
+      .res_valid   (res_valid),
+      .res_value   (res_value),
+      .res_meta    (res_meta),
       .res_position(res_position),
-      .busy       (datapath_busy)
+      .busy        (datapath_busy)
   );
 
   // POOLING

@@ -27,14 +27,14 @@ module jnp_vpu_datapath
     // The tile marks and the top bit of x are not needed here.
     input out_beat_t                    beat,
     // verilator lint_on UNUSEDSIGNAL
-    input quant_param_t [LANES_OUT-1:0] lane_param,  // one cycle after the take
+    input quant_param_t [LANES_OUT-1:0] lane_param, // one cycle after the take
 
     // RESULTS OUT
-    output logic                                        res_valid,
-    output logic       [LANES_OUT-1:0][OUT_VALUE_W-1:0] res_value,
-    output pack_meta_t                                  res_meta,
-    output beat_position_t                              res_position,
-    output logic                                        busy
+    output logic                                            res_valid,
+    output logic           [LANES_OUT-1:0][OUT_VALUE_W-1:0] res_value,
+    output pack_meta_t                                      res_meta,
+    output beat_position_t                                  res_position,
+    output logic                                            busy
 );
 
   // BEAT REGISTER
@@ -131,18 +131,18 @@ module jnp_vpu_datapath
   assign fill_start   = ({2'b00, elem_offset} + 7'(lane_count)) << nibble_log2;
 
   // ADDRESS STAGES
-  logic       [SPAD_WADDR_W-1:0] row_start_s1;
-  logic       [SPAD_WADDR_W-1:0] x_s1;
-  logic       [SPAD_WADDR_W-1:0] word_in_pixel_s1;
-  logic       [SPAD_WADDR_W-1:0] pixel_s2;
-  logic       [SPAD_WADDR_W-1:0] word_in_pixel_s2;
-  logic       [SPAD_WADDR_W-1:0] pixel_words_s3;
-  logic       [SPAD_WADDR_W-1:0] word_in_pixel_s3;
-  pack_meta_t                    meta_s1;
-  pack_meta_t                    meta_s2;
-  pack_meta_t                    meta_s3;
-  pack_meta_t                    meta_chain       [LANE_STAGES:4];
-  beat_position_t                position_chain   [LANE_STAGES:1];
+  logic           [SPAD_WADDR_W-1:0] row_start_s1;
+  logic           [SPAD_WADDR_W-1:0] x_s1;
+  logic           [SPAD_WADDR_W-1:0] word_in_pixel_s1;
+  logic           [SPAD_WADDR_W-1:0] pixel_s2;
+  logic           [SPAD_WADDR_W-1:0] word_in_pixel_s2;
+  logic           [SPAD_WADDR_W-1:0] pixel_words_s3;
+  logic           [SPAD_WADDR_W-1:0] word_in_pixel_s3;
+  pack_meta_t                        meta_s1;
+  pack_meta_t                        meta_s2;
+  pack_meta_t                        meta_s3;
+  pack_meta_t                        meta_chain       [LANE_STAGES:4];
+  beat_position_t                    position_chain   [LANE_STAGES:1];
 
   always_ff @(posedge clk) begin
     if (advance) begin

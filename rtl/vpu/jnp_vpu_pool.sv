@@ -11,16 +11,16 @@ module jnp_vpu_pool
 
     // LAYER
     input logic                    pool_en,
-    input logic                    pool_max,      // 1 max, 0 average
+    input logic                    pool_max,     // 1 max, 0 average
     input logic [             1:0] pool_size,
     input logic [             1:0] pool_stride,
     input logic [       DIM_W-1:0] pooled_h,
     input logic [       DIM_W-1:0] pooled_w,
-    input logic [ POOL_ADDR_W-1:0] groups,        // channel groups of 16
-    input logic [ POOL_ADDR_W-1:0] row_entries,   // pooled_w * groups
+    input logic [ POOL_ADDR_W-1:0] groups,       // channel groups of 16
+    input logic [ POOL_ADDR_W-1:0] row_entries,  // pooled_w * groups
     input logic [             2:0] elem_log2,
-    input logic [SPAD_WADDR_W-1:0] out_words,     // words per pixel
-    input logic [SPAD_WADDR_W-1:0] out_base,      // word address
+    input logic [SPAD_WADDR_W-1:0] out_words,    // words per pixel
+    input logic [SPAD_WADDR_W-1:0] out_base,     // word address
 
     // RESULTS IN
     input  logic                                            in_valid,
@@ -40,15 +40,15 @@ module jnp_vpu_pool
 
   // one step of the walk, from window choice to write-back
   typedef struct packed {
-    logic                                   update;  // a window holds the pixel
-    logic                                   last;    // last step of the layer
-    logic                                   rotate;  // first channel at lane 8 of the entry
-    logic [POOL_HALVES-1:0]                 halves;  // entry halves the beat carries
-    logic [DIM_W-1:0]                       py;
-    logic [DIM_W-1:0]                       px;
-    logic [GROUP_W-1:0]                     group;
-    logic [LANES_OUT-1:0][OUT_VALUE_W-1:0]  values;  // in entry lane order
-    pack_meta_t                             meta;
+    logic                                  update;  // a window holds the pixel
+    logic                                  last;    // last step of the layer
+    logic                                  rotate;  // first channel at lane 8 of the entry
+    logic [POOL_HALVES-1:0]                halves;  // entry halves the beat carries
+    logic [DIM_W-1:0]                      py;
+    logic [DIM_W-1:0]                      px;
+    logic [GROUP_W-1:0]                    group;
+    logic [LANES_OUT-1:0][OUT_VALUE_W-1:0] values;  // in entry lane order
+    pack_meta_t                            meta;
   } step_t;
 
   // BUFFER CLEAR
@@ -72,9 +72,9 @@ module jnp_vpu_pool
 
   // WINDOW RANGE
   // Pooled rows py with py*S <= y <= py*S + P - 1, clipped to the pooled output.
-  function automatic logic [DIM_W+1:0] window_range(input logic [DIM_W-1:0] coord,
-                                                    input logic [1:0] size, input logic [1:0] stride,
-                                                    input logic [DIM_W-1:0] limit);
+  function automatic logic [DIM_W+1:0] window_range(
+      input logic [DIM_W-1:0] coord, input logic [1:0] size, input logic [1:0] stride,
+      input logic [DIM_W-1:0] limit);
     logic [DIM_W-1:0] high;
     logic [DIM_W-1:0] low;
     logic signed [DIM_W:0] first_row;
@@ -92,28 +92,28 @@ module jnp_vpu_pool
 
   // WALK
   // A beat stays here for one step per window that holds its pixel, and one step if none does.
-  logic                                  walk_valid;
-  logic [LANES_OUT-1:0][OUT_VALUE_W-1:0] walk_values;
-  pack_meta_t                            walk_meta;
-  logic [           GROUP_W-1:0]         walk_group;
-  logic                                  walk_rotate;
-  logic [       POOL_HALVES-1:0]         walk_halves;
-  logic                                  walk_layer_last;
-  logic [             DIM_W-1:0]         walk_row_high;
-  logic [             DIM_W-1:0]         walk_col_high;
-  logic [                   1:0]         walk_rows;
-  logic [                   1:0]         walk_cols;
-  logic [                   1:0]         walk_dy;
-  logic [                   1:0]         walk_dx;
-  logic                                  walk_last_col;
-  logic                                  walk_last_step;
-  logic                                  take;
-  logic [             DIM_W+1:0]         row_range;
-  logic [             DIM_W+1:0]         col_range;
+  logic                                          walk_valid;
+  logic       [  LANES_OUT-1:0][OUT_VALUE_W-1:0] walk_values;
+  pack_meta_t                                    walk_meta;
+  logic       [    GROUP_W-1:0]                  walk_group;
+  logic                                          walk_rotate;
+  logic       [POOL_HALVES-1:0]                  walk_halves;
+  logic                                          walk_layer_last;
+  logic       [      DIM_W-1:0]                  walk_row_high;
+  logic       [      DIM_W-1:0]                  walk_col_high;
+  logic       [            1:0]                  walk_rows;
+  logic       [            1:0]                  walk_cols;
+  logic       [            1:0]                  walk_dy;
+  logic       [            1:0]                  walk_dx;
+  logic                                          walk_last_col;
+  logic                                          walk_last_step;
+  logic                                          take;
+  logic       [      DIM_W+1:0]                  row_range;
+  logic       [      DIM_W+1:0]                  col_range;
 
   // Lanes of a beat that starts at channel 8 of its group are turned to the entry lanes.
-  logic [LANES_OUT-1:0][OUT_VALUE_W-1:0] turned_value;
-  logic [LANES_OUT-1:0]                  turned_valid;
+  logic       [  LANES_OUT-1:0][OUT_VALUE_W-1:0] turned_value;
+  logic       [  LANES_OUT-1:0]                  turned_valid;
 
   always_comb begin
     for (int l = 0; l < LANES_OUT; l++) begin
@@ -163,22 +163,22 @@ module jnp_vpu_pool
   // s5 merge, s6 write-back.
   localparam int STEP_STAGES = 6;
 
-  logic  [STEP_STAGES:1]                  step_valid;
-  step_t                                  step         [STEP_STAGES:1];
-  logic  [POOL_ADDR_W-1:0]                row_offset_s2;
-  logic  [POOL_ADDR_W-1:0]                col_offset_s2;
-  logic  [POOL_ADDR_W-1:0]                entry_addr   [STEP_STAGES:3];
-  logic  [POOL_SLOT_W-1:0]                slot_s1;
-  logic                                   forward_young;   // step now at s6
-  logic                                   forward_middle;  // one step past s6
-  logic                                   forward_old;     // two steps past s6
-  logic  [POOL_ENTRY_W-1:0]               read_data;
-  pool_entry_t                            read_entry_s5;
-  pool_entry_t                            merged_s6;
-  logic                                   finish_s6;
-  pool_entry_t                            history      [2];  // merged one and two steps before s6
-  logic  [POOL_ADDR_W-1:0]                history_addr [2];
-  logic                                   history_valid;  // step one past s6 was an update
+  logic [STEP_STAGES:1] step_valid;
+  step_t step[STEP_STAGES:1];
+  logic [POOL_ADDR_W-1:0] row_offset_s2;
+  logic [POOL_ADDR_W-1:0] col_offset_s2;
+  logic [POOL_ADDR_W-1:0] entry_addr[STEP_STAGES:3];
+  logic [POOL_SLOT_W-1:0] slot_s1;
+  logic forward_young;  // step now at s6
+  logic forward_middle;  // one step past s6
+  logic forward_old;  // two steps past s6
+  logic [POOL_ENTRY_W-1:0] read_data;
+  pool_entry_t read_entry_s5;
+  pool_entry_t merged_s6;
+  logic finish_s6;
+  pool_entry_t history[2];  // merged one and two steps before s6
+  logic [POOL_ADDR_W-1:0] history_addr[2];
+  logic history_valid;  // step one past s6 was an update
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) step_valid <= '0;
@@ -258,11 +258,11 @@ module jnp_vpu_pool
   end
 
   // Merge
-  pool_entry_t                          previous;
-  pool_entry_t                          merged;
-  logic        [POOL_COUNT_W-1:0]       window_pixels;
-  logic signed [  POOL_SUM_W-1:0]       incoming;
-  logic                                 complete;
+  pool_entry_t                    previous;
+  pool_entry_t                    merged;
+  logic        [POOL_COUNT_W-1:0] window_pixels;
+  logic signed [  POOL_SUM_W-1:0] incoming;
+  logic                           complete;
 
   assign window_pixels = pool_size == 2'd3 ? POOL_COUNT_W'(9) : POOL_COUNT_W'(4);
 
@@ -291,8 +291,8 @@ module jnp_vpu_pool
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      merged_s6       <= merged;
-      finish_s6       <= complete;
+      merged_s6 <= merged;
+      finish_s6 <= complete;
       for (int h = 0; h < POOL_HALVES; h++) begin
         if (complete && step[5].halves[h]) merged_s6.count[h] <= '0;
       end
@@ -313,31 +313,33 @@ module jnp_vpu_pool
   // Averages of nine use a reciprocal multiply that is exact for every sum of nine INT16 values.
   localparam int FINISH_STAGES = 4;
 
-  logic [FINISH_STAGES:1]                                      finish_valid;
-  step_t                                                       finish_step    [FINISH_STAGES:1];
-  logic [FINISH_STAGES:1]                                      finish_window;
-  logic [LANES_OUT-1:0]                                        negative_f1;
-  logic [LANES_OUT-1:0][     POOL_MAG_W-1:0]                   magnitude_f1;
-  logic [LANES_OUT-1:0][    OUT_VALUE_W-1:0]                   maximum_f1;
-  logic [LANES_OUT-1:0]                                        negative_f2;
-  logic [LANES_OUT-1:0][  NINTH_HIGH_W-1:0]                    ninth_high_f2;
-  logic [LANES_OUT-1:0][   NINTH_LOW_W-1:0]                    ninth_low_f2;
-  logic [LANES_OUT-1:0][    OUT_VALUE_W-1:0]                   maximum_f2;
-  logic [LANES_OUT-1:0]                                        negative_f3;
-  logic [LANES_OUT-1:0][NINTH_PRODUCT_W-1:0]                   quotient_f3;
-  logic [LANES_OUT-1:0][    OUT_VALUE_W-1:0]                   maximum_f3;
-  logic [SPAD_WADDR_W-1:0]                                     row_start_f1;
-  logic [SPAD_WADDR_W-1:0]                                     pixel_f2;
-  logic [SPAD_WADDR_W-1:0]                                     pixel_words_f3;
-  logic [SPAD_WADDR_W-1:0]                                     word_in_pixel_f3;
-  logic [LANES_OUT-1:0][    OUT_VALUE_W-1:0]                   result_f4;
-  logic [SPAD_WADDR_W-1:0]                                     addr_f4;
+  logic  [ FINISH_STAGES:1]                      finish_valid;
+  step_t                                         finish_step      [FINISH_STAGES:1];
+  logic  [ FINISH_STAGES:1]                      finish_window;
+  logic  [   LANES_OUT-1:0]                      negative_f1;
+  logic  [   LANES_OUT-1:0][     POOL_MAG_W-1:0] magnitude_f1;
+  logic  [   LANES_OUT-1:0][    OUT_VALUE_W-1:0] maximum_f1;
+  logic  [   LANES_OUT-1:0]                      negative_f2;
+  logic  [   LANES_OUT-1:0][   NINTH_HIGH_W-1:0] ninth_high_f2;
+  logic  [   LANES_OUT-1:0][    NINTH_LOW_W-1:0] ninth_low_f2;
+  logic  [   LANES_OUT-1:0][    OUT_VALUE_W-1:0] maximum_f2;
+  logic  [   LANES_OUT-1:0]                      negative_f3;
+  logic  [   LANES_OUT-1:0][NINTH_PRODUCT_W-1:0] quotient_f3;
+  logic  [   LANES_OUT-1:0][    OUT_VALUE_W-1:0] maximum_f3;
+  logic  [SPAD_WADDR_W-1:0]                      row_start_f1;
+  logic  [SPAD_WADDR_W-1:0]                      pixel_f2;
+  logic  [SPAD_WADDR_W-1:0]                      pixel_words_f3;
+  logic  [SPAD_WADDR_W-1:0]                      word_in_pixel_f3;
+  logic  [   LANES_OUT-1:0][    OUT_VALUE_W-1:0] result_f4;
+  logic  [SPAD_WADDR_W-1:0]                      addr_f4;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) finish_valid <= '0;
     else if (advance) begin
-      finish_valid <= {finish_valid[FINISH_STAGES-1:1],
-                       step_valid[6] && (step[6].update && finish_s6 || step[6].last)};
+      finish_valid <= {
+        finish_valid[FINISH_STAGES-1:1],
+        step_valid[6] && (step[6].update && finish_s6 || step[6].last)
+      };
     end
   end
 
@@ -358,8 +360,8 @@ module jnp_vpu_pool
       for (int l = 0; l < LANES_OUT; l++) begin
         logic signed [POOL_SUM_W-1:0] sum;
         logic        [POOL_MAG_W-1:0] absolute;
-        sum             = $signed(merged_s6.sums[l]);
-        absolute        = sum < 0 ? POOL_MAG_W'(-sum) : POOL_MAG_W'(sum);
+        sum      = $signed(merged_s6.sums[l]);
+        absolute = sum < 0 ? POOL_MAG_W'(-sum) : POOL_MAG_W'(sum);
         negative_f1[l]  <= sum < 0;
         magnitude_f1[l] <= absolute + (pool_size == 2'd3 ? POOL_MAG_W'(4) : POOL_MAG_W'(2));
         maximum_f1[l]   <= merged_s6.sums[l][OUT_VALUE_W-1:0];
@@ -396,7 +398,7 @@ module jnp_vpu_pool
         maximum_f3[l]  <= maximum_f2[l];
         quotient_f3[l] <= {ninth_high_f2[l], NINTH_SPLIT'(0)} + NINTH_PRODUCT_W'(ninth_low_f2[l]);
       end
-      pixel_words_f3   <= pixel_f2 * out_words;
+      pixel_words_f3 <= pixel_f2 * out_words;
       word_in_pixel_f3 <= SPAD_WADDR_W'({finish_step[2].group, finish_step[2].rotate, 3'b000} >> elem_log2);
     end
   end
@@ -420,9 +422,9 @@ module jnp_vpu_pool
     for (int l = 0; l < LANES_OUT; l++) begin
       out_value[l] = result_f4[4'(l)+4'(finish_step[FINISH_STAGES].rotate*HALF_LANES)];
     end
-    out_meta        = finish_step[FINISH_STAGES].meta;
-    out_meta.last   = finish_step[FINISH_STAGES].last;
-    out_meta.addr   = addr_f4;
+    out_meta      = finish_step[FINISH_STAGES].meta;
+    out_meta.last = finish_step[FINISH_STAGES].last;
+    out_meta.addr = addr_f4;
     if (!finish_window[FINISH_STAGES]) begin
       out_meta.lane_valid = '0;
       out_meta.fill       = 1'b0;

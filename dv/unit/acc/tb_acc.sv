@@ -70,7 +70,7 @@ module tb_acc #(
   int beat_limit;  // drained beats stop here when not negative
   bit flush_q;  // flush was high at the last clock edge
   logic mag_ready_q;
-  int   bias_requests = 0;
+  int bias_requests = 0;
 
   always @(posedge clk) begin
     if (bias_if.req_valid === 1'b1 && bias_if.req_ready) bias_requests++;
@@ -122,8 +122,8 @@ module tb_acc #(
   // lane of every PE is made to agree with its values unless the tile is listed to fail.
   task automatic add_layer(input int height, input int width, input int channels, input int wprec,
                            input int oprec, input bit rows_of_64, input bit clip_channels,
-                           input int lane_fail_tile, input int fault_tile,
-                           input int aprec = -1, input int w_pct = 0, input int hf_pct = 0);
+                           input int lane_fail_tile, input int fault_tile, input int aprec = -1,
+                           input int w_pct = 0, input int hf_pct = 0);
     int group;
     int tile_w;
     int tile_h;
@@ -144,106 +144,106 @@ module tb_acc #(
     for (int ty = 0; ty < height; ty += tile_h) begin
       for (int tx = 0; tx < width; tx += tile_w) begin
         for (int chunk = 0; chunk < channels; chunk += NUM_PE) begin
-        if (w_pct > 0 && int'($urandom_range(99, 0)) < w_pct) begin
-          for (int s = 0; s < NUM_PE / pixels_w; s++) begin
-            int y0;
-            int x0;
-            y0 = rows_of_64 ? ty : ty + s * pixels_w / tile_w;
-            x0 = rows_of_64 ? tx + s * pixels_w : tx;
-            if (all_tiles || y0 < height && x0 < width) begin
-              add_tile_w(y0, x0, rows_of_64 ? $clog2(pixels_w) : width_log2, pixels_w, chunk,
-                         clip_channels, lane_fail_tile, fault_tile, hf_pct);
+          if (w_pct > 0 && int'($urandom_range(99, 0)) < w_pct) begin
+            for (int s = 0; s < NUM_PE / pixels_w; s++) begin
+              int y0;
+              int x0;
+              y0 = rows_of_64 ? ty : ty + s * pixels_w / tile_w;
+              x0 = rows_of_64 ? tx + s * pixels_w : tx;
+              if (all_tiles || y0 < height && x0 < width) begin
+                add_tile_w(y0, x0, rows_of_64 ? $clog2(pixels_w) : width_log2, pixels_w, chunk,
+                           clip_channels, lane_fail_tile, fault_tile, hf_pct);
+              end
             end
+            continue;
           end
-          continue;
-        end
-        for (int c0 = chunk; c0 < chunk + NUM_PE && c0 < channels; c0 += group) begin
-          tile_t      t;
-          tile_info_t ti;
-          int         order      [NUM_PE];
-          int         beat_count;
-          int         lane_total;
-          int         fail_pe;
-          int         first_beat;
-          first_beat   = beats.size();
-          t            = '0;
-          t.high_first = hf_pct > 0 && int'($urandom_range(99, 0)) < hf_pct;
-          t.y0         = DIM_W'(ty);
-          t.x0         = DIM_W'(tx);
-          t.width_log2 = 3'(width_log2);
-          t.pixels     = 7'(64);
-          t.c0         = DIM_W'(c0);
-          t.channels   = 7'(clip_channels && channels - c0 < group ? channels - c0 : group);
-          for (int p = 0; p < NUM_PE; p++) begin
-            int y;
-            int x;
-            y = ty + p / tile_w;
-            x = tx + p % tile_w;
-            t.pe_active[p] = y < height && x < width;
-          end
-          ti.first  = expected.size();
-          ti.active = t.pe_active;
-          if (tiles.size() == lane_fail_tile || tiles.size() == fault_tile) begin
-            residue_fail.push_back(tiles.size());
-            error_code.push_back(ERR_RESIDUE);
-            error_addr.push_back(tile_addr(t));
-          end
-          fail_pe = int'($urandom_range(NUM_PE - 1, 0));
+          for (int c0 = chunk; c0 < chunk + NUM_PE && c0 < channels; c0 += group) begin
+            tile_t      t;
+            tile_info_t ti;
+            int         order      [NUM_PE];
+            int         beat_count;
+            int         lane_total;
+            int         fail_pe;
+            int         first_beat;
+            first_beat   = beats.size();
+            t            = '0;
+            t.high_first = hf_pct > 0 && int'($urandom_range(99, 0)) < hf_pct;
+            t.y0         = DIM_W'(ty);
+            t.x0         = DIM_W'(tx);
+            t.width_log2 = 3'(width_log2);
+            t.pixels     = 7'(64);
+            t.c0         = DIM_W'(c0);
+            t.channels   = 7'(clip_channels && channels - c0 < group ? channels - c0 : group);
+            for (int p = 0; p < NUM_PE; p++) begin
+              int y;
+              int x;
+              y = ty + p / tile_w;
+              x = tx + p % tile_w;
+              t.pe_active[p] = y < height && x < width;
+            end
+            ti.first  = expected.size();
+            ti.active = t.pe_active;
+            if (tiles.size() == lane_fail_tile || tiles.size() == fault_tile) begin
+              residue_fail.push_back(tiles.size());
+              error_code.push_back(ERR_RESIDUE);
+              error_addr.push_back(tile_addr(t));
+            end
+            fail_pe = int'($urandom_range(NUM_PE - 1, 0));
 
-          // drain order
-          for (int p = 0; p < NUM_PE; p++) order[p] = p;
-          order.shuffle();
-          beat_count = 0;
-          for (int n = 0; n < NUM_PE; n++) begin
-            int p;
-            int value_res;
-            p = order[n];
-            value_res = 0;
-            for (int upper = 0; upper < (group > 16 ? 2 : 1); upper++) begin
-              drain_beat_t b;
-              out_beat_t   o;
-              b = '0;
-              b.pe    = PE_IDX_W'(p);
-              b.upper = upper[0];
-              for (int j = 0; j < DRAIN_LANES; j++) begin
-                int g;
-                g = upper * 16 + j;
-                b.values[j] = g < group ? ACC_W'($urandom) : '0;
-                value_res += mod3(longint'($signed(b.values[j])));
-              end
-              b.pe_last = upper == (group > 16 ? 1 : 0);
-              if (b.pe_last) begin
-                b.wrap_res = 2'($urandom_range(2, 0));
-                b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
-                if (tiles.size() == lane_fail_tile && p == fail_pe)
-                  b.lane_res = 2'((b.lane_res + 1) % 3);
-                if (tiles.size() == fault_tile && p == fail_pe) b.res_fault = 1'b1;
-              end
-              b.tile_last = n == NUM_PE - 1 && b.pe_last;
-              beats.push_back(b);
+            // drain order
+            for (int p = 0; p < NUM_PE; p++) order[p] = p;
+            order.shuffle();
+            beat_count = 0;
+            for (int n = 0; n < NUM_PE; n++) begin
+              int p;
+              int value_res;
+              p = order[n];
+              value_res = 0;
+              for (int upper = 0; upper < (group > 16 ? 2 : 1); upper++) begin
+                drain_beat_t b;
+                out_beat_t   o;
+                b = '0;
+                b.pe    = PE_IDX_W'(p);
+                b.upper = upper[0];
+                for (int j = 0; j < DRAIN_LANES; j++) begin
+                  int g;
+                  g = upper * 16 + j;
+                  b.values[j] = g < group ? ACC_W'($urandom) : '0;
+                  value_res += mod3(longint'($signed(b.values[j])));
+                end
+                b.pe_last = upper == (group > 16 ? 1 : 0);
+                if (b.pe_last) begin
+                  b.wrap_res = 2'($urandom_range(2, 0));
+                  b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
+                  if (tiles.size() == lane_fail_tile && p == fail_pe)
+                    b.lane_res = 2'((b.lane_res + 1) % 3);
+                  if (tiles.size() == fault_tile && p == fail_pe) b.res_fault = 1'b1;
+                end
+                b.tile_last = n == NUM_PE - 1 && b.pe_last;
+                beats.push_back(b);
 
-              // output beat
-              o = '0;
-              o.y = DIM_W'(ty + p / tile_w);
-              o.x = DIM_W'(tx + p % tile_w);
-              o.c0 = DIM_W'(c0 + upper * 16);
-              o.values = b.values;
-              for (int j = 0; j < DRAIN_LANES; j++) begin
-                o.lane_valid[j] = upper * 16 + j < int'(t.channels) &&
+                // output beat
+                o = '0;
+                o.y = DIM_W'(ty + p / tile_w);
+                o.x = DIM_W'(tx + p % tile_w);
+                o.c0 = DIM_W'(c0 + upper * 16);
+                o.values = b.values;
+                for (int j = 0; j < DRAIN_LANES; j++) begin
+                  o.lane_valid[j] = upper * 16 + j < int'(t.channels) &&
                     c0 + upper * 16 + j < channels;
-              end
-              if (t.pe_active[p] && o.lane_valid != '0) begin
-                expected.push_back(o);
-                matched.push_back(1'b0);
-                beat_count++;
+                end
+                if (t.pe_active[p] && o.lane_valid != '0) begin
+                  expected.push_back(o);
+                  matched.push_back(1'b0);
+                  beat_count++;
+                end
               end
             end
+            ti.count = beat_count;
+            info.push_back(ti);
+            if (t.high_first) split_high_first(first_beat, tiles.size() == lane_fail_tile);
+            tiles.push_back(t);
           end
-          ti.count = beat_count;
-          info.push_back(ti);
-          if (t.high_first) split_high_first(first_beat, tiles.size() == lane_fail_tile);
-          tiles.push_back(t);
-        end
         end
       end
     end
@@ -265,8 +265,8 @@ module tb_acc #(
                             input int fault_tile, input int hf_pct);
     tile_t                  t;
     tile_info_t             ti;
-    int                     order     [NUM_PE];
-    logic       [ACC_W-1:0] values    [NUM_PE] [32];
+    int                     order      [NUM_PE];
+    logic       [ACC_W-1:0] values     [NUM_PE] [32];
     int                     beat_count;
     int                     fail_pe;
     int                     uppers;
@@ -290,7 +290,7 @@ module tb_acc #(
       error_addr.push_back(tile_addr(t));
     end
     fail_pe = int'($urandom_range(NUM_PE - 1, 0));
-    uppers = pixels > DRAIN_LANES ? 2 : 1;
+    uppers  = pixels > DRAIN_LANES ? 2 : 1;
 
     // drain order
     for (int p = 0; p < NUM_PE; p++) order[p] = p;
@@ -378,14 +378,14 @@ module tb_acc #(
           for (int j = 0; j < DRAIN_LANES; j++) b.values[j] = final_beats[n].values[j] - top[n][j];
         end
         for (int j = 0; j < DRAIN_LANES; j++) value_res += mod3(longint'($signed(b.values[j])));
-        b.top_pass = round == 0;
+        b.top_pass  = round == 0;
         b.tile_last = n == final_beats.size() - 1;
         if (b.pe_last) begin
           b.wrap_res = 2'($urandom_range(2, 0));
           b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
           if (corrupt_lane && round == 0 && !corrupted) begin
             b.lane_res = 2'((b.lane_res + 1) % 3);
-            corrupted = 1'b1;
+            corrupted  = 1'b1;
           end
           value_res = 0;
         end
@@ -398,11 +398,13 @@ module tb_acc #(
   task automatic check_out(input out_beat_t o);
     int found;
     int first;
-    while (out_tile < info.size() && info[out_tile].count == 0 && !tiles[out_tile].layer_last) out_tile++;
+    while (out_tile < info.size() && info[out_tile].count == 0 && !tiles[out_tile].layer_last)
+      out_tile++;
     if (out_tile < info.size() && info[out_tile].count == 0) begin
       if (o.lane_valid != '0 || !o.tile_first || !o.tile_last || !o.layer_last) begin
-        $error("tile %0d: the empty last tile sent lane_valid %h tile_first %0b tile_last %0b layer_last %0b",
-               out_tile, o.lane_valid, o.tile_first, o.tile_last, o.layer_last);
+        $error(
+            "tile %0d: the empty last tile sent lane_valid %h tile_first %0b tile_last %0b layer_last %0b",
+            out_tile, o.lane_valid, o.tile_first, o.tile_last, o.layer_last);
         errors++;
       end
       out_tile++;
@@ -510,9 +512,9 @@ module tb_acc #(
   // MONITORS
   always @(negedge clk) begin
     if (rst_n) begin
-      tile_ready_q  = tile_if.ready;
-      mag_ready_q   = mag_if.ready;
-      flush_q       = ctl_if.flush;
+      tile_ready_q = tile_if.ready;
+      mag_ready_q  = mag_if.ready;
+      flush_q      = ctl_if.flush;
       if (ctl_if.flush) decisions = 0;
       if (spec_if.drop_valid) decisions++;
       dropped_total += int'(stats_if.groups_dropped);

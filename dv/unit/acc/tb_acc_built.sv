@@ -1,8 +1,6 @@
 // Accumulator unit testbench with speculation built.
 module tb_acc_built;
 
-  tb_acc #(
-      .SPEC_BUILT(1'b1)
-  ) u_bench ();
+  tb_acc #(.SPEC_BUILT(1'b1)) u_bench ();
 
 endmodule

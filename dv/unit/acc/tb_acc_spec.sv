@@ -73,20 +73,20 @@ module tb_acc_spec;
 
   // TILES
   class spec_tile;
-    bit                       mode_w;
-    int                       c0;
-    int                       channels;
-    int                       pixels;
-    int                       y0;
-    int                       x0;
-    int                       width_log2;
-    logic   [     NUM_PE-1:0] active;
-    logic   [           31:0] mask;
-    longint                   sums     [32];
-    longint                   partials [64][32];
-    bit                       sums_sent;
-    logic   [     NUM_PE-1:0] want;
-    logic   [     NUM_PE-1:0] holds;
+    bit                  mode_w;
+    int                  c0;
+    int                  channels;
+    int                  pixels;
+    int                  y0;
+    int                  x0;
+    int                  width_log2;
+    logic   [NUM_PE-1:0] active;
+    logic   [      31:0] mask;
+    longint              sums       [32];
+    longint              partials   [64] [32];
+    bit                  sums_sent;
+    logic   [NUM_PE-1:0] want;
+    logic   [NUM_PE-1:0] holds;
 
     function tile_t descriptor();
       tile_t value;
@@ -107,8 +107,8 @@ module tb_acc_spec;
   // REFERENCE STATE
   // The bench keeps the layer's bias and multiplier sign per channel, answers the unit's window
   // requests from them, and computes the rule in 64-bit integers from its definitions.
-  longint              bias_of       [CHANNELS];
-  bit                  positive_of   [CHANNELS];
+  longint              bias_of                                               [CHANNELS];
+  bit                  positive_of                                           [CHANNELS];
   string               test_name;
   string               scenario;
   int                  errors = 0;
@@ -122,8 +122,8 @@ module tb_acc_spec;
   int                  response_delay_max = 4;
   bit                  hold_forbidden = 0;
   bit                  hold_checked = 0;  // sums are in and no beat may wait
-  logic   [NUM_PE-1:0] expected_drop [$];
-  bit                  expected_whole[$];
+  logic   [NUM_PE-1:0] expected_drop                                         [       $];
+  bit                  expected_whole                                        [       $];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -149,7 +149,7 @@ module tb_acc_spec;
                      tiles_checked, drop, dropped, tile_dropped, want, $countones(want), whole);
             errors++;
           end
-          drops_seen <= drops_seen + $countones(want);
+          drops_seen  <= drops_seen + $countones(want);
           whole_tiles <= whole_tiles + int'(whole);
         end
       end else if (dropped != 0 || tile_dropped) begin
@@ -333,7 +333,7 @@ module tb_acc_spec;
         bit dominated;
         if (y < py * step || y >= py * step + size || x < px * step || x >= px * step + size)
           continue;
-        enclosed = 1;
+        enclosed  = 1;
         dominated = 0;
         for (int wy = py * step; wy < py * step + size; wy++) begin
           for (int wx = px * step; wx < px * step + size; wx++) begin
@@ -377,12 +377,12 @@ module tb_acc_spec;
         longint bias;
         longint remaining;
         longint worst;
-        channel = t.mode_w ? t.c0 + p : t.c0 + i;
+        channel  = t.mode_w ? t.c0 + p : t.c0 + i;
         valid[i] = i < group && channel < int'(cfg.out_c) && (!t.mode_w || t.mask[i]);
-        qual[i] = 0;
-        relu[i] = 0;
-        low[i] = 0;
-        high[i] = 0;
+        qual[i]  = 0;
+        relu[i]  = 0;
+        low[i]   = 0;
+        high[i]  = 0;
         if (!valid[i]) continue;
         bias = cfg.bias_en ? bias_of[channel] : 0;
         remaining = factor * t.sums[i];
@@ -428,7 +428,7 @@ module tb_acc_spec;
       join_none
     // The beats of a PE's group may be split by the drains of other PEs. Every first beat of a
     // round may come before every second beat.
-    interleave = group > 16 && $urandom_range(0, 1);
+    interleave   = group > 16 && $urandom_range(0, 1);
     hold_checked = hold_forbidden && t.sums_sent;
     for (int round = 0; round < 2; round++) begin
       for (int step = 0; step < (group > 16 ? 2 : 1) * NUM_PE; step++) begin
@@ -492,7 +492,11 @@ module tb_acc_spec;
   // Bias and multiplier sign of every channel, near the qualification limit or not.
   task automatic draw_biases(input bit near);
     for (int c = 0; c < CHANNELS; c++) begin
-      case (near ? 1 + $urandom_range(0, 2) % 2 * 3 : $urandom_range(0, 4))
+      case (near ? 1 + $urandom_range(
+          0, 2
+      ) % 2 * 3 : $urandom_range(
+          0, 4
+      ))
         0: bias_of[c] = longint'($signed($urandom));
         1: bias_of[c] = -longint'($urandom_range(0, 100000));
         2: bias_of[c] = longint'($urandom_range(0, 1000));
@@ -524,7 +528,7 @@ module tb_acc_spec;
                 $urandom_range(1, 200));
       bits = mode_w ? 4 << wgt_prec : 4 << act_prec;
 
-      c0 = mode_w ? 64 * $urandom_range(0, 3) : (32 >> wgt_prec) * $urandom_range(0, 12);
+      c0   = mode_w ? 64 * $urandom_range(0, 3) : (32 >> wgt_prec) * $urandom_range(0, 12);
       if (!mode_w && int'(cfg.out_c) <= c0) cfg.out_c = DIM_W'(c0 + $urandom_range(1, 40));
       tile_rec = new_tile(mode_w, c0);
       tile_rec.active = {$urandom, $urandom};
@@ -534,7 +538,11 @@ module tb_acc_spec;
       // Half the tiles keep every output qualified and on or below the boundary but a few, so
       // whole groups drop.
       for (int i = 0; i < 32; i++) begin
-        case (near ? $urandom_range(0, 2) : $urandom_range(0, 5))
+        case (near ? $urandom_range(
+            0, 2
+        ) : $urandom_range(
+            0, 5
+        ))
           0: tile_rec.sums[i] = 0;
           1: tile_rec.sums[i] = $urandom_range(0, 100);
           2: tile_rec.sums[i] = $urandom_range(0, 20000);
@@ -552,8 +560,13 @@ module tb_acc_spec;
           bias = cfg.bias_en ? bias_of[channel] : 0;
           remaining = 8 * ((64'sd1 << (bits - 4)) - 1) / 15 * tile_rec.sums[i];
           // land on, just below or just above the boundary P + b + R = 0, or anywhere
-          case (near && $urandom_range(0, 200) != 0 ? $urandom_range(0, 1) * 3 :
-                $urandom_range(0, 4))
+          case (near && $urandom_range(
+              0, 200
+          ) != 0 ? $urandom_range(
+              0, 1
+          ) * 3 : $urandom_range(
+              0, 4
+          ))
             0: tile_rec.partials[p][i] = -bias - remaining;
             1: tile_rec.partials[p][i] = -bias - remaining - 1;
             2: tile_rec.partials[p][i] = -bias - remaining + 1;
@@ -751,11 +764,11 @@ module tb_acc_spec;
       act_prec = prec_e'($urandom_range(0, 2));
       wgt_prec = prec_e'($urandom_range(mode_w ? 1 : 0, 2));
       if (!mode_w && act_prec == PREC_INT4) act_prec = PREC_INT8;
-      size = $urandom_range(2, 3);
-      step = $urandom_range(1, 2);
+      size  = $urandom_range(2, 3);
+      step  = $urandom_range(1, 2);
       out_h = $urandom_range(size, 20);
       out_w = $urandom_range(size, 20);
-      relu = $urandom_range(0, 3) == 0;
+      relu  = $urandom_range(0, 3) == 0;
       draw_biases(1);
       for (int c = 0; c < CHANNELS; c++) begin
         if ($urandom_range(0, 1)) bias_of[c] = $urandom_range(0, 50);
@@ -781,7 +794,7 @@ module tb_acc_spec;
         tile_rec.y0 += run >> width_log2;
         tile_rec.x0 += run % (1 << width_log2);
       end
-      tile_rec.mask = '0;
+      tile_rec.mask   = '0;
       tile_rec.active = '0;
       for (int i = 0; i < 64; i++) begin
         int y;
@@ -809,11 +822,14 @@ module tb_acc_spec;
           remaining = 8 * ((64'sd1 << (bits - 4)) - 1) / 15 * tile_rec.sums[i];
           top = 200000 + 1000 * (p % 5);
           case (pattern)
-            0: tile_rec.partials[p][i] = top - ($urandom_range(0, 3) == 0 ? $urandom_range(1, 2) : 0);
+            0:
+            tile_rec.partials[p][i] = top - ($urandom_range(0, 3) == 0 ? $urandom_range(1, 2) : 0);
             1: begin
               if (tile_rec.sums[i] == 0 && $urandom_range(0, 1)) tile_rec.partials[p][i] = top;
               else
-                case ($urandom_range(0, 5))
+                case ($urandom_range(
+                    0, 5
+                ))
                   0: tile_rec.partials[p][i] = top - remaining + 1;
                   1, 2: tile_rec.partials[p][i] = top - remaining - $urandom_range(1, 9);
                   default: tile_rec.partials[p][i] = top - remaining;
@@ -897,14 +913,14 @@ module tb_acc_spec;
     repeat (2) @(negedge clk);
 
     case (scenario)
-      "fixed":  fixed_cases();
+      "fixed": fixed_cases();
       "random": random_tiles(60);
-      "ahead":  sums_ahead(12);
+      "ahead": sums_ahead(12);
       "pool_a": pool_tiles(0, 80);
       "pool_w": pool_tiles(1, 150);
-      "bias":   bias_windows(24);
+      "bias": bias_windows(24);
       "no_spec": no_spec(6);
-      default:  $fatal(1, "unknown scenario %s", scenario);
+      default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
     repeat (20) @(negedge clk);

@@ -220,8 +220,9 @@ module tb_jnp_cmd;
                     out_h < pool_size || out_w < pool_size)) begin
       return SUB_POOL;
     end
-    if (pool_on && pool_entries((out_w - pool_size) / pool_stride + 1, out_c, pool_size, pool_stride) >
-        POOL_BUFFER_ENTRIES) begin
+    if (pool_on && pool_entries(
+            (out_w - pool_size) / pool_stride + 1, out_c, pool_size, pool_stride
+        ) > POOL_BUFFER_ENTRIES) begin
       return SUB_POOL;
     end
 
@@ -392,9 +393,9 @@ module tb_jnp_cmd;
     if (typ != 3 && pick(0, 2) == 0) begin
       pool_size   = pick(2, 3);
       pool_stride = pick(1, 2);
-      if (POOLING_BUILT && out_h >= pool_size && out_w >= pool_size &&
-          pool_entries((out_w - pool_size) / pool_stride + 1, out_c, pool_size, pool_stride) <=
-          POOL_BUFFER_ENTRIES) begin
+      if (POOLING_BUILT && out_h >= pool_size && out_w >= pool_size && pool_entries(
+              (out_w - pool_size) / pool_stride + 1, out_c, pool_size, pool_stride
+          ) <= POOL_BUFFER_ENTRIES) begin
         pool_mode = pick(1, 2);
       end
     end
@@ -1425,9 +1426,13 @@ module tb_jnp_cmd;
     longint stride;
     size   = pick(2, 3);
     stride = pick(1, 2);
-    if (field(d, 5, 0, 16) >= size && field(d, 5, 16, 16) >= size &&
-        pool_entries((field(d, 5, 16, 16) - size) / stride + 1, field(d, 3, 16, 16), size, stride) <=
-        POOL_BUFFER_ENTRIES) begin
+    if (field(
+            d, 5, 0, 16
+        ) >= size && field(
+            d, 5, 16, 16
+        ) >= size && pool_entries(
+            (field(d, 5, 16, 16) - size) / stride + 1, field(d, 3, 16, 16), size, stride
+        ) <= POOL_BUFFER_ENTRIES) begin
       put(d, 1, 8, 6, {2'(pick(1, 2)), 2'(size), 2'(stride)});
     end
   endfunction

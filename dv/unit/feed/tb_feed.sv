@@ -53,14 +53,14 @@ module tb_feed
   jnp_slice_if row_mon_if ();
   jnp_slice_if word_mon_if ();
 
-  assign row_mon_if.valid = row_slice_if.valid;
-  assign row_mon_if.ready = row_slice_if.ready;
-  assign row_mon_if.word = row_slice_if.word;
-  assign row_mon_if.meta = row_slice_if.meta;
+  assign row_mon_if.valid  = row_slice_if.valid;
+  assign row_mon_if.ready  = row_slice_if.ready;
+  assign row_mon_if.word   = row_slice_if.word;
+  assign row_mon_if.meta   = row_slice_if.meta;
   assign word_mon_if.valid = stream_slice_if.valid;
   assign word_mon_if.ready = stream_slice_if.ready;
-  assign word_mon_if.word = stream_slice_if.word;
-  assign word_mon_if.meta = stream_slice_if.meta;
+  assign word_mon_if.word  = stream_slice_if.word;
+  assign word_mon_if.meta  = stream_slice_if.meta;
   jnp_spad_if spad_row_if ();
   jnp_spad_if spad_word_if ();
   jnp_word_if row_word_if ();
@@ -152,9 +152,9 @@ module tb_feed
 
   // With gate_on_report the choice for super-tile t+1 waits until the monitor has reported
   // super-tile t, which is when an automatic choice can be made.
-  bit      gate_on_report = 0;
-  int      choices_taken;
-  int      reports_seen;
+  bit            gate_on_report = 0;
+  int            choices_taken;
+  int            reports_seen;
 
   assign choice_if.valid = monitor_choice_if.valid
       && (!gate_on_report || choices_taken == 0 || reports_seen >= choices_taken);
@@ -252,12 +252,12 @@ module tb_feed
 
   // LAYER UNDER TEST
   layer_t cfg;
-  int     act       [];  // A[y][x][c]
-  int     wgt       [];  // W[o][ky][kx][c], or W[ky][kx][c] for depthwise
-  int     act_words;
-  int     wgt_words;
-  bit     weights_dense = 0;  // weights without a zero digit
-  bit     weights_half_zero = 0;  // exactly half the digits of every weight zero
+  int act[];  // A[y][x][c]
+  int wgt[];  // W[o][ky][kx][c], or W[ky][kx][c] for depthwise
+  int act_words;
+  int wgt_words;
+  bit weights_dense = 0;  // weights without a zero digit
+  bit weights_half_zero = 0;  // exactly half the digits of every weight zero
 
   function automatic int bits_of(input prec_e prec);
     return prec == PREC_INT4 ? 4 : prec == PREC_INT8 ? 8 : 16;
@@ -456,17 +456,17 @@ module tb_feed
   // order, and once at position 0 in merged order. A pass ends with the row that carries
   // pass_last, and every pass spans the same rows.
   int next_position[NUM_PE];  // -1 at the start of a group
-  int pass_rows    [NUM_PE];
-  int first_rows   [NUM_PE];
+  int pass_rows[NUM_PE];
+  int first_rows[NUM_PE];
 
   // DROPPED TILES
   // A PE counts the high-first groups it has started and whose top pass it has finished. The
   // decision on a tile may come once every PE is past its top pass, and a tile decided as
   // dropped may then skip to the last block of its final pass.
-  int groups_started [NUM_PE];
+  int groups_started[NUM_PE];
   int top_passes_done[NUM_PE];
-  int group_rows [NUM_PE];
-  bit dropped_decisions [$];  // decision of every high-first tile of the layer
+  int group_rows[NUM_PE];
+  bit dropped_decisions[$];  // decision of every high-first tile of the layer
   int decisions;
   int decision_wait;
   int cuts_seen;
@@ -487,7 +487,7 @@ module tb_feed
   task automatic check_passes(input int p, input queue_word_t word);
     int top;
     int rows;
-    top = word.mode.high_first ? k_of(word.mode.queue_prec) - 1 : 0;
+    top  = word.mode.high_first ? k_of(word.mode.queue_prec) - 1 : 0;
     rows = int'(word.rows);
     if (word.mode.high_first) begin
       for (int s = rows; s < LANES; s++) begin
@@ -753,20 +753,20 @@ module tb_feed
     longint estimate_w;
   } report_t;
 
-  tile_t   tiles        [$];
-  int      mag_index    [$];
-  int      mag_value    [$];
-  bit      mag_last     [$];
+  tile_t   tiles            [$];
+  int      mag_index        [$];
+  int      mag_value        [$];
+  bit      mag_last         [$];
   longint  skip_total;
   longint  skip_wgt_total;
   int      tiles_counted;
   int      tiles_high_first;
-  int      super_ends[2];  // broadcast and streamed paths
-  report_t reports      [$];  // one per super-tile the monitor finished
+  int      super_ends       [2];  // broadcast and streamed paths
+  report_t reports          [$];  // one per super-tile the monitor finished
 
   // MAGNITUDE SUM READY
   // Low at random, with an occasional long stall, except in the timed runs.
-  int mag_stall = 0;
+  int      mag_stall = 0;
 
   always @(posedge clk) begin
     if (perf_mode) begin
@@ -784,7 +784,7 @@ module tb_feed
   // Every high-first tile gets one decision, at a random time after every PE has finished
   // its top pass. Without +drop no tile is dropped.
   always @(posedge clk) begin
-    spec_if.drop_valid <= 1'b0;
+    spec_if.drop_valid   <= 1'b0;
     spec_if.tile_dropped <= 1'b0;
     if (rst_n && !ctl_if.flush) begin
       int least;
@@ -792,13 +792,13 @@ module tb_feed
       for (int p = 1; p < NUM_PE; p++) if (top_passes_done[p] < least) least = top_passes_done[p];
       if (decision_wait < 0 && least > decisions) begin
         if (drop_wait_run) decision_wait = $urandom_range(100, 300);
-        else decision_wait = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2)
-            : $urandom_range(3, 250);
+        else
+          decision_wait = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : $urandom_range(3, 250);
       end
       if (decision_wait == 0) begin
         bit dropped;
         dropped = drop_run && $urandom_range(0, 99) < drop_percent;
-        spec_if.drop_valid <= 1'b1;
+        spec_if.drop_valid   <= 1'b1;
         spec_if.tile_dropped <= dropped;
         dropped_decisions.push_back(dropped);
         decisions++;
@@ -823,13 +823,11 @@ module tb_feed
       mag_last.push_back(mag_if.last);
     end
     if (rst_n && stats_if.monitor_report) begin
-      reports.push_back('{
-          index: int'(stats_if.monitor_super_tile),
-          zeros_act: longint'(stats_if.monitor_zeros_act),
-          zeros_wgt: longint'(stats_if.monitor_zeros_wgt),
-          estimate_a: longint'(stats_if.monitor_estimate_a),
-          estimate_w: longint'(stats_if.monitor_estimate_w)
-      });
+      reports.push_back('{index: int'(stats_if.monitor_super_tile),
+                        zeros_act: longint'(stats_if.monitor_zeros_act),
+                        zeros_wgt: longint'(stats_if.monitor_zeros_wgt),
+                        estimate_a: longint'(stats_if.monitor_estimate_a),
+                        estimate_w: longint'(stats_if.monitor_estimate_w)});
     end
     if (rst_n) begin
       if (row_slice_if.valid && row_slice_if.ready && row_slice_if.meta.super_end) super_ends[0]++;
@@ -905,21 +903,23 @@ module tb_feed
     int ew;
     int base;
     int taps;
-    ew = elems_of(cfg.wgt_prec);
+    ew   = elems_of(cfg.wgt_prec);
     base = int'(cfg.wgt_base) / 16;
     taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
     if (cfg.layer_type != LAYER_DWCONV) begin
       if (channel >= int'(cfg.out_c) || block >= wgt_words) return 32;
-      return stored_zeros(base + (channel * taps + tap) * wgt_words + block, 0, ew, cfg.wgt_prec,
-                          cfg.wgt_prec);
+      return stored_zeros(
+          base + (channel * taps + tap) * wgt_words + block, 0, ew, cfg.wgt_prec, cfg.wgt_prec
+      );
     end
     begin
       int e;
       int parts;
       e = depthwise_elems();
       parts = ew / e;
-      return stored_zeros(base + tap * wgt_words + block / parts, (block % parts) * e, e,
-                          cfg.wgt_prec, wider_prec());
+      return stored_zeros(
+          base + tap * wgt_words + block / parts, (block % parts) * e, e, cfg.wgt_prec, wider_prec()
+      );
     end
   endfunction
 
@@ -998,9 +998,9 @@ module tb_feed
     if (!HOLD_PATCH || cfg.layer_type == LAYER_DWCONV || tile.mode_w || tile.high_first) return 0;
     stride = int'(cfg.stride);
     tile_w = 1 << int'(tile.width_log2);
-    rows = (NUM_PE / tile_w - 1) * stride + int'(cfg.kernel_h);
-    cols = (tile_w - 1) * stride + int'(cfg.kernel_w);
-    pitch = (cols + stride - 1) / stride;
+    rows   = (NUM_PE / tile_w - 1) * stride + int'(cfg.kernel_h);
+    cols   = (tile_w - 1) * stride + int'(cfg.kernel_w);
+    pitch  = (cols + stride - 1) / stride;
     if (tile_w < 8) pitch += ((tile_w - pitch) % 8 + 8) % 8;
     words = rows * pitch * stride;
     return act_words * words <= 512;
@@ -1018,7 +1018,7 @@ module tb_feed
     longint fraction;
     int shift;
     slices = 32 * words;
-    shift = 0;
+    shift  = 0;
     while ((slices >> shift) >= 65536) shift++;
     fraction = (256 * ((slices - zeros) >> shift)) / (slices >> shift);
     return (2 * ((dense * fraction) / 512)) & 64'hFFFF_FFFF;
@@ -1050,8 +1050,8 @@ module tb_feed
       if (reports[r].zeros_act != want.act_zeros || reports[r].zeros_wgt != want.wgt_zeros
           || reports[r].estimate_a != estimate_a || reports[r].estimate_w != estimate_w) begin
         errors++;
-        $error("%s: super-tile %0d zeros %0d %0d estimates %0d %0d, expected %0d %0d %0d %0d", name,
-               r, reports[r].zeros_act, reports[r].zeros_wgt, reports[r].estimate_a,
+        $error("%s: super-tile %0d zeros %0d %0d estimates %0d %0d, expected %0d %0d %0d %0d",
+               name, r, reports[r].zeros_act, reports[r].zeros_wgt, reports[r].estimate_a,
                reports[r].estimate_w, want.act_zeros, want.wgt_zeros, estimate_a, estimate_w);
         $display("%s: super-tile %0d has %0d and %0d words and %0d dense cycles", name, r,
                  want.act_words, want.wgt_words, want.dense);
@@ -1062,8 +1062,15 @@ module tb_feed
   // LAYER CHECKS
   function automatic int group_of_layer();
     if (cfg.layer_type != LAYER_DWCONV) return elems_of(cfg.wgt_prec);
-    return elems_of(cfg.act_prec) < elems_of(cfg.wgt_prec) ? elems_of(cfg.act_prec) :
-        elems_of(cfg.wgt_prec);
+    return elems_of(
+        cfg.act_prec
+    ) < elems_of(
+        cfg.wgt_prec
+    ) ? elems_of(
+        cfg.act_prec
+    ) : elems_of(
+        cfg.wgt_prec
+    );
   endfunction
 
   // Tiles of a super-tile in issue order. A mode W tile holds E_a pixels of the block and
@@ -1226,11 +1233,18 @@ module tb_feed
     longint count;
     int taps;
     count = 0;
-    taps = int'(cfg.kernel_h) * int'(cfg.kernel_w);
+    taps  = int'(cfg.kernel_h) * int'(cfg.kernel_w);
     for (int b = 0; b < wgt_words; b++) begin
       for (int t = 0; t < taps; t++) begin
-        count += stored_zeros(int'(cfg.wgt_base) / 16 + (c * taps + t) * wgt_words + b, 0,
-                              elems_of(cfg.wgt_prec), cfg.wgt_prec, cfg.wgt_prec);
+        count += stored_zeros(
+            int'(cfg.wgt_base) / 16 + (c * taps + t) * wgt_words + b,
+            0,
+            elems_of(
+                cfg.wgt_prec
+            ),
+            cfg.wgt_prec,
+            cfg.wgt_prec
+        );
       end
     end
     return count;
@@ -1261,8 +1275,8 @@ module tb_feed
           if (iy >= 0 && iy < int'(cfg.in_h) && ix >= 0 && ix < int'(cfg.in_w)) begin
             for (int a = 0; a < act_words; a++) begin
               for (int e = 0; e < elems_of(cfg.act_prec); e++) begin
-                sum += magnitude(stored_element((iy * int'(cfg.in_w) + ix) * act_words + a, e,
-                                                cfg.act_prec));
+                sum += magnitude(
+                    stored_element((iy * int'(cfg.in_w) + ix) * act_words + a, e, cfg.act_prec));
               end
             end
           end
@@ -1272,8 +1286,9 @@ module tb_feed
     end
     for (int k = 0; k < kernel_taps; k++) begin
       if (cfg.layer_type == LAYER_DWCONV) begin
-        for (int cc = int'(tile.c0); cc < int'(tile.c0) + group_of_layer() && cc < channels; cc++)
-        begin
+        for (
+            int cc = int'(tile.c0); cc < int'(tile.c0) + group_of_layer() && cc < channels; cc++
+        ) begin
           sum += magnitude(wgt[k*channels+cc]);
         end
       end else if (int'(tile.c0) + g < channels) begin
@@ -1347,15 +1362,19 @@ module tb_feed
           want = valid ? expected_acc(y, x, c) : 0;
           if (results[p][t][g] !== want) begin
             if (errors - errors_before < 10) begin
-              $error("%s: tile %0d (y0 %0d x0 %0d c0 %0d W %b) PE %0d output %0d is %0d, expected %0d",
-                     name, t, tile.y0, tile.x0, tile.c0, tile.mode_w, p, g, results[p][t][g], want);
+              $error(
+                  "%s: tile %0d (y0 %0d x0 %0d c0 %0d W %b) PE %0d output %0d is %0d, expected %0d",
+                  name, t, tile.y0, tile.x0, tile.c0, tile.mode_w, p, g, results[p][t][g], want);
             end
             errors++;
           end
         end
         if (!tile.mode_w && tile.pe_active[p]) begin
-          skip_expected += act_skips(tile, int'(tile.y0) + (p >> int'(tile.width_log2)),
-                                     int'(tile.x0) + (p & ((1 << int'(tile.width_log2)) - 1)));
+          skip_expected += act_skips(
+              tile,
+              int'(tile.y0) + (p >> int'(tile.width_log2)),
+              int'(tile.x0) + (p & ((1 << int'(tile.width_log2)) - 1))
+          );
         end
         if (tile.mode_w && tile.pe_active[p]) skip_wgt_expected += wgt_skips(int'(tile.c0) + p);
       end
@@ -1436,9 +1455,10 @@ module tb_feed
       $error("%s: %0d and %0d skipped slices counted, expected %0d and %0d", name, skip_total,
              skip_wgt_total, skip_expected, skip_wgt_expected);
     end
-    $display("%s: %0d tiles of %0dx%0d pixel blocks, %0d in mode W, %0d high-first, %0d ended early, %0d errors",
-             name, tiles.size(), 64 >> tiles[0].width_log2, 1 << tiles[0].width_log2,
-             count_mode_w(), high_first_tiles, cuts_seen - cuts_before, errors - errors_before);
+    $display(
+        "%s: %0d tiles of %0dx%0d pixel blocks, %0d in mode W, %0d high-first, %0d ended early, %0d errors",
+        name, tiles.size(), 64 >> tiles[0].width_log2, 1 << tiles[0].width_log2, count_mode_w(),
+        high_first_tiles, cuts_seen - cuts_before, errors - errors_before);
   endtask
 
   function automatic int count_mode_w();
@@ -1487,7 +1507,8 @@ module tb_feed
     while (!ctl_if.monitor_idle) begin
       @(posedge clk);
       cycles++;
-      if (cycles > LAYER_WATCHDOG) $fatal(1, "%s: monitor still busy after %0d cycles", name, cycles);
+      if (cycles > LAYER_WATCHDOG)
+        $fatal(1, "%s: monitor still busy after %0d cycles", name, cycles);
     end
     check_layer(name);
   endtask
@@ -1795,8 +1816,8 @@ module tb_feed
         run_layer("same layer, each choice after the report of the previous super-tile", 0, 1'b1,
                   gated);
         gate_on_report = 0;
-        $display("PERF conv1x1_choice_after_report: %0d cycles, %0.1f%% of 512 MACs a cycle", gated,
-                 100.0 * real'(longint'(24 * 24 * 64 * 64)) / (real'(gated) * 512.0));
+        $display("PERF conv1x1_choice_after_report: %0d cycles, %0.1f%% of 512 MACs a cycle",
+                 gated, 100.0 * real'(longint'(24 * 24 * 64 * 64)) / (real'(gated) * 512.0));
       end
       if (sparse_mode) begin
         $display("%0d cycles, %0.1f%% of the dense count of %0d (target at most 65%%)", cycles,
@@ -1842,12 +1863,15 @@ module tb_feed
       // every tile dropped, so every tile waits and ends at its top pass
       drop_percent = 100;
       cut_at_top = 1;
-      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1));
+      cfg =
+          with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1));
       run_layer("conv 3x3 s1 INT16 x INT8, every tile dropped late", 20, 1'b0, cycles);
-      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 5, 12, 24, 40, 1, 1, 0, 0, 0, 0));
+      cfg = with_spec(
+          make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 5, 12, 24, 40, 1, 1, 0, 0, 0, 0));
       run_layer("conv 1x1 5x12 INT16 x INT16, every tile dropped late", 20, 1'b0, cycles);
       policy = POLICY_MODE_W;
-      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 9, 9, 24, 40, 3, 1, 1, 1, 1, 1));
+      cfg =
+          with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 9, 9, 24, 40, 3, 1, 1, 1, 1, 1));
       run_layer("conv 3x3 s1 INT8 x INT16 in mode W, every tile dropped late", 20, 1'b0, cycles);
       $display("%0d dropped groups of PE 0 ended at their top pass", top_cuts);
       if (top_cuts == 0) begin
@@ -1861,13 +1885,13 @@ module tb_feed
       policy = POLICY_MODE_A;
       cfg = with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 64, 40, 3, 1, 1, 1, 1, 1));
       run_layer("conv 3x3 s1 INT8 x INT8, tiles dropped late", 20, 1'b0, cycles);
-      cfg = with_spec(make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT4, 70, 1, 40, 24, 1, 1, 0, 0, 0,
-                                 0));
+      cfg = with_spec(
+          make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT4, 70, 1, 40, 24, 1, 1, 0, 0, 0, 0));
       run_layer("matmul 70x40x24 INT16 x INT4, tiles dropped late", 20, 1'b0, cycles);
       policy = POLICY_RANDOM;
       order_policy = ORDER_POLICY_RANDOM;
-      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1,
-                                 1));
+      cfg = with_spec(
+          make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1, 1));
       run_layer("conv 3x3 s2 INT16 x INT8, modes and orders drawn, tiles dropped late", 20, 1'b0,
                 cycles);
       if (waits_seen == 0) begin
@@ -1887,7 +1911,8 @@ module tb_feed
         $error("%0d waits in a layer without speculation", waits_seen);
       end
 
-      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1));
+      cfg =
+          with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1));
       flush_in_wait();
       run_layer("conv 3x3 s1 INT16 x INT8 after a flush in a wait", 20, 1'b0, cycles);
     end else if (drop_run) begin

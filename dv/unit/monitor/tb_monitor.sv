@@ -54,8 +54,8 @@ module tb_monitor;
   int     choices_checked = 0;
   int     switches = 0;
   int     high_first_seen = 0;
-  longint report_act[$];
-  longint report_wgt[$];
+  longint report_act                                              [$];
+  longint report_wgt                                              [$];
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
@@ -79,7 +79,7 @@ module tb_monitor;
     longint fraction;
     int shift;
     slices = 32 * words;
-    shift = 0;
+    shift  = 0;
     while ((slices >> shift) >= 65536) shift++;
     fraction = (256 * ((slices - zeros) >> shift)) / (slices >> shift);
     return (2 * ((dense * fraction) / 512)) & 64'hFFFF_FFFF;
@@ -105,7 +105,7 @@ module tb_monitor;
       tiles = (channels + (1 << group_log2) - 1) >> group_log2;
       return tiles * taps * (32 >> group_log2);
     end
-    tiles = (channels + (1 << wgt_log2) - 1) >> wgt_log2;
+    tiles  = (channels + (1 << wgt_log2) - 1) >> wgt_log2;
     blocks = (longint'(cfg.in_c) + (1 << act_log2) - 1) >> act_log2;
     return 32 * tiles * blocks * taps;
   endfunction
@@ -119,8 +119,8 @@ module tb_monitor;
   endfunction
 
   function automatic bit waits(input layer_t cfg);
-    return !depthwise(cfg) && (cfg.skip_mode == SKIP_AUTO ||
-                               (cfg.slice_order == ORDER_AUTO && cfg.spec_en));
+    return !depthwise(cfg) &&
+        (cfg.skip_mode == SKIP_AUTO || (cfg.slice_order == ORDER_AUTO && cfg.spec_en));
   endfunction
 
   function automatic choice_t fixed_choice(input layer_t cfg);
@@ -131,10 +131,9 @@ module tb_monitor;
     return result;
   endfunction
 
-  function automatic choice_t next_choice(input layer_t cfg, input choice_t current,
-                                          input longint estimate_a, input longint estimate_w,
-                                          input longint dense, input int margin,
-                                          input int threshold);
+  function automatic choice_t next_choice(
+      input layer_t cfg, input choice_t current, input longint estimate_a, input longint estimate_w,
+      input longint dense, input int margin, input int threshold);
     choice_t result;
     longint  merged;
     result = fixed_choice(cfg);
@@ -148,7 +147,7 @@ module tb_monitor;
     merged = result.mode_w ? estimate_w : estimate_a;
     result.high_first = !depthwise(cfg) && multi_slice(cfg, result.mode_w) &&
         (cfg.slice_order == ORDER_HIGH_FIRST || (cfg.slice_order == ORDER_AUTO && cfg.spec_en &&
-        dense / 2 <= merged + (merged * margin) / 64));
+                                                 dense / 2 <= merged + (merged * margin) / 64));
     return result;
   endfunction
 
@@ -159,8 +158,8 @@ module tb_monitor;
   task automatic send_word(input bit on_word_port, input bit weights, input int zero_pct,
                            input bit high_first, input int position, input bit super_end,
                            output int zeros);
-    logic [LANES-1:0] zero_map;
-    word_meta_t       meta;
+    logic       [LANES-1:0] zero_map;
+    word_meta_t             meta;
     zeros = 0;
     for (int i = 0; i < LANES; i++) begin
       zero_map[i] = $urandom_range(99) < zero_pct;
@@ -190,9 +189,8 @@ module tb_monitor;
     if ($urandom_range(3) == 0) @(posedge clk);
   endtask
 
-  task automatic stream(input bit weights, input choice_t mode, input int passes,
-                        input int tiles, input int zero_pct, output longint words,
-                        output longint zeros);
+  task automatic stream(input bit weights, input choice_t mode, input int passes, input int tiles,
+                        input int zero_pct, output longint words, output longint zeros);
     int count;
     int word_zeros;
     bit on_word_port;
@@ -238,7 +236,8 @@ module tb_monitor;
     tally_t  tally;
 
     group = depthwise(cfg) ? 1 << (elems_log2(cfg.act_prec) < elems_log2(cfg.wgt_prec) ?
-        elems_log2(cfg.act_prec) : elems_log2(cfg.wgt_prec)) : 1 << elems_log2(cfg.wgt_prec);
+                                   elems_log2(cfg.act_prec) : elems_log2(cfg.wgt_prec)) :
+        1 << elems_log2(cfg.wgt_prec);
     chunks = (cfg.out_c + 63) / 64;
     supers = pixel_blocks * chunks;
     margin = csr_if.monitor_margin;
@@ -292,7 +291,8 @@ module tb_monitor;
       chunk_tiles = ((cfg.out_c - chunk_c < 64 ? cfg.out_c - chunk_c : 64) + group - 1) / group;
       act_pct = $urandom_range(5, 95);
       wgt_pct = $urandom_range(5, 95);
-      passes = seen.high_first ? 1 << (5 - elems_log2(seen.mode_w ? cfg.wgt_prec : cfg.act_prec)) : 1;
+      passes = seen.high_first ? 1 << (5 - elems_log2(seen.mode_w ? cfg.wgt_prec : cfg.act_prec)) :
+          1;
       fork
         stream(1'b0, seen, passes, chunk_tiles, act_pct, tally.act_words, tally.act_zeros);
         stream(1'b1, seen, passes, chunk_tiles, wgt_pct, tally.wgt_words, tally.wgt_zeros);
@@ -343,7 +343,7 @@ module tb_monitor;
     cfg.skip_mode = skip_mode_e'($urandom_range(2));
     cfg.slice_order = slice_order_e'($urandom_range(2));
     if (scenario == "auto") begin
-      cfg.skip_mode = SKIP_AUTO;
+      cfg.skip_mode   = SKIP_AUTO;
       cfg.slice_order = $urandom_range(1) ? ORDER_AUTO : ORDER_MERGED;
       if (cfg.layer_type == LAYER_DWCONV) cfg.layer_type = LAYER_CONV;
     end
@@ -383,7 +383,9 @@ module tb_monitor;
     @(posedge clk);
 
     for (int l = 0; l < layers; l++) begin
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: csr_if.monitor_margin <= 8'd0;
         1: csr_if.monitor_margin <= 8'd8;
         2: csr_if.monitor_margin <= 8'd64;
@@ -391,8 +393,8 @@ module tb_monitor;
       endcase
       csr_if.monitor_threshold <= $urandom_range(1) ? 16'd0 : 16'($urandom_range(600));
       @(posedge clk);
-      run_layer(random_layer(), $urandom_range(1, 3),
-                scenario == "flush" && $urandom_range(1) ? $urandom_range(2) : -1);
+      run_layer(random_layer(), $urandom_range(1, 3), scenario == "flush" && $urandom_range(1
+                ) ? $urandom_range(2) : -1);
     end
 
     $display("%0d choices checked, %0d mode switches, %0d high-first, %0d reports, %0d cycles",

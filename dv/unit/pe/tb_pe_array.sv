@@ -316,9 +316,9 @@ module tb_pe_array
     int     rest_base;
     int     lower;
     int     closing_rows;
-    longint weight   []        [OUTPUTS];
-    longint elem     [];
-    bit     active   [NUM_PE];
+    longint weight       []       [OUTPUTS];
+    longint elem         [];
+    bit     active       [NUM_PE];
     int     slowest;
     kr = slices_of(row_prec);
     kq = slices_of(queue_prec);
@@ -377,8 +377,8 @@ module tb_pe_array
       int pe_cycles;
       pe_cycles = 0;
       for (int e = 0; e < entries; e++) begin
-        elem[e] = active[p] ? make_elem(queue_prec, $urandom_range(style_max + 1, 1) % (style_max + 1))
-            : 0;
+        elem[e] = active[p] ?
+            make_elem(queue_prec, $urandom_range(style_max + 1, 1) % (style_max + 1)) : 0;
       end
       for (int q = kq - 1; q >= 0; q--) begin
         for (int first = 0; first < entries; first += LANES) begin
@@ -393,7 +393,7 @@ module tb_pe_array
             for (int g = 0; g < outputs; g++) begin
               longint part;
               part = longint'(digit[q]) * (64'sd1 <<< (4 * q)) * weight[first+i][g];
-              tile_exact[((q == kq - 1 ? top_base : rest_base)+p)*OUTPUTS+g] += part;
+              tile_exact[((q==kq-1?top_base : rest_base)+p)*OUTPUTS+g] += part;
             end
           end
           word.rows            = 6'(entries - first < LANES ? entries - first : LANES);
@@ -899,7 +899,8 @@ module tb_pe_array
         for (int rp = 0; rp < 3; rp++) begin
           for (int qp = 0; qp < 3; qp++) begin
             add_tile_hf(rp, qp, $urandom_range(70, 1), 2);
-            if ($urandom_range(1, 0) == 1) add_tile(rp, qp, 1'b0, 1 + $urandom_range(1, 0), 2, 1'b0);
+            if ($urandom_range(1, 0) == 1)
+              add_tile(rp, qp, 1'b0, 1 + $urandom_range(1, 0), 2, 1'b0);
             add_tile_hf(rp, qp, $urandom_range(40, 20), 4);
           end
         end

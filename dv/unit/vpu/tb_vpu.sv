@@ -91,7 +91,7 @@ module tb_vpu;
   endfunction
 
   // BEAT DRIVER
-  out_beat_t beat_queue            [$];
+  out_beat_t beat_queue                                          [$];
   int        gap_pct = 0;
   logic      driver_stop = 1'b0;
   int        beats_taken = 0;
@@ -556,8 +556,8 @@ module tb_vpu;
           end
         end
         word = expected[OUT_WORD+p*out_words+c/elems_of(cfg.out_prec)];
-        set_element(word, cfg.out_prec, c % elems_of(cfg.out_prec),
-                    pool_value(window, cfg.pool_mode == POOL_MAX));
+        set_element(word, cfg.out_prec, c % elems_of(cfg.out_prec), pool_value(
+                    window, cfg.pool_mode == POOL_MAX));
         expected[OUT_WORD+p*out_words+c/elems_of(cfg.out_prec)] = word;
       end
     end
@@ -720,8 +720,8 @@ module tb_vpu;
   task automatic setup_pool(input int height, input int width, input int channels,
                             input pool_mode_e mode, input int size, input int stride);
     setup_layer(LAYER_CONV, height, width, channels);
-    cfg.pool_mode = mode;
-    cfg.pool_size = 2'(size);
+    cfg.pool_mode   = mode;
+    cfg.pool_size   = 2'(size);
     cfg.pool_stride = 2'(stride);
     prepare_parameters();
     acc_values = new[height * width * channels];
@@ -732,7 +732,8 @@ module tb_vpu;
   endtask
 
   task automatic run_pool(input string name, input int height, input int width, input int channels,
-                          input int group, input pool_mode_e mode, input int size, input int stride);
+                          input int group, input pool_mode_e mode, input int size,
+                          input int stride);
     setup_pool(height, width, channels, mode, size, stride);
     start_layer();
     tile_width_log2 = 3;
@@ -849,7 +850,7 @@ module tb_vpu;
 
   // TEST LIST
   initial begin
-    ctl_if.cfg   = '0;
+    ctl_if.cfg = '0;
     ctl_if.start = 1'b0;
     ctl_if.flush = 1'b0;
     bias_if.req_valid = 1'b0;

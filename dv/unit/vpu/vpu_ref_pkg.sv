@@ -97,7 +97,7 @@ package vpu_ref_pkg;
     longint sum;
     longint count;
     best = values[0];
-    sum = 0;
+    sum  = 0;
     foreach (values[i]) begin
       if (values[i] > best) best = values[i];
       sum += values[i];
