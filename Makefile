@@ -57,7 +57,7 @@ lint-slang: tools
 
 # Every RTL and testbench file must be as the formatter writes it with the committed flags. The SECDED
 # package is left as its generator writes it, which lint-tables checks.
-FORMAT_FILES := $(filter-out rtl/common/jnp_secded_pkg.sv,$(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh')))
+FORMAT_FILES := $(filter-out rtl/common/jnp_secded_pkg.sv,$(sort $(shell find rtl dv formal -name '*.sv' -o -name '*.svh')))
 
 lint-format: tools
 	@status=0; \
@@ -202,7 +202,7 @@ coverage: tools
 	exit $$status
 
 clean:
-	rm -rf build/test build/lint build/elab build/verilator
+	rm -rf build/test build/lint build/elab build/verilator build/formal
 
 # MUTANTS
 # Runs the rows of the units in MUTANT_UNITS, or every row when it is not set.
@@ -210,3 +210,67 @@ clean:
 
 mutants: tools
 	EQY=$(EQY) dv/mutants/run.sh
+
+# FORMAL
+# Every task of every job in formal/ runs under a wall-clock limit beside the job's own timeout. A
+# task passes only when SymbiYosys reports PASS. A task listed in formal/xfail.list must end in FAIL
+# with a counterexample, and it is then a known failure. The DMA job reads the package with four
+# bursts in flight each way, written to build/formal/small by the rule below.
+SBY            := sby
+FORMAL_TOOLS   := $(SBY) yosys yosys-abc yosys-smtbmc yices-smt2 timeout awk
+FORMAL_DIR     := build/formal
+FORMAL_XFAIL   := formal/xfail.list
+FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS    := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_TASKS   := $(foreach job,$(FORMAL_JOBS),$(addprefix $(job).,$(shell $(SBY) --dumptasks formal/$(job).sby)))
+
+.PHONY: formal formal-tools
+
+formal-tools:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH"; exit 1; }; \
+	done
+
+formal: formal-tools $(FORMAL_DIR)/small/jnp_pkg.sv
+	@[ -n "$(FORMAL_TASKS)" ] || { echo "error: no formal task found"; exit 1; }
+	@rm -f $(FORMAL_DIR)/*.result
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_TASKS))); \
+	status=0; passed=0; failed=0; known=; \
+	for task in $(FORMAL_TASKS); do \
+	  set -- $$(cat $(FORMAL_DIR)/$$task.result 2> /dev/null) ERROR 0; \
+	  result=$$1; seconds=$$2; \
+	  listed=$$(awk -v name=$$task '$$1 == name' $(FORMAL_XFAIL)); \
+	  if [ "$$result" = PASS ] && [ -z "$$listed" ]; then verdict=PASS; passed=$$((passed + 1)); \
+	  elif [ "$$result" = FAIL ] && [ -n "$$listed" ]; then verdict=XFAIL; known="$$known $$task"; \
+	  elif [ "$$result" = PASS ]; then verdict=XPASS; failed=$$((failed + 1)); \
+	  else verdict=$$result; failed=$$((failed + 1)); fi; \
+	  printf '%-7s %-28s %5d s\n' $$verdict $$task $$seconds; \
+	  [ "$$result" = FAIL ] && grep -h 'summary:   failed assertion' $(FORMAL_DIR)/$$task/logfile.txt | \
+	    sed 's/.*summary: */        /'; \
+	  [ "$$verdict" = PASS ] || [ "$$verdict" = XFAIL ] || status=1; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	echo "known failures:$${known:- none}; wall time $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# A crash, a missing status or the wall-clock limit gives ERROR or TIMEOUT, never a pass.
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@job=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
+	echo "prove $*"; \
+	start=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* formal/$$job.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; \
+	rc=$$?; \
+	result=$$(awk 'NR == 1 { print $$1 }' $(FORMAL_DIR)/$*/status 2> /dev/null); \
+	[ $$rc -eq 124 ] && result=TIMEOUT; \
+	echo "$${result:-ERROR} $$(( $$(date +%s) - start ))" > $@
+
+# The package with four read and four write bursts in flight. The rule fails when either size is
+# not found, so that the proof never runs at the full size by accident.
+$(FORMAL_DIR)/small/jnp_pkg.sv: rtl/common/jnp_pkg.sv
+	@mkdir -p $(@D)
+	sed -e 's/DMA_RD_BURSTS = 24;/DMA_RD_BURSTS = 4;/' -e 's/DMA_WR_BURSTS = 16;/DMA_WR_BURSTS = 4;/' $< > $@.tmp
+	@grep -q 'DMA_RD_BURSTS = 4;' $@.tmp && grep -q 'DMA_WR_BURSTS = 4;' $@.tmp || \
+	  { echo "error: burst counts not found in $<"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@

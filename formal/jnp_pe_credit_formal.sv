@@ -1,0 +1,83 @@
+// Queue credit checks between a sender and one jnp_pe for the proof.
+module jnp_pe_credit_formal
+  import jnp_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              flush,
+    input logic        [1:0] row_valid,
+    input ring_row_t   [1:0] row,
+    input logic              send,
+    input queue_word_t       q_word,
+    input logic              drain_take,
+    input logic              decision,
+    input logic              drop
+);
+
+  localparam int CREDIT_W = 3;
+
+  logic                q_valid;
+  logic                q_pop;
+  logic                idle;
+  logic [CREDIT_W-1:0] credit;
+
+  // RESET
+  logic                started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  m_reset :
+  assume property (@(posedge clk) started || !rst_n);
+
+  // SENDER
+  // The credit counter of the distribution network: a word is sent only while a credit is held,
+  // and each pop returns one.
+  assign q_valid = send && credit != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) credit <= CREDIT_W'(QUEUE_DEPTH);
+    else credit <= credit - CREDIT_W'(q_valid) + CREDIT_W'(q_pop);
+  end
+
+  jnp_pe #(
+      .SPEC_BUILT(1'b1)
+  ) u_pe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .row_valid      (row_valid),
+      .row            (row),
+      .q_valid        (q_valid),
+      .q_word         (q_word),
+      .q_pop          (q_pop),
+      .ring_room      (),
+      .drain_req      (),
+      .drain_upper    (),
+      .drain_last     (),
+      .drain_top      (),
+      .drain_values   (),
+      .drain_lane_res (),
+      .drain_wrap_res (),
+      .drain_res_fault(),
+      .drain_take     (drain_take),
+      .decision       (decision),
+      .drop           (drop),
+      .idle           (idle)
+  );
+
+  // CREDITS
+  // Every credit is either held by the sender, a word waiting in the queue, or a return on its
+  // way back, so none is created or lost.
+  a_credit_bound :
+  assert property (@(posedge clk) !rst_n || credit <= CREDIT_W'(QUEUE_DEPTH));
+  a_credit_balance :
+  assert property (@(posedge clk) !rst_n || flush ||
+                   4'(credit) + 4'(u_pe.queue_count) + 4'(q_pop) == 4'(QUEUE_DEPTH));
+  a_queue_room :
+  assert property (@(posedge clk) !rst_n || flush || !q_valid || u_pe.queue_count < ($clog2(
+      QUEUE_DEPTH
+  ) + 1)'(QUEUE_DEPTH));
+  a_idle_credits :
+  assert property (@(posedge clk) !rst_n || flush || !idle || credit == CREDIT_W'(QUEUE_DEPTH));
+
+endmodule

@@ -1,0 +1,21 @@
+// RAM stand-in whose read data is left free, for proofs that never look at stored data.
+module jnp_ram_1r1w #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 64
+) (
+    input  logic                     clk,
+    input  logic                     we,
+    input  logic [$clog2(DEPTH)-1:0] waddr,
+    input  logic [        WIDTH-1:0] wdata,
+    input  logic                     re,
+    input  logic [$clog2(DEPTH)-1:0] raddr,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  (* anyseq *) logic [WIDTH-1:0] value;
+
+  always_ff @(posedge clk) begin
+    if (re) rdata <= value;
+  end
+
+endmodule
