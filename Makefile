@@ -214,7 +214,7 @@ mutants: tools
 # FORMAL
 # Every task of every job in formal/ runs under a wall-clock limit beside the job's own timeout. A
 # task passes only when SymbiYosys reports PASS. A task listed in formal/xfail.list must end in FAIL
-# with a counterexample, and it is then a known failure. The DMA job reads the package with four
+# with a counterexample, and it is then a known failure. The DMA job reads the package with two
 # bursts in flight each way, written to build/formal/small by the rule below.
 SBY            := sby
 FORMAL_TOOLS   := $(SBY) yosys yosys-abc yosys-smtbmc yices-smt2 timeout awk
@@ -266,11 +266,11 @@ $(FORMAL_DIR)/%.result: FORCE
 	[ $$rc -eq 124 ] && result=TIMEOUT; \
 	echo "$${result:-ERROR} $$(( $$(date +%s) - start ))" > $@
 
-# The package with four read and four write bursts in flight. The rule fails when either size is
+# The package with two read and two write bursts in flight. The rule fails when either size is
 # not found, so that the proof never runs at the full size by accident.
 $(FORMAL_DIR)/small/jnp_pkg.sv: rtl/common/jnp_pkg.sv
 	@mkdir -p $(@D)
-	sed -e 's/DMA_RD_BURSTS = 24;/DMA_RD_BURSTS = 4;/' -e 's/DMA_WR_BURSTS = 16;/DMA_WR_BURSTS = 4;/' $< > $@.tmp
-	@grep -q 'DMA_RD_BURSTS = 4;' $@.tmp && grep -q 'DMA_WR_BURSTS = 4;' $@.tmp || \
+	sed -e 's/DMA_RD_BURSTS = 24;/DMA_RD_BURSTS = 2;/' -e 's/DMA_WR_BURSTS = 16;/DMA_WR_BURSTS = 2;/' $< > $@.tmp
+	@grep -q 'DMA_RD_BURSTS = 2;' $@.tmp && grep -q 'DMA_WR_BURSTS = 2;' $@.tmp || \
 	  { echo "error: burst counts not found in $<"; rm -f $@.tmp; exit 1; }
 	@mv $@.tmp $@

@@ -195,8 +195,7 @@ What is not checked yet:
   with SPEC_EN 1 and once with SPEC_EN 0 on the same data. Both runs must match the model and each other,
   and at least four layers of each test must drop groups in the model. ``make model-check`` compares the
   model's drop counts with a second implementation of the rule in NumPy on 48 random layers.
-- Line and branch coverage has been measured over a part of the suite only, and formal proofs and layout
-  have not been run.
+- Line and branch coverage has been measured over a part of the suite only, and layout has not been run.
 
 Speculation cases
 ~~~~~~~~~~~~~~~~~
@@ -368,6 +367,149 @@ all     1001 of 1175 (85.2%) 1384 of 1654 (83.7%)
 These tests do not run mode W, high-first order, pooling or the accumulator error paths.
 
 The scratchpad bench still has one process of about 300,000 lines, which had not compiled after 18 minutes.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of the SymbiYosys jobs in ``formal/``, each under the job's own time limit
+and a wall-clock limit of ``FORMAL_TIMEOUT`` (900 s) in the Makefile. Each job places one unit, or a part of
+one, in a wrapper (``formal/*_formal.sv``) that drives its inputs freely, restricts them only by the rules
+the neighbouring units keep, and states the properties as immediate or single-expression clocked
+assertions, which is what the Yosys front end takes. Every proof starts in reset and allows a reset in any
+later cycle. A property that picks one word, requester or buffer entry does so freely at the start, so the
+proof holds for every choice.
+
+A task passes only when SymbiYosys reports PASS. A failed, undecided or timed-out task, a crash or a missing
+tool fails the target. A task listed in ``formal/xfail.list`` must end in a counterexample, and it then
+counts as a known failure in the same way as a test in ``dv/xfail.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design and size
+     - Properties
+     - Method
+   * - ``jnp_fifo.depth1``, ``.depth3``, ``.depth4``
+     - ``jnp_fifo``, 2-bit words, 1, 3 and 4 entries, with flush
+     - a followed word leaves exactly when the words ahead of it have left, with its data, and is held
+       until then; count within the depth; valid follows the count
+     - abc pdr, unbounded
+   * - ``jnp_skid.prove``
+     - ``jnp_skid``, 2-bit words
+     - as for the FIFO, and ready follows the count
+     - abc pdr, unbounded
+   * - ``jnp_pe_credit.prove``
+     - one ``jnp_pe`` with speculation built, fed by the credit counter of the distribution network
+     - credits never above ``QUEUE_DEPTH``; credits, waiting words and returns in flight add up to
+       ``QUEUE_DEPTH``; no word arrives at a full queue; an idle PE owes no credit
+     - abc pdr, unbounded
+   * - ``jnp_spad_arb.scrub``
+     - one ``jnp_spad_bank`` with its arbiter, eleven requesters
+     - at most one grant, only to a requester; a scrub read waits at most 18 cycles
+     - abc pdr, unbounded
+   * - ``jnp_spad_arb.client``
+     - as above
+     - a client request waits at most 32 cycles (``MAX_WAIT`` of the bound checker)
+     - smtbmc, depth 36, known failure
+   * - ``jnp_dma.writes``
+     - ``jnp_dma`` with two read and two write bursts in flight
+     - no AW uses an ID still open; W beats follow AW order, with WLAST on beat AWLEN of each burst
+     - abc pdr, unbounded
+   * - ``jnp_dma.idle``
+     - as above
+     - an idle engine owes no R beat, no W beat and no B response, and its reorder buffer is empty
+     - abc pdr, unbounded
+   * - ``jnp_dma.reads``
+     - as above
+     - no AR uses an ID with beats owed; the reorder buffer never overwrites a full entry, reads or drops
+       only full entries, and hands out a slot again only when it is empty
+     - abc bmc3, depth 16
+   * - ``jnp_dma.drain``
+     - as above
+     - AR, AW and W hold until accepted; RREADY stays high; from the cycle of the engine's own error
+       report or of flush until flush falls, no AR or AW is issued and every new W beat has WSTRB zero
+     - abc bmc3, depth 24
+
+The AXI memory of the DMA proof answers only IDs that it owes beats or a B response, returns up to the
+burst length in beats per ID, and gives B only after the last W beat of its burst. Its responses may carry
+SLVERR or DECERR at any beat, and AR, AW, W and the scratchpad may stall at will. Flush behaves as in the
+command processor: once raised it stays high for at least three cycles and until the engine reports idle.
+
+Each property is also checked in simulation by a bound checker in ``rtl/sva``, on every test:
+
+- ``jnp_order_sva`` (``jnp_common_sva.sv``) follows one word at a time through every ``jnp_fifo`` and
+  ``jnp_skid``, and ``jnp_fifo_sva`` checks the count;
+- ``jnp_pe_credit_sva`` and ``a_credit_balance`` (``jnp_pe_sva.sv``) and the credit checks of
+  ``jnp_dist_sva.sv``;
+- ``a_one_grant``, ``a_grant_needs_req``, ``a_no_starve`` and ``a_scrub_bound`` of ``jnp_spad_sva``;
+- ``jnp_dma_sva`` for IDs, W order, handshakes and the drain, ``jnp_dma_rob_sva`` for every reorder buffer
+  entry and ``jnp_dma_idle_sva`` for idle (``jnp_dma_sva.sv``).
+
+Stand-ins and sizes
+~~~~~~~~~~~~~~~~~~~
+
+Some modules are replaced in the proofs by stand-ins from ``formal/stubs``, whose outputs are free:
+
+- the (137,128) SECDED decoder in the scratchpad bank, whose outputs never reach a grant;
+- ``jnp_ram_1r1w`` in the DMA and the PE, whose read data is free, so the reorder buffer is checked by its
+  addresses and the data path through it is not proven;
+- the row walkers, burst splitters, load writer and store reader of the DMA, so the proofs hold for any
+  bursts, beat releases and W data they could give, and say nothing about addresses, alignment or
+  scratchpad traffic, which the ``dma_*`` tests check.
+
+The bank proof rebuilds the aging counters of ``jnp_spad`` in its wrapper, because ``jnp_spad`` holds the
+2,048-cycle initializer and sixteen banks, and it leaves addresses and write data at zero since they never
+reach a grant. The DMA proof reads the package with ``DMA_RD_BURSTS`` and ``DMA_WR_BURSTS`` at 2, which the
+Makefile writes to ``build/formal/small``. Slot numbers, the reorder buffer layout and burst lengths of up to
+16 beats stay as built. The PE proof uses the sizes of the package, with the ring and queue words free.
+
+What is not proven:
+
+- The bound of 2,000 cycles from a detected error to STATE FAILED (Errors and recovery in the
+  specification) is not proven. The drain task shows that nothing new is issued during a drain and the idle
+  task that idle means nothing is owed, but not that the drain ends within a bound. The bound is measured in
+  simulation (459 cycles at most, ``top_err_abort``).
+- The reads and drain tasks are bounded, at 16 and 24 cycles from reset. Within 16 cycles a burst of up to
+  8 beats can be issued, answered and drained.
+- The DMA at its full 24 and 16 bursts, and the scratchpad with all sixteen banks, are not proven.
+
+Scratchpad wait bound
+~~~~~~~~~~~~~~~~~~~~~
+
+The client task fails. With all ten ports on one bank, fetch port 0 is granted every cycle for 15 cycles,
+which ages every other port to urgent. From then on only urgent requests compete, and a cycle in which every
+urgent request needs a RAM read while the write-back slot is taken grants nothing. The round robin also
+passes over an urgent request that is blocked by the slot and moves its pointer past it, so full writes of
+other ports can overtake it again. In the counterexample a partial write on port 5 waits 33 cycles. The
+bound checker's ``a_no_starve`` (32 cycles) has never fired in simulation, where 29 cycles is the most
+measured. A run of the same task with a bound of 48 cycles found a counterexample at depth 50 as well, so
+no client wait bound is known.
+
+Run time
+~~~~~~~~
+
+We ran ``make formal`` on 8 cores while other jobs kept the load average of the machine between 60 and 65.
+It took 286 s of wall time and 136 s of CPU time, of which the DMA drain task took about half. Its time on
+an idle machine and on 2 cores has not been measured. The wall time of each task in that run and the CPU
+time SymbiYosys reported for it:
+
+======================== ========== ========= ========
+Task                     Result     Wall (s)  CPU (s)
+======================== ========== ========= ========
+``jnp_dma.writes``       PASS       87        9
+``jnp_dma.reads``        PASS       126       24
+``jnp_dma.drain``        PASS       270       68
+``jnp_fifo.depth1``      PASS       11        0
+``jnp_fifo.depth3``      PASS       14        0
+``jnp_fifo.depth4``      PASS       18        1
+``jnp_pe_credit.prove``  PASS       71        8
+``jnp_skid.prove``       PASS       12        0
+``jnp_spad_arb.scrub``   PASS       29        2
+``jnp_spad_arb.client``  known FAIL 85        13
+======================== ========== ========= ========
+
+Each job has a time limit of 120 to 900 s in its ``.sby`` file.
 
 Test plan for parts not built
 -----------------------------

@@ -56,8 +56,9 @@ module jnp_spad_arb_formal
 
   // CLIENTS
   // Addresses and write data never reach a grant, so they are left at zero, and a write mask
-  // matters only as full or partial. A waiting request is held until it is granted. The
-  // scrubber may withdraw its request when software disables it.
+  // matters only as full or partial. A waiting request, the scrubber's included, is held until it
+  // is granted. Software may clear SCRUB_CONTROL.ENABLE under a waiting scrub read, which the
+  // proof leaves out, because withdrawing a request only shortens the waits of the others.
   logic [NUM_PORTS-1:0] last_wait;
   logic [NUM_PORTS-1:0] last_write;
   logic [NUM_PORTS-1:0] last_full;
@@ -73,6 +74,13 @@ module jnp_spad_arb_formal
     assume property (@(posedge clk) !rst_n || !last_wait[p] || port_valid[p] &&
                      port_write[p] == last_write[p] && port_full[p] == last_full[p]);
   end
+
+  logic scrub_last_wait;
+
+  always_ff @(posedge clk) scrub_last_wait <= rst_n && scrub_request && !scrub_grant;
+
+  m_scrub_held :
+  assume property (@(posedge clk) !rst_n || !scrub_last_wait || scrub_request);
 
   m_scrub_after_init :
   assume property (@(posedge clk) !init_busy || !scrub_request);

@@ -158,3 +158,88 @@ bind jnp_skid jnp_handshake_sva #(
     .ready(out_ready),
     .data (out_data)
 );
+
+// ORDER AND LOSS
+// One word at a time is followed from its push to its pop. It must leave exactly when the words
+// ahead of it have left, with the data it entered with. The same checks are proven on the formal
+// wrappers of jnp_fifo and jnp_skid, where any word may be followed. The data is compared with ===
+// because some writers leave unused fields unknown (descriptor entries of the DMA burst order).
+module jnp_order_sva #(
+    parameter int WIDTH   = 1,
+    parameter int COUNT_W = 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               flush,
+    input logic               push,
+    input logic               pop,
+    input logic [  WIDTH-1:0] in_data,
+    input logic [  WIDTH-1:0] out_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  logic               tracking;
+  logic [COUNT_W-1:0] ahead;
+  logic [  WIDTH-1:0] tracked;
+  logic               leaving;
+
+  assign leaving = tracking && pop && ahead == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tracking <= 1'b0;
+    end else if (tracking) begin
+      if (pop) begin
+        tracking <= ahead != '0;
+        ahead    <= ahead - 1'b1;
+      end
+    end else if (push) begin
+      tracking <= 1'b1;
+      tracked  <= in_data;
+      ahead    <= count - COUNT_W'(pop);
+    end
+  end
+
+  order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) leaving |-> out_data === tracked)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("word left out of order or changed");
+  end
+
+  held_a :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) tracking |-> count > ahead)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("word lost: %0d held, %0d ahead of the followed word", count, ahead);
+  end
+
+endmodule
+
+bind jnp_fifo jnp_order_sva #(
+    .WIDTH  (WIDTH),
+    .COUNT_W($clog2(DEPTH + 1))
+) u_order_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .flush   (flush),
+    .push    (push),
+    .pop     (pop),
+    .in_data (in_data),
+    .out_data(out_data),
+    .count   (count)
+);
+
+bind jnp_skid jnp_order_sva #(
+    .WIDTH  (WIDTH),
+    .COUNT_W(2)
+) u_order_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .flush   (1'b0),
+    .push    (push),
+    .pop     (pop),
+    .in_data (in_data),
+    .out_data(out_data),
+    .count   ({1'b0, out_valid} + {1'b0, skid_valid})
+);

@@ -355,3 +355,157 @@ bind jnp_dma jnp_dma_sva u_jnp_dma_sva (
     .spad_wdata({spad_rd1.req_wdata, spad_rd.req_wdata, spad_wr1.req_wdata, spad_wr0.req_wdata}),
     .spad_wmask({spad_rd1.req_wmask, spad_rd.req_wmask, spad_wr1.req_wmask, spad_wr0.req_wmask})
 );
+
+// REORDER BUFFER
+// Every entry is full from the R beat that lands in it until the drain reads or drops it. No beat
+// overwrites a full entry, no read or drop finds an empty one, and a slot is handed out again only
+// when all its entries are empty, so no beat is lost or delivered twice.
+module jnp_dma_rob_sva
+  import jnp_pkg::*;
+  import jnp_dma_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  write,
+    input logic [ROB_ADDR_W-1:0] write_addr,
+    input logic                  read,
+    input logic [ROB_ADDR_W-1:0] read_addr,
+    input logic                  drop,
+    input logic [ROB_ADDR_W-1:0] drop_addr,
+    input logic                  alloc,
+    input logic [ RD_SLOT_W-1:0] alloc_slot,
+    input logic                  idle
+);
+
+  localparam int ENTRIES = 1 << ROB_ADDR_W;
+
+  logic [ENTRIES-1:0] full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full <= '0;
+    end else begin
+      if (read) full[read_addr] <= 1'b0;
+      if (drop) full[drop_addr] <= 1'b0;
+      if (write) full[write_addr] <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); rob_no_overwrite_a :
+  assert property (write |-> !full[write_addr])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("R beat overwrites reorder buffer entry %0d", write_addr);
+  end
+
+  rob_read_full_a :
+  assert property (read |-> full[read_addr])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("reorder buffer entry %0d read while empty", read_addr);
+  end
+
+  rob_drop_full_a :
+  assert property (drop |-> full[drop_addr])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("reorder buffer entry %0d dropped while empty", drop_addr);
+  end
+
+  rob_fresh_slot_a :
+  assert property (alloc |-> full[alloc_slot*AXI_MAX_BEATS+:AXI_MAX_BEATS] == '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("slot %0d handed out with beats left in it", alloc_slot);
+  end
+
+  rob_idle_empty_a :
+  assert property (idle |-> full == '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("read side idle with beats in the reorder buffer");
+  end
+
+endmodule
+
+bind jnp_dma_rd jnp_dma_rob_sva u_rob_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .write     (r_valid_q),
+    .write_addr({r_slot_q, r_landed}),
+    .read      (rob_re),
+    .read_addr (rob_raddr),
+    .drop      (go && drop),
+    .drop_addr ({meta.slot, beat}),
+    .alloc     (issue),
+    .alloc_slot(alloc_slot),
+    .idle      (idle)
+);
+
+// DRAIN TO IDLE
+// The engine reports idle only when every burst it issued has completed: all R beats and every B
+// response taken, and every W beat sent.
+module jnp_dma_idle_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic idle,
+    input logic arvalid,
+    input logic arready,
+    input logic rvalid,
+    input logic rready,
+    input logic rlast,
+    input logic awvalid,
+    input logic awready,
+    input logic wvalid,
+    input logic wready,
+    input logic wlast,
+    input logic bvalid,
+    input logic bready
+);
+
+  int reads_open;
+  int writes_open;
+  int w_bursts_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open    <= 0;
+      writes_open   <= 0;
+      w_bursts_owed <= 0;
+    end else begin
+      reads_open <= reads_open + int'(arvalid && arready) - int'(rvalid && rready && rlast);
+      writes_open <= writes_open + int'(awvalid && awready) - int'(bvalid && bready);
+      w_bursts_owed <= w_bursts_owed + int'(awvalid && awready) - int'(wvalid && wready && wlast);
+    end
+  end
+
+  idle_nothing_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> reads_open == 0 && writes_open == 0 && w_bursts_owed == 0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("idle with %0d reads, %0d writes and %0d W bursts open", reads_open, writes_open,
+           w_bursts_owed);
+  end
+
+endmodule
+
+bind jnp_dma jnp_dma_idle_sva u_idle_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .idle   (dma.idle),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .rvalid (m_axi_rvalid),
+    .rready (m_axi_rready),
+    .rlast  (m_axi_rlast),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .wvalid (m_axi_wvalid),
+    .wready (m_axi_wready),
+    .wlast  (m_axi_wlast),
+    .bvalid (m_axi_bvalid),
+    .bready (m_axi_bready)
+);

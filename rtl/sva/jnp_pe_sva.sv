@@ -453,3 +453,51 @@ bind jnp_pe_array jnp_pe_array_sva u_array_sva (
     .drop        (spec.drop),
     .tile_dropped(spec.tile_dropped)
 );
+
+// CREDIT LEAK
+// An idle PE holds no word, so every credit the distribution network spent on it has come back.
+module jnp_pe_credit_sva
+  import jnp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic q_valid,
+    input logic q_pop,
+    input logic idle
+);
+
+  localparam int CREDIT_W = $clog2(QUEUE_DEPTH) + 2;
+
+  logic [CREDIT_W-1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) outstanding <= '0;
+    else outstanding <= outstanding + CREDIT_W'(q_valid) - CREDIT_W'(q_pop);
+  end
+
+  idle_no_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) idle |-> outstanding == '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("idle PE still owes %0d credits", outstanding);
+  end
+
+  credit_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      outstanding <= CREDIT_W'(QUEUE_DEPTH))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("%0d words sent against %0d credits", outstanding, QUEUE_DEPTH);
+  end
+
+endmodule
+
+bind jnp_pe jnp_pe_credit_sva u_credit_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .flush  (flush),
+    .q_valid(q_valid),
+    .q_pop  (q_pop),
+    .idle   (idle)
+);

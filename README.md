@@ -57,10 +57,11 @@ make lint test elab
 `make lint` runs Verilator and slang on the shipped build, `make test` runs every unit and top-level test of
 `dv/tests.list`, and `make elab` checks the design as synthesis reads it for latches, loops and undriven or
 multiply driven nets. `make mutants` runs the mutant table, with equivalence proofs for the mutants listed
-in `dv/mutants/proofs.tsv`. `make synth` synthesizes `jnp_top` at the slow corner and reports area and timing.
+in `dv/mutants/proofs.tsv`. `make formal` runs the SymbiYosys proofs of `formal/` (FIFOs, PE queue
+credits, scratchpad bank arbitration and the DMA's bursts, reorder buffer and drain). `make synth` synthesizes `jnp_top` at the slow corner and reports area and timing.
 `make test SIM=verilator` and `make coverage` run the tests under Verilator and measure line and branch
 coverage. The tools and their versions are listed in `tools/README.rst`. `.ci/run` installs what the flow
-needs and runs the test command and the mutants.
+needs and runs the test command, the proofs and the mutants.
 
 ## Measured results
 
@@ -152,7 +153,11 @@ have not been run.
   about 0.81 beats a cycle (10.2 GB/s) behind a 300-cycle write response.
 - A job whose LAST layer has finished still waits for descriptor fetches past its LAST entry, so a memory
   that never answers one ends the job with WATCHDOG, or never ends it with the watchdog off.
-- The scratchpad client wait bound of 32 cycles is measured (29 cycles at most), not proven.
+- The scratchpad client wait bound of 32 cycles does not hold. `make formal` (task `jnp_spad_arb.client`, a
+  known failure) finds a partial write that waits 33 cycles when all ten ports use one bank: urgent requests
+  that need a RAM read lose cycles to the write-back slot, and the round robin passes them over while the
+  slot is taken. A bound of 48 cycles fails as well, so no client wait bound is known. Simulation has
+  measured 29 cycles at most and never fired the checker's 32-cycle assertion.
 - `make synth` misses 400 MHz (table above). Only two groups of paths fail: the post-processor's lane
   multipliers and activation-table slope products (171 endpoints, -120 ps unbuffered; the post-processor
   alone gives -87 ps, `make synth TOP=jnp_vpu`) and the accumulator unit's speculation bound
@@ -182,4 +187,7 @@ have not been run.
 - `make test` takes about 15 minutes on 8 cores, above the ten minutes the flow aims at. The longest tests
   (`top_perf_conv_mode_w`, about 467,000 cycles, the random ring tests and `top_pool_types`) set the tail
   and exceed the 900 s `TEST_TIMEOUT` on a heavily loaded machine.
-- `make formal` and `make pnr` do not exist yet.
+- `make pnr` does not exist yet. `make formal` proves the DMA with two read and two write bursts in flight
+  and with stand-ins for its row walkers, burst splitters, load writer and store reader. Its reads and
+  drain tasks are bounded (16 and 24 cycles), and the 2,000-cycle bound from a detected error to STATE
+  FAILED is not proven.
