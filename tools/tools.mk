@@ -52,3 +52,7 @@ EQY        := eqy
 
 # Every tool the flow calls, checked before a run
 TOOLS      := $(SIM) $(LINT) $(SLANG) $(FORMAT) $(ELAB) python3 timeout nproc awk
+
+# FORMAL
+# make formal checks for these itself, because only it needs them.
+SBY        := sby
