@@ -216,7 +216,6 @@ mutants: tools
 # task passes only when SymbiYosys reports PASS. A task listed in formal/xfail.list must end in FAIL
 # with a counterexample, and it is then a known failure. The DMA job reads the package with two
 # bursts in flight each way, written to build/formal/small by the rule below.
-SBY            := sby
 FORMAL_TOOLS   := $(SBY) yosys yosys-abc yosys-smtbmc yices-smt2 timeout awk
 FORMAL_DIR     := build/formal
 FORMAL_XFAIL   := formal/xfail.list

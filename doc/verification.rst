@@ -436,6 +436,17 @@ burst length in beats per ID, and gives B only after the last W beat of its burs
 SLVERR or DECERR at any beat, and AR, AW, W and the scratchpad may stall at will. Flush behaves as in the
 command processor: once raised it stays high for at least three cycles and until the engine reports idle.
 
+We checked that the proofs can fail by running each job once on a copy of its RTL with a one-line fault,
+and every one ended in a counterexample:
+
+- ``jnp_fifo``: the read pointer not advanced on a pop at a count of 2;
+- ``jnp_skid``: the output register loaded from the input instead of the skid register;
+- ``jnp_pe``: a credit return dropped when two words wait;
+- ``jnp_spad_arb``: an urgent scrub read not put ahead of the clients;
+- ``jnp_dma_wr``: WSTRB not cleared in a drain (drain task), and an ID kept free when its AW is issued
+  (writes task);
+- ``jnp_dma_rd``: a beat read from the reorder buffer before it has landed (reads task).
+
 Each property is also checked in simulation by a bound checker in ``rtl/sva``, on every test:
 
 - ``jnp_order_sva`` (``jnp_common_sva.sv``) follows one word at a time through every ``jnp_fifo`` and
