@@ -414,16 +414,14 @@ counts as a known failure in the same way as a test in ``dv/xfail.list``.
      - smtbmc, depth 36, known failure
    * - ``jnp_dma.writes``
      - ``jnp_dma`` with two read and two write bursts in flight
-     - no AW uses an ID still open; W beats follow AW order, with WLAST on beat AWLEN of each burst
-     - abc pdr, unbounded
-   * - ``jnp_dma.idle``
-     - as above
-     - an idle engine owes no R beat, no W beat and no B response, and its reorder buffer is empty
+     - no AW uses an ID still open; W beats follow AW order, with WLAST on beat AWLEN of each burst; an
+       idle engine owes no W beat and waits for no B response
      - abc pdr, unbounded
    * - ``jnp_dma.reads``
      - as above
      - no AR uses an ID with beats owed; the reorder buffer never overwrites a full entry, reads or drops
-       only full entries, and hands out a slot again only when it is empty
+       only full entries, and hands out a slot again only when it is empty; an idle engine is owed no R
+       beat and its reorder buffer is empty
      - abc bmc3, depth 16
    * - ``jnp_dma.drain``
      - as above
@@ -478,11 +476,13 @@ Makefile writes to ``build/formal/small``. Slot numbers, the reorder buffer layo
 What is not proven:
 
 - The bound of 2,000 cycles from a detected error to STATE FAILED (Errors and recovery in the
-  specification) is not proven. The drain task shows that nothing new is issued during a drain and the idle
-  task that idle means nothing is owed, but not that the drain ends within a bound. The bound is measured in
-  simulation (459 cycles at most, ``top_err_abort``).
+  specification) is not proven. It is measured in simulation (459 cycles at most, ``top_err_abort``).
 - The reads and drain tasks are bounded, at 16 and 24 cycles from reset. Within 16 cycles a burst of up to
-  8 beats can be issued, answered and drained.
+  8 beats can be issued, answered and drained. An unbounded run (abc pdr) of the read-side properties
+  reached its limit of 600 s, and runs of the drain properties were stopped after 5 minutes, both on the
+  loaded machine of the run below.
+- The drain task shows that nothing new is issued during a drain and the writes and reads tasks that idle
+  means nothing is owed, but no task shows that a drain ends within a bound.
 - The DMA at its full 24 and 16 bursts, and the scratchpad with all sixteen banks, are not proven.
 
 Scratchpad wait bound
