@@ -455,6 +455,14 @@ Each property is also checked in simulation by a bound checker in ``rtl/sva``, o
 - ``jnp_dma_sva`` for IDs, W order, handshakes and the drain, ``jnp_dma_rob_sva`` for every reorder buffer
   entry and ``jnp_dma_idle_sva`` for idle (``jnp_dma_sva.sv``).
 
+With the new checkers bound, these tests were run and passed: ``common_*``, every ``dma_*`` and ``spad_*``
+test, ``pe_pairings``, ``pe_flush``, ``pe_drain_stall``, ``pe_depthwise``, ``pe_wrap``, ``pe_fault``,
+``pe_rate``, ``pe_high_first``, ``pe_spec_drop``, ``pe_spec_flush``, ``acc_bypass``, ``acc_backpressure``,
+``acc_mixed``, ``acc_ecc``, ``acc_high_first``, ``feed``, ``feed_sparse``, ``feed_mode_w``, ``feed_hold``,
+``recoder``, ``regs``, ``cmd``, ``vpu``, ``top_err_abort``, ``top_conv_int8``, ``top_dual_instance``,
+``top_reset_mid_traffic``, ``top_random_init``, ``top_err_load_slverr``, ``top_layer_add``,
+``top_err_watchdog`` and ``top_modes_high_first_errors``. The rest of the suite was not run with them.
+
 Stand-ins and sizes
 ~~~~~~~~~~~~~~~~~~~
 
@@ -501,9 +509,10 @@ Run time
 ~~~~~~~~
 
 We ran ``make formal`` on 8 cores while other jobs kept the load average of the machine between 60 and 65.
-It took 286 s of wall time and 136 s of CPU time, of which the DMA drain task took about half. Its time on
-an idle machine and on 2 cores has not been measured. The wall time of each task in that run and the CPU
-time SymbiYosys reported for it:
+It took 286 s of wall time and 136 s of CPU time, of which the DMA drain task took about half. On 2 cores
+(``taskset -c 0,1 make formal NPROC=2``), with the load average between 72 and 86, it took 654 s of wall
+time, 619 s of them in the drain task, and 145 s of user CPU time. Its time on an idle machine has not been
+measured. The wall time of each task in the 8-core run and the CPU time SymbiYosys reported for it:
 
 ======================== ========== ========= ========
 Task                     Result     Wall (s)  CPU (s)
