@@ -428,11 +428,18 @@ counts as a known failure in the same way as a test in ``dv/xfail.list``.
      - AR, AW and W hold until accepted; RREADY stays high; from the cycle of the engine's own error
        report or of flush until flush falls, no AR or AW is issued and every new W beat has WSTRB zero
      - abc bmc3, depth 24
+   * - ``jnp_dma.abort``
+     - as above, bursts of one or two beats, no descriptor fetch, a memory that answers at once
+     - after 12 cycles of flush the engine reports idle
+     - abc bmc3, depth 24
 
 The AXI memory of the DMA proof answers only IDs that it owes beats or a B response, returns up to the
 burst length in beats per ID, and gives B only after the last W beat of its burst. Its responses may carry
 SLVERR or DECERR at any beat, and AR, AW, W and the scratchpad may stall at will. Flush behaves as in the
 command processor: once raised it stays high for at least three cycles and until the engine reports idle.
+For the abort task the memory offers an owed R beat or B response in every cycle and takes every AR, AW
+and W at once, and the stand-ins upstream of the read and write sides fall idle in the first cycle of a
+drain (``QUIET_IN_DRAIN``).
 
 We checked that the proofs can fail by running each job once on a copy of its RTL with a one-line fault,
 and every one ended in a counterexample:
@@ -443,7 +450,8 @@ and every one ended in a counterexample:
 - ``jnp_spad_arb``: an urgent scrub read not put ahead of the clients;
 - ``jnp_dma_wr``: WSTRB not cleared in a drain (drain task), and an ID kept free when its AW is issued
   (writes task);
-- ``jnp_dma_rd``: a beat read from the reorder buffer before it has landed (reads task).
+- ``jnp_dma_rd``: a beat read from the reorder buffer before it has landed (reads task);
+- ``jnp_dma_wr``: the W beats of addressed bursts held back in a drain (abort task).
 
 Each property is also checked in simulation by a bound checker in ``rtl/sva``, on every test:
 
@@ -475,6 +483,10 @@ Some modules are replaced in the proofs by stand-ins from ``formal/stubs``, whos
   bursts, beat releases and W data they could give, and say nothing about addresses, alignment or
   scratchpad traffic, which the ``dma_*`` tests check.
 
+A stand-in takes its free values from undriven nets, which the proof flow drives with one free value a
+cycle. A variable marked ``anyseq`` is read by the Yosys front end as unknown constants, one for each use,
+which let a stand-in give different values of one output in the same cycle.
+
 The bank proof rebuilds the aging counters of ``jnp_spad`` in its wrapper, because ``jnp_spad`` holds the
 2,048-cycle initializer and sixteen banks, and it leaves addresses and write data at zero since they never
 reach a grant. The DMA proof reads the package with ``DMA_RD_BURSTS`` and ``DMA_WR_BURSTS`` at 2, which the
@@ -484,13 +496,16 @@ Makefile writes to ``build/formal/small``. Slot numbers, the reorder buffer layo
 What is not proven:
 
 - The bound of 2,000 cycles from a detected error to STATE FAILED (Errors and recovery in the
-  specification) is not proven. It is measured in simulation (459 cycles at most, ``top_err_abort``).
+  specification) is not proven. The abort task shows only that the DMA drains within 12 cycles of flush,
+  at two bursts each way of at most two beats, with a memory that answers at once and units upstream that
+  empty at once, for a flush raised within the first 12 cycles. The bound is measured in simulation (459
+  cycles at most, ``top_err_abort``).
 - The reads and drain tasks are bounded, at 16 and 24 cycles from reset. Within 16 cycles a burst of up to
   8 beats can be issued, answered and drained. An unbounded run (abc pdr) of the read-side properties
   reached its limit of 600 s, and runs of the drain properties were stopped after 5 minutes, both on the
   loaded machine of the run below.
 - The drain task shows that nothing new is issued during a drain and the writes and reads tasks that idle
-  means nothing is owed, but no task shows that a drain ends within a bound.
+  means nothing is owed.
 - The DMA at its full 24 and 16 bursts, and the scratchpad with all sixteen banks, are not proven.
 
 Scratchpad wait bound

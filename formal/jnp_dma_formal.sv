@@ -3,7 +3,7 @@ module jnp_dma_formal
   import jnp_pkg::*;
   import jnp_dma_pkg::*;
 #(
-    parameter string CHECK = "reads"  // property group: reads, writes or drain
+    parameter string CHECK = "reads"  // property group: reads, writes, drain or abort
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -308,6 +308,43 @@ module jnp_dma_formal
     for (int id = 0; id < DMA_WR_BURSTS; id++) writes_open |= id_state[id] != ID_IDLE;
   end
 
+  // DRAIN TIME
+  // For the abort group the memory answers at once: an owed R beat or B response is offered in every
+  // cycle, and AR, AW and W are always taken. Bursts are one or two beats long, no descriptor is
+  // fetched, and the stand-ins upstream fall idle in the first cycle of a drain.
+  localparam int DRAIN_LIMIT = 12;
+
+  logic [3:0] flush_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !flush) flush_run <= '0;
+    else if (flush_run != 4'(DRAIN_LIMIT)) flush_run <= flush_run + 1'b1;
+  end
+
+  if (CHECK == "abort") begin : g_prompt_memory
+    logic any_owed;
+    logic any_written;
+
+    always_comb begin
+      any_owed = 1'b0;
+      any_written = 1'b0;
+      for (int id = 0; id < DMA_RD_BURSTS; id++) any_owed |= beats_owed[id] != '0;
+      for (int id = 0; id < DMA_WR_BURSTS; id++) any_written |= id_state[id] == ID_WRITTEN;
+    end
+
+    m_r_prompt :
+    assume property (@(posedge clk) !rst_n || !any_owed || m_axi_rvalid);
+    m_b_prompt :
+    assume property (@(posedge clk) !rst_n || !any_written || m_axi_bvalid);
+    m_taken :
+    assume property (@(posedge clk) m_axi_arready && m_axi_awready && m_axi_wready);
+    m_no_desc :
+    assume property (@(posedge clk) !desc_valid);
+    m_short_bursts :
+    assume property (@(posedge clk) (!m_axi_arvalid || m_axi_arlen < 8'd2) &&
+                     (!m_axi_awvalid || m_axi_awlen < 8'd2));
+  end
+
   // Each task checks one group, because the groups close with different engines.
   if (CHECK == "reads") begin : g_reads
     a_ar_id_free :
@@ -336,6 +373,11 @@ module jnp_dma_formal
                      m_axi_wlast == (w_beat == aw_order_len[aw_head]));
     a_idle_writes :
     assert property (@(posedge clk) !rst_n || !dma.idle || !writes_open);
+  end
+
+  if (CHECK == "abort") begin : g_abort
+    a_drain_time :
+    assert property (@(posedge clk) !rst_n || flush_run != 4'(DRAIN_LIMIT) || dma.idle);
   end
 
   if (CHECK == "drain") begin : g_drain

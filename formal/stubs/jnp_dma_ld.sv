@@ -22,16 +22,28 @@ module jnp_dma_ld
     output logic                               idle
 );
 
-  (* anyseq *) logic free_release;
-  (* anyseq *) logic free_done;
-  (* anyseq *) logic [3:0] free_tag;
-  (* anyseq *) logic [1:0] free_valid;
-  (* anyseq *) logic free_idle;
+  // Undriven nets take one free value a cycle in the proof. A variable marked anyseq would not,
+  // because the front end turns it into unknown constants, one for each use.
+  wire free_release;
+  wire free_done;
+  wire [3:0] free_tag;
+  wire [1:0] free_valid;
+  wire free_idle;
+
+  // With QUIET_IN_DRAIN defined, the stand-in falls idle in the first cycle of a drain, as the
+  // real unit is meant to.
+  logic quiet;
+
+`ifdef QUIET_IN_DRAIN
+  assign quiet = drain;
+`else
+  assign quiet = 1'b0;
+`endif
 
   assign beat_release = free_release;
-  assign done_valid = free_done;
+  assign done_valid = quiet ? 1'b0 : free_done;
   assign done_tag = free_tag;
-  assign idle = free_idle;
+  assign idle = quiet ? 1'b1 : free_idle;
 
   assign spad_wr0.req_valid = free_valid[0];
   assign spad_wr0.req_write = 1'b1;

@@ -18,14 +18,26 @@ module jnp_dma_rows
     output logic            busy
 );
 
-  (* anyseq *) logic free_ready;
-  (* anyseq *) logic free_valid;
-  (* anyseq *) row_plan_t free_plan;
-  (* anyseq *) logic free_busy;
+  // Undriven nets take one free value a cycle in the proof. A variable marked anyseq would not,
+  // because the front end turns it into unknown constants, one for each use.
+  wire free_ready;
+  wire free_valid;
+  wire row_plan_t free_plan;
+  wire free_busy;
 
-  assign xfer_ready = free_ready;
-  assign plan_valid = free_valid;
+  // With QUIET_IN_DRAIN defined, the stand-in falls idle in the first cycle of a drain, as the
+  // real unit is meant to.
+  logic quiet;
+
+`ifdef QUIET_IN_DRAIN
+  assign quiet = purge;
+`else
+  assign quiet = 1'b0;
+`endif
+
+  assign xfer_ready = quiet ? 1'b1 : free_ready;
+  assign plan_valid = quiet ? 1'b0 : free_valid;
   assign plan = free_plan;
-  assign busy = free_busy;
+  assign busy = quiet ? 1'b0 : free_busy;
 
 endmodule

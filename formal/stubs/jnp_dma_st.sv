@@ -20,17 +20,29 @@ module jnp_dma_st
     output logic                               idle
 );
 
-  (* anyseq *) logic free_plan_ready;
-  (* anyseq *) logic free_wbeat;
-  (* anyseq *) logic [AXI_STRB_W-1:0] free_strb;
-  (* anyseq *) logic [1:0] free_valid;
-  (* anyseq *) logic free_idle;
+  // Undriven nets take one free value a cycle in the proof. A variable marked anyseq would not,
+  // because the front end turns it into unknown constants, one for each use.
+  wire free_plan_ready;
+  wire free_wbeat;
+  wire [AXI_STRB_W-1:0] free_strb;
+  wire [1:0] free_valid;
+  wire free_idle;
 
-  assign plan_ready = free_plan_ready;
+  // With QUIET_IN_DRAIN defined, the stand-in falls idle in the first cycle of a drain, as the
+  // real unit is meant to.
+  logic quiet;
+
+`ifdef QUIET_IN_DRAIN
+  assign quiet = drain;
+`else
+  assign quiet = 1'b0;
+`endif
+
+  assign plan_ready = quiet ? 1'b1 : free_plan_ready;
   assign wbeat_valid = free_wbeat;
   assign wbeat_data = '0;
   assign wbeat_strb = free_strb;
-  assign idle = free_idle;
+  assign idle = quiet ? 1'b1 : free_idle;
 
   assign spad_rd0.req_valid = free_valid[0];
   assign spad_rd0.req_write = 1'b0;

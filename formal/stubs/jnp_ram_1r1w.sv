@@ -1,4 +1,4 @@
-// RAM stand-in whose read data is left free, for proofs that never look at stored data.
+// RAM stand-in whose read data is an undriven net, free in every cycle of a proof.
 module jnp_ram_1r1w #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64
@@ -12,7 +12,9 @@ module jnp_ram_1r1w #(
     output logic [        WIDTH-1:0] rdata
 );
 
-  (* anyseq *) logic [WIDTH-1:0] value;
+  // Undriven nets take one free value a cycle in the proof. A variable marked anyseq would not,
+  // because the front end turns it into unknown constants, one for each use.
+  wire [WIDTH-1:0] value;
 
   always_ff @(posedge clk) begin
     if (re) rdata <= value;

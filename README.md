@@ -188,6 +188,7 @@ have not been run.
   (`top_perf_conv_mode_w`, about 467,000 cycles, the random ring tests and `top_pool_types`) set the tail
   and exceed the 900 s `TEST_TIMEOUT` on a heavily loaded machine.
 - `make pnr` does not exist yet. `make formal` proves the DMA with two read and two write bursts in flight
-  and with stand-ins for its row walkers, burst splitters, load writer and store reader. Its reads and
-  drain tasks are bounded (16 and 24 cycles), and the 2,000-cycle bound from a detected error to STATE
-  FAILED is not proven.
+  and with stand-ins for its row walkers, burst splitters, load writer and store reader. Its reads, drain
+  and abort tasks are bounded (16, 24 and 24 cycles). The 2,000-cycle bound from a detected error to STATE
+  FAILED is not proven: the abort task shows only a DMA drain of at most 12 cycles, with bursts of one or
+  two beats and a memory that answers at once.
