@@ -504,18 +504,17 @@ What is not proven:
   8 beats can be issued, answered and drained. An unbounded run (abc pdr) of the read-side properties
   reached its limit of 600 s, and runs of the drain properties were stopped after 5 minutes, both on the
   loaded machine of the run below.
-- The drain task shows that nothing new is issued during a drain and the writes and reads tasks that idle
-  means nothing is owed.
 - The DMA at its full 24 and 16 bursts, and the scratchpad with all sixteen banks, are not proven.
 
 Scratchpad wait bound
 ~~~~~~~~~~~~~~~~~~~~~
 
-The client task fails. With all ten ports on one bank, fetch port 0 is granted every cycle for 15 cycles,
-which ages every other port to urgent. From then on only urgent requests compete, and a cycle in which every
-urgent request needs a RAM read while the write-back slot is taken grants nothing. The round robin also
-passes over an urgent request that is blocked by the slot and moves its pointer past it, so full writes of
-other ports can overtake it again. In the counterexample a partial write on port 5 waits 33 cycles. The
+The client task fails. In its counterexample all ten ports use one bank, and the fetch row port, which has
+fixed priority, is granted in 12 cycles running while the other ports wait and age to urgent. From then on
+only urgent requests compete, and a cycle in which every urgent request needs a RAM read while the
+write-back slot is taken grants nothing. The round robin also passes over an urgent request that is blocked
+by the slot and moves its pointer past it, so other ports can overtake it again. A partial write on the
+second DMA write port (port 3) waits 33 cycles. The
 bound checker's ``a_no_starve`` (32 cycles) has never fired in simulation, where 29 cycles is the most
 measured. A run of the same task with a bound of 48 cycles found a counterexample at depth 50 as well, so
 no client wait bound is known.
@@ -523,25 +522,27 @@ no client wait bound is known.
 Run time
 ~~~~~~~~
 
-We ran ``make formal`` on 8 cores while other jobs kept the load average of the machine between 60 and 65.
-It took 286 s of wall time and 136 s of CPU time, of which the DMA drain task took about half. On 2 cores
-(``taskset -c 0,1 make formal NPROC=2``), with the load average between 72 and 86, it took 654 s of wall
-time, 619 s of them in the drain task, and 145 s of user CPU time. Its time on an idle machine has not been
-measured. The wall time of each task in the 8-core run and the CPU time SymbiYosys reported for it:
+We ran ``make formal`` on 8 cores while other jobs kept the load average of the machine between 60 and 75.
+It took 203 s of wall time and 149 s of CPU time, of which the DMA drain task took about half. On 2 cores
+(``taskset -c 0,1 make formal NPROC=2``), with the load average between 72 and 86, an earlier run without
+the abort task took 654 s of wall time, 619 s of them in the drain task, and 145 s of user CPU time. The
+time on an idle machine has not been measured. The wall time of each task in the 8-core run and the CPU
+time SymbiYosys reported for it:
 
 ======================== ========== ========= ========
 Task                     Result     Wall (s)  CPU (s)
 ======================== ========== ========= ========
-``jnp_dma.writes``       PASS       87        9
-``jnp_dma.reads``        PASS       126       24
-``jnp_dma.drain``        PASS       270       68
-``jnp_fifo.depth1``      PASS       11        0
-``jnp_fifo.depth3``      PASS       14        0
-``jnp_fifo.depth4``      PASS       18        1
-``jnp_pe_credit.prove``  PASS       71        8
-``jnp_skid.prove``       PASS       12        0
-``jnp_spad_arb.scrub``   PASS       29        2
-``jnp_spad_arb.client``  known FAIL 85        13
+``jnp_dma.writes``       PASS       95        9
+``jnp_dma.reads``        PASS       142       27
+``jnp_dma.drain``        PASS       199       69
+``jnp_dma.abort``        PASS       78        7
+``jnp_fifo.depth1``      PASS       13        0
+``jnp_fifo.depth3``      PASS       19        0
+``jnp_fifo.depth4``      PASS       22        1
+``jnp_pe_credit.prove``  PASS       83        7
+``jnp_skid.prove``       PASS       10        0
+``jnp_spad_arb.scrub``   PASS       28        2
+``jnp_spad_arb.client``  known FAIL 84        13
 ======================== ========== ========= ========
 
 Each job has a time limit of 120 to 900 s in its ``.sby`` file.
