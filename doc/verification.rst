@@ -524,9 +524,9 @@ Run time
 
 We ran ``make formal`` on 8 cores while other jobs kept the load average of the machine between 60 and 75.
 It took 203 s of wall time and 149 s of CPU time, of which the DMA drain task took about half. On 2 cores
-(``taskset -c 0,1 make formal NPROC=2``), with the load average between 72 and 86, an earlier run without
-the abort task took 654 s of wall time, 619 s of them in the drain task, and 145 s of user CPU time. The
-time on an idle machine has not been measured. The wall time of each task in the 8-core run and the CPU
+(``taskset -c 0,1 make formal NPROC=2``) it took 230 s of wall time and 171 s of CPU time with the load
+average near 60, and an earlier run without the abort task took 654 s with the load average between 72
+and 86. The time on an idle machine has not been measured. The wall time of each task in the 8-core run and the CPU
 time SymbiYosys reported for it:
 
 ======================== ========== ========= ========
