@@ -33,13 +33,16 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $lib_files
 read_lef $lef_files
 
 # DESIGN
+# Every module keeps its cells while logic is still optimised across the borders, so the area can be
+# counted by unit. The netlist is written flat, with the path of each cell in its name.
 set_memory_limit $memory_bits
+set_keep_hierarchy -all -across
 read_rtl -top $top -ignore_assertions [list_sources $file_list]
 read_sdc $sdc_file
 
 # BUILD
 synthesize
-write_netlist $out_dir/$top.v
+write_netlist -flat -paths $out_dir/$top.v
 
 # REPORTS
 section RESULTS {report_results}
@@ -52,6 +55,45 @@ section MACROS {
     puts "macro $name $count"
   }
   puts "macros [dict size $counts]"
+}
+# Area by instance of the top, taken from the first part of each cell name.
+section AREA {
+  array set unit_cells {}
+  array set unit_registers {}
+  array set unit_macros {}
+  array set unit_area {}
+  foreach cell [get_cells -hierarchical -quiet -filter "is_hierarchical==false" *] {
+    set name [get_property $cell full_name]
+    set end [string first / $name]
+    set dot [string first . $name]
+    if {$end < 0 || ($dot >= 0 && $dot < $end)} {
+      set end $dot
+    }
+    if {$end < 0} {
+      set unit (top)
+    } else {
+      set unit [string range $name 0 [expr {$end - 1}]]
+    }
+    if {![info exists unit_cells($unit)]} {
+      set unit_cells($unit) 0
+      set unit_registers($unit) 0
+      set unit_macros($unit) 0
+      set unit_area($unit) 0.0
+    }
+    incr unit_cells($unit)
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      incr unit_registers($unit)
+    }
+    if {[get_property $cell is_macro]} {
+      incr unit_macros($unit)
+    }
+    set unit_area($unit) [expr {$unit_area($unit) + [get_property $cell area]}]
+  }
+  foreach unit [lsort [array names unit_cells]] {
+    puts [format "unit %s %d %d %d %.1f" $unit $unit_cells($unit) $unit_registers($unit) \
+      $unit_macros($unit) $unit_area($unit)]
+  }
+  puts "units [array size unit_cells]"
 }
 section WORST {report_checks -path_count 10 -format end -digits 1}
 section VIOLATIONS {report_checks -path_count 1000000 -slack_max 0 -format end -digits 1}

@@ -4,7 +4,7 @@ import collections
 import re
 import sys
 
-SECTIONS = ("RESULTS", "MACROS", "WORST", "VIOLATIONS")
+SECTIONS = ("RESULTS", "MACROS", "AREA", "WORST", "VIOLATIONS")
 RESULT_KEYS = {
     "cells": "cells",
     "registers": "registers",
@@ -18,6 +18,7 @@ RESULT_KEYS = {
 RESULT_NOTES = ("slacks are by ideal clocks",)
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
 MACRO = re.compile(r"^macro (\S+) ([0-9]+)$")
+UNIT = re.compile(r"^unit (\S+) ([0-9]+) ([0-9]+) ([0-9]+) ([0-9.]+)$")
 
 
 class ReportError(Exception):
@@ -92,6 +93,28 @@ def parse_macros(lines):
     return macros
 
 
+def parse_units(lines, total_cells, total_area):
+    units = {}
+    count = None
+    for number, line in lines:
+        match = UNIT.match(line)
+        if match:
+            units[match.group(1)] = (int(match.group(2)), int(match.group(3)), int(match.group(4)),
+                                     float(match.group(5)))
+        elif re.match(r"^units [0-9]+$", line):
+            count = int(line.split()[1])
+        elif line.strip():
+            raise ReportError(f"line {number}: cannot read the area line '{line}'")
+    if count is None or count != len(units):
+        raise ReportError("the area list is incomplete")
+    cells = sum(entry[0] for entry in units.values())
+    area = sum(entry[3] for entry in units.values())
+    if cells != total_cells or abs(area - total_area) > 0.001 * total_area + 1:
+        raise ReportError(f"the area list sums to {cells} cells and {area:.0f} um2, not to the "
+                          f"{total_cells} cells and {total_area:.0f} um2 of the results")
+    return units
+
+
 # An empty violation list is printed as one line, and only there.
 def parse_endpoints(lines, name, empty_allowed=False):
     paths = []
@@ -140,14 +163,17 @@ def clock_period(sdc_path):
     return float(match.group(1))
 
 
+# Kept modules are joined by a slash and flattened levels by a dot.
 def unit_of(pin):
-    return pin.split(".")[0] if "." in pin else "(top)"
+    name = re.split(r"[/.]", pin, maxsplit=1)
+    return name[0] if len(name) > 1 else "(top)"
 
 
 def summarize(args):
     sections = read_sections(args.log)
     results = parse_results(sections["RESULTS"])
     macros = parse_macros(sections["MACROS"])
+    units = parse_units(sections["AREA"], int(results["cells"]), float(results["area"]))
     worst = parse_endpoints(sections["WORST"], "worst")
     violations = parse_endpoints(sections["VIOLATIONS"], "violating", empty_allowed=True)
     listed = config_macros(args.config)
@@ -169,6 +195,13 @@ def summarize(args):
     out.append(f"{'Total negative slack (ps)':<{width}}{float(results.get('tns', 0)):.1f}")
     out.append(f"{'Violating endpoints':<{width}}{len(violations)}")
     out.append(f"{'Slack with layout estimate (ps)':<{width}}{estimate:.1f}")
+    out.append("")
+    out.append("Area by unit")
+    out.append(f"  {'Instance':<16}{'Cells':>11}{'Registers':>11}{'Macros':>8}{'Area (um2)':>12}{'Share':>8}")
+    total_area = sum(entry[3] for entry in units.values())
+    for unit, (cells, registers, unit_macros, area) in sorted(units.items(), key=lambda item: -item[1][3]):
+        share = 100 * area / total_area if total_area else 0
+        out.append(f"  {unit:<16}{cells:>11,}{registers:>11,}{unit_macros:>8}{area:>12,.0f}{share:>7.1f}%")
     out.append("")
     out.append("Worst paths")
     for start, end, slack in worst:
