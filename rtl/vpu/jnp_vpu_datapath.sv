@@ -9,7 +9,6 @@ module jnp_vpu_datapath
     input logic advance,
 
     // LAYER
-    input logic                             bias_en,
     input logic                             relu_en,
     input logic                             table_en,
     input prec_e                            out_prec,
@@ -80,7 +79,6 @@ module jnp_vpu_datapath
     jnp_vpu_lane u_lane (
         .clk        (clk),
         .advance    (advance),
-        .bias_en    (bias_en),
         .relu_en    (relu_en),
         .table_en   (table_en),
         .out_prec   (out_prec),

@@ -5,7 +5,6 @@ module jnp_vpu_lane
 (
     input  logic                                    clk,
     input  logic                                    advance,
-    input  logic                                    bias_en,
     input  logic                                    relu_en,
     input  logic                                    table_en,
     input  prec_e                                   out_prec,
@@ -19,6 +18,21 @@ module jnp_vpu_lane
 
   localparam logic [31:0] INT32_MAX = 32'h7fff_ffff;
   localparam logic [31:0] INT32_MIN = 32'h8000_0000;
+  localparam logic [15:0] SLOPE_ONE = 16'h0100;  // 1.0 with eight fraction bits
+
+  // Product of two bytes, each taken as signed or unsigned
+  function automatic logic [17:0] byte_times(input logic [7:0] a, input logic a_signed,
+                                             input logic [7:0] b, input logic b_signed);
+    logic signed [17:0] wide_a;
+    logic signed [17:0] wide_b;
+    wide_a = 18'($signed({a_signed && a[7], a}));
+    wide_b = 18'($signed({b_signed && b[7], b}));
+    return wide_a * wide_b;
+  endfunction
+
+  function automatic logic signed [17:0] extend(input logic [15:0] product, input logic is_signed);
+    return is_signed ? 18'($signed(product)) : 18'({2'b00, product});
+  endfunction
 
   // BIAS
   logic signed [31:0] value_s1;
@@ -27,92 +41,107 @@ module jnp_vpu_lane
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      value_s1 <= bias_en ? acc + param.bias : acc;
+      value_s1 <= acc + param.bias;
       mult_s1  <= param.multiplier;
       shift_s1 <= param.shift;
     end
   end
 
-  // PARTIAL PRODUCTS
-  // The value splits into a signed high half and an unsigned low half, and the multiplier
-  // into a signed top byte and three unsigned bytes.
-  logic signed [23:0] part_hh_high_s2;
-  logic signed [24:0] part_hh_low_s2;
-  logic signed [24:0] part_hl_high_s2;
-  logic signed [24:0] part_hl_low_s2;
-  logic signed [24:0] part_lh_high_s2;
-  logic        [23:0] part_lh_low_s2;
-  logic        [23:0] part_ll_high_s2;
-  logic        [23:0] part_ll_low_s2;
-  logic        [ 5:0] shift_s2;
+  // BYTE PRODUCTS
+  // Both operands split into four bytes, of which only the top one is signed. Every product
+  // of two bytes fits in 16 bits, unsigned when neither byte is the top one.
+  logic [3:0][3:0][15:0] byte_product_s2;
+  logic [5:0] shift_s2;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      part_hh_high_s2 <= $signed(value_s1[31:16]) * $signed(mult_s1[31:24]);
-      part_hh_low_s2  <= $signed(value_s1[31:16]) * $signed({1'b0, mult_s1[23:16]});
-      part_hl_high_s2 <= $signed(value_s1[31:16]) * $signed({1'b0, mult_s1[15:8]});
-      part_hl_low_s2  <= $signed(value_s1[31:16]) * $signed({1'b0, mult_s1[7:0]});
-      part_lh_high_s2 <= $signed({1'b0, value_s1[15:0]}) * $signed(mult_s1[31:24]);
-      part_lh_low_s2  <= value_s1[15:0] * mult_s1[23:16];
-      part_ll_high_s2 <= value_s1[15:0] * mult_s1[15:8];
-      part_ll_low_s2  <= value_s1[15:0] * mult_s1[7:0];
-      shift_s2        <= shift_s1;
+      for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < 4; j++) begin
+          byte_product_s2[i][j] <=
+              16'(byte_times(value_s1[8*i+:8], i == 3, mult_s1[8*j+:8], j == 3));
+        end
+      end
+      shift_s2 <= shift_s1;
+    end
+  end
+
+  // CROSS TERMS
+  // A product of two 16-bit halves is {high x high, low x low} plus the two cross terms shifted
+  // by a byte. Index 0 is the low half and 1 the high half, first of the value, then of the
+  // multiplier. The low bytes of both are never signed, so the diagonal is a plain concatenation.
+  logic        [ 1:0][1:0][31:0] diagonal_s3;
+  logic signed [17:0]            cross_s3    [2][2];
+  logic        [ 5:0]            shift_s3;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int g = 0; g < 2; g++) begin
+          diagonal_s3[h][g] <= {byte_product_s2[2*h+1][2*g+1], byte_product_s2[2*h][2*g]};
+          cross_s3[h][g] <= extend(
+              byte_product_s2[2*h+1][2*g], h == 1
+          ) + extend(
+              byte_product_s2[2*h][2*g+1], g == 1
+          );
+        end
+      end
+      shift_s3 <= shift_s2;
     end
   end
 
   // HALF PRODUCTS
-  logic signed [31:0] prod_hh_s3;
-  logic signed [32:0] prod_hl_s3;
-  logic signed [32:0] prod_lh_s3;
-  logic        [31:0] prod_ll_s3;
-  logic        [ 5:0] shift_s3;
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      prod_hh_s3 <= {part_hh_high_s2, 8'h00} + 32'(part_hh_low_s2);
-      prod_hl_s3 <= {part_hl_high_s2, 8'h00} + 33'(part_hl_low_s2);
-      prod_lh_s3 <= {part_lh_high_s2, 8'h00} + 33'({1'b0, part_lh_low_s2});
-      prod_ll_s3 <= {part_ll_high_s2, 8'h00} + 32'(part_ll_low_s2);
-      shift_s3   <= shift_s2;
-    end
-  end
-
-  // MIDDLE TERMS
   logic signed [31:0] prod_hh_s4;
-  logic signed [33:0] middle_s4;
+  logic signed [32:0] prod_hl_s4;
+  logic signed [32:0] prod_lh_s4;
   logic        [31:0] prod_ll_s4;
   logic        [ 5:0] shift_s4;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      prod_hh_s4 <= prod_hh_s3;
-      middle_s4  <= prod_hl_s3 + prod_lh_s3;
-      prod_ll_s4 <= prod_ll_s3;
+      prod_hh_s4 <= $signed(diagonal_s3[1][1]) + 32'($signed({cross_s3[1][1], 8'h00}));
+      prod_hl_s4 <= 33'($signed(diagonal_s3[1][0])) + 33'($signed({cross_s3[1][0], 8'h00}));
+      prod_lh_s4 <= 33'($signed(diagonal_s3[0][1])) + 33'($signed({cross_s3[0][1], 8'h00}));
+      prod_ll_s4 <= diagonal_s3[0][0] + 32'({cross_s3[0][0], 8'h00});
       shift_s4   <= shift_s3;
     end
   end
 
-  // LOW AND HIGH HALVES
-  logic [32:0] low_s5;
-  logic [31:0] high_s5;
-  logic [ 5:0] shift_s5;
+  // MIDDLE TERMS
+  logic signed [31:0] prod_hh_s5;
+  logic signed [33:0] middle_s5;
+  logic        [31:0] prod_ll_s5;
+  logic        [ 5:0] shift_s5;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      low_s5   <= {1'b0, prod_ll_s4} + {1'b0, middle_s4[15:0], 16'h0000};
-      high_s5  <= prod_hh_s4 + 32'($signed(middle_s4[33:16]));
-      shift_s5 <= shift_s4;
+      prod_hh_s5 <= prod_hh_s4;
+      middle_s5  <= prod_hl_s4 + prod_lh_s4;
+      prod_ll_s5 <= prod_ll_s4;
+      shift_s5   <= shift_s4;
     end
   end
 
-  // CARRY INTO HIGH HALF
-  logic [63:0] product_s6;
+  // LOW AND HIGH HALVES
+  logic [32:0] low_s6;
+  logic [31:0] high_s6;
   logic [ 5:0] shift_s6;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      product_s6 <= {high_s5 + 32'(low_s5[32]), low_s5[31:0]};
-      shift_s6   <= shift_s5;
+      low_s6   <= {1'b0, prod_ll_s5} + {1'b0, middle_s5[15:0], 16'h0000};
+      high_s6  <= prod_hh_s5 + 32'($signed(middle_s5[33:16]));
+      shift_s6 <= shift_s5;
+    end
+  end
+
+  // CARRY INTO HIGH HALF
+  logic [63:0] product_s7;
+  logic [ 5:0] shift_s7;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      product_s7 <= {high_s6 + 32'(low_s6[32]), low_s6[31:0]};
+      shift_s7   <= shift_s6;
     end
   end
 
@@ -124,22 +153,22 @@ module jnp_vpu_lane
   logic        half_bit;
   logic        sticky;
 
-  assign shifted     = $signed(product_s6) >>> shift_s6;
-  assign below_shift = ~({64{1'b1}} << shift_s6);
-  assign half_bit    = |(product_s6 & (below_shift ^ (below_shift >> 1)));
-  assign sticky      = |(product_s6 & (below_shift >> 1));
+  assign shifted     = $signed(product_s7) >>> shift_s7;
+  assign below_shift = ~({64{1'b1}} << shift_s7);
+  assign half_bit    = |(product_s7 & (below_shift ^ (below_shift >> 1)));
+  assign sticky      = |(product_s7 & (below_shift >> 1));
 
-  logic [31:0] quotient_s7;
-  logic        round_up_s7;
-  logic        negative_s7;
-  logic        fits_s7;
+  logic [31:0] quotient_s8;
+  logic        round_up_s8;
+  logic        negative_s8;
+  logic        fits_s8;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      quotient_s7 <= shifted[31:0];
-      round_up_s7 <= half_bit && (!product_s6[63] || sticky);
-      negative_s7 <= product_s6[63];
-      fits_s7     <= &shifted[63:31] || ~|shifted[63:31];
+      quotient_s8 <= shifted[31:0];
+      round_up_s8 <= half_bit && (!product_s7[63] || sticky);
+      negative_s8 <= product_s7[63];
+      fits_s8     <= &shifted[63:31] || ~|shifted[63:31];
     end
   end
 
@@ -147,127 +176,141 @@ module jnp_vpu_lane
   logic [31:0] rounded;
   logic [31:0] clipped;
 
-  assign rounded = quotient_s7 + 32'(round_up_s7);
+  assign rounded = quotient_s8 + 32'(round_up_s8);
 
   always_comb begin
-    if (!fits_s7) clipped = negative_s7 ? INT32_MIN : INT32_MAX;
-    else if (round_up_s7 && quotient_s7 == INT32_MAX) clipped = INT32_MAX;
+    if (!fits_s8) clipped = negative_s8 ? INT32_MIN : INT32_MAX;
+    else if (round_up_s8 && quotient_s8 == INT32_MAX) clipped = INT32_MAX;
     else clipped = rounded;
     if (relu_en && clipped[31]) clipped = '0;
   end
 
-  logic [31:0] clipped_s8;
+  logic [31:0] clipped_s9;
 
   always_ff @(posedge clk) begin
-    if (advance) clipped_s8 <= clipped;
+    if (advance) clipped_s9 <= clipped;
   end
 
   // TABLE SEGMENT COMPARES
-  logic [TABLE_SEGMENTS-1:1] at_or_above_s9;
-  logic [              31:0] clipped_s9;
+  logic [TABLE_SEGMENTS-1:1] at_or_above_s10;
+  logic [              31:0] clipped_s10;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int i = 1; i < TABLE_SEGMENTS; i++) begin
-        at_or_above_s9[i] <= $signed(clipped_s8) >= $signed(breakpoints[i]);
+        at_or_above_s10[i] <= $signed(clipped_s9) >= $signed(breakpoints[i]);
       end
-      clipped_s9 <= clipped_s8;
-    end
-  end
-
-  // SEGMENT SELECT
-  logic [TABLE_IDX_W-1:0] segment;
-  logic [           15:0] slope_s10;
-  logic [           31:0] offset_s10;
-  logic [           31:0] clipped_s10;
-
-  assign segment = TABLE_IDX_W'($countones(at_or_above_s9));
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      slope_s10   <= slopes[segment];
-      offset_s10  <= offsets[segment];
       clipped_s10 <= clipped_s9;
     end
   end
 
-  // SLOPE PRODUCTS
-  // The slope splits into a signed top byte and an unsigned low byte.
-  logic signed [23:0] slope_part_hh_s11;
-  logic signed [24:0] slope_part_hl_s11;
-  logic signed [24:0] slope_part_lh_s11;
-  logic        [23:0] slope_part_ll_s11;
-  logic        [31:0] offset_s11;
-  logic        [31:0] clipped_s11;
+  // SEGMENT SELECT
+  // Without the table the value passes the same stages with a slope of 1.0 and no offset, which
+  // gives it back exactly and saves a copy of it in every later stage.
+  logic [TABLE_IDX_W-1:0] segment;
+  logic [           15:0] slope_s11;
+  logic [TABLE_IDX_W-1:0] segment_s11;
+  logic [           31:0] clipped_s11;
+
+  assign segment = TABLE_IDX_W'($countones(at_or_above_s10));
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      slope_part_hh_s11 <= $signed(clipped_s10[31:16]) * $signed(slope_s10[15:8]);
-      slope_part_hl_s11 <= $signed(clipped_s10[31:16]) * $signed({1'b0, slope_s10[7:0]});
-      slope_part_lh_s11 <= $signed({1'b0, clipped_s10[15:0]}) * $signed(slope_s10[15:8]);
-      slope_part_ll_s11 <= clipped_s10[15:0] * slope_s10[7:0];
-      offset_s11        <= offset_s10;
-      clipped_s11       <= clipped_s10;
+      slope_s11   <= table_en ? slopes[segment] : SLOPE_ONE;
+      segment_s11 <= segment;
+      clipped_s11 <= clipped_s10;
     end
   end
 
-  logic signed [31:0] slope_high_s12;
-  logic signed [32:0] slope_low_s12;
-  logic        [31:0] offset_s12;
-  logic        [31:0] clipped_s12;
+  // SLOPE BYTE PRODUCTS
+  // The slope splits into an unsigned low byte and a signed high byte.
+  logic [3:0][1:0][15:0] slope_product_s12;
+  logic [TABLE_IDX_W-1:0] segment_s12;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      slope_high_s12 <= {slope_part_hh_s11, 8'h00} + 32'(slope_part_hl_s11);
-      slope_low_s12  <= {slope_part_lh_s11, 8'h00} + 33'({1'b0, slope_part_ll_s11});
-      offset_s12     <= offset_s11;
-      clipped_s12    <= clipped_s11;
+      for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          slope_product_s12[i][j] <=
+              16'(byte_times(slope_s11[8*j+:8], j == 1, clipped_s11[8*i+:8], i == 3));
+        end
+      end
+      segment_s12 <= segment_s11;
     end
   end
 
-  logic [47:0] scaled_s13;
-  logic [31:0] offset_s13;
-  logic [31:0] clipped_s13;
+  // SLOPE CROSS TERMS
+  logic        [            1:0][31:0] slope_diagonal_s13;
+  logic signed [           17:0]       slope_cross_s13    [2];
+  logic        [TABLE_IDX_W-1:0]       segment_s13;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      scaled_s13[47:16] <= slope_high_s12 + 32'(slope_low_s12 >>> 16);
-      scaled_s13[15:0]  <= slope_low_s12[15:0];
-      offset_s13        <= offset_s12;
-      clipped_s13       <= clipped_s12;
+      for (int h = 0; h < 2; h++) begin
+        slope_diagonal_s13[h] <= {slope_product_s12[2*h+1][1], slope_product_s12[2*h][0]};
+        slope_cross_s13[h] <= extend(
+            slope_product_s12[2*h+1][0], h == 1
+        ) + extend(
+            slope_product_s12[2*h][1], 1'b1
+        );
+      end
+      segment_s13 <= segment_s12;
+    end
+  end
+
+  // SLOPE HALF PRODUCTS
+  logic signed [31:0] slope_high_s14;
+  logic signed [32:0] slope_low_s14;
+  logic [TABLE_IDX_W-1:0] segment_s14;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      slope_high_s14 <= $signed(slope_diagonal_s13[1]) + 32'($signed({slope_cross_s13[1], 8'h00}));
+      slope_low_s14 <= 33'($signed(
+          slope_diagonal_s13[0]
+      )) + 33'($signed(
+          {slope_cross_s13[0], 8'h00}
+      ));
+      segment_s14 <= segment_s13;
+    end
+  end
+
+  // SCALED VALUE
+  logic [47:0] scaled_s15;
+  logic [31:0] offset_s15;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      scaled_s15[47:16] <= slope_high_s14 + 32'(slope_low_s14 >>> 16);
+      scaled_s15[15:0]  <= slope_low_s14[15:0];
+      offset_s15        <= table_en ? offsets[segment_s14] : '0;
     end
   end
 
   // ROUND AND ADD OFFSET, LOW WORD
   logic        table_round;
-  logic [32:0] table_low_s14;
-  logic [ 7:0] scaled_top_s14;
-  logic        offset_negative_s14;
-  logic [31:0] clipped_s14;
+  logic [32:0] table_low_s16;
+  logic [ 7:0] scaled_top_s16;
+  logic        offset_negative_s16;
 
-  assign table_round = scaled_s13[7] && (!scaled_s13[47] || |scaled_s13[6:0]);
+  assign table_round = scaled_s15[7] && (!scaled_s15[47] || |scaled_s15[6:0]);
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      table_low_s14       <= {1'b0, scaled_s13[39:8]} + {1'b0, offset_s13} + 33'(table_round);
-      scaled_top_s14      <= scaled_s13[47:40];
-      offset_negative_s14 <= offset_s13[31];
-      clipped_s14         <= clipped_s13;
+      table_low_s16       <= {1'b0, scaled_s15[39:8]} + {1'b0, offset_s15} + 33'(table_round);
+      scaled_top_s16      <= scaled_s15[47:40];
+      offset_negative_s16 <= offset_s15[31];
     end
   end
 
   // HIGH BYTE
-  logic [TABLE_VALUE_W-1:0] table_value_s15;
+  logic [TABLE_VALUE_W-1:0] table_value_s17;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      if (table_en) begin
-        table_value_s15[TABLE_VALUE_W-1:32] <=
-            scaled_top_s14 + {8{offset_negative_s14}} + 8'(table_low_s14[32]);
-        table_value_s15[31:0] <= table_low_s14[31:0];
-      end else begin
-        table_value_s15 <= TABLE_VALUE_W'($signed(clipped_s14));
-      end
+      table_value_s17[TABLE_VALUE_W-1:32] <=
+          scaled_top_s16 + {8{offset_negative_s16}} + 8'(table_low_s16[32]);
+      table_value_s17[31:0] <= table_low_s16[31:0];
     end
   end
 
@@ -277,22 +320,22 @@ module jnp_vpu_lane
   always_comb begin
     logic fits;
     logic negative;
-    negative = table_value_s15[TABLE_VALUE_W-1];
+    negative = table_value_s17[TABLE_VALUE_W-1];
     case (out_prec)
       PREC_INT4: begin
-        fits = &table_value_s15[TABLE_VALUE_W-1:3] || ~|table_value_s15[TABLE_VALUE_W-1:3];
+        fits = &table_value_s17[TABLE_VALUE_W-1:3] || ~|table_value_s17[TABLE_VALUE_W-1:3];
         saturated = negative ? 16'hfff8 : 16'h0007;
       end
       PREC_INT8: begin
-        fits = &table_value_s15[TABLE_VALUE_W-1:7] || ~|table_value_s15[TABLE_VALUE_W-1:7];
+        fits = &table_value_s17[TABLE_VALUE_W-1:7] || ~|table_value_s17[TABLE_VALUE_W-1:7];
         saturated = negative ? 16'hff80 : 16'h007f;
       end
       default: begin
-        fits = &table_value_s15[TABLE_VALUE_W-1:15] || ~|table_value_s15[TABLE_VALUE_W-1:15];
+        fits = &table_value_s17[TABLE_VALUE_W-1:15] || ~|table_value_s17[TABLE_VALUE_W-1:15];
         saturated = negative ? 16'h8000 : 16'h7fff;
       end
     endcase
-    if (fits) saturated = table_value_s15[OUT_VALUE_W-1:0];
+    if (fits) saturated = table_value_s17[OUT_VALUE_W-1:0];
   end
 
   always_ff @(posedge clk) begin

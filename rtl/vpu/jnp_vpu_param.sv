@@ -10,6 +10,7 @@ module jnp_vpu_param
     input logic issue_en,     // new reads may start
 
     // LAYER
+    input logic                    bias_en,
     input logic                    table_en,
     input logic [  WINDOW_IDX_W:0] windows,               // ceil(OUT_C / 64)
     input logic [             6:0] last_window_channels,
@@ -190,7 +191,8 @@ module jnp_vpu_param
   assign req_addr  = fetch_addr;
 
   // PARAMETER STORE
-  // One RAM a lane, each row one group of 16 channels of one slot.
+  // One RAM a lane, each row one group of 16 channels of one slot. A layer without bias stores
+  // zero in its place, which keeps the layer flag off the lanes' first add.
   quant_param_t                   write_param;
   logic         [PARAM_ROW_W-1:0] write_row;
   logic         [PARAM_ROW_W-1:0] read_row;
@@ -198,7 +200,7 @@ module jnp_vpu_param
   logic         [            3:0] rotate_q;
 
   assign write_param = '{
-          bias: rsp_data[31:0],
+          bias: bias_en ? rsp_data[31:0] : '0,
           multiplier: rsp_data[63:32],
           shift: rsp_data[69:64]
       };
