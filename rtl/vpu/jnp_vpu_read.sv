@@ -147,7 +147,7 @@ module jnp_vpu_read
   logic  [  READ_PORTS-1:0]                  free;  // holds nothing or is accepted
   logic  [  READ_PORTS-1:0][SPAD_BANK_W-1:0] held_bank;
   pick_t [  FREE_CASES-1:0]                  case_pick;
-  pick_t                                     pick;
+  logic  [  READ_PORTS-1:0]                  pick_valid;
 
   assign service_valid = bias_valid || param_valid;
   assign service_addr  = bias_valid ? bias_addr : param_addr;
@@ -263,9 +263,20 @@ module jnp_vpu_read
     assign case_pick[k] = result;
   end
 
-  assign pick        = case_pick[free];
-  assign act_take    = pick.act_take;
-  assign second_take = pick.second_take;
+  // The request that each case would register is formed ahead too, so the readies only pick it.
+  read_req_t case_held[FREE_CASES] [READ_PORTS];
+  read_req_t pick_held[READ_PORTS];
+
+  always_comb begin
+    for (int k = 0; k < FREE_CASES; k++) begin
+      for (int p = 0; p < READ_PORTS; p++) case_held[k][p] = cand[case_pick[k].cand[p]];
+    end
+    for (int p = 0; p < READ_PORTS; p++) pick_held[p] = case_held[free][p];
+  end
+
+  assign pick_valid  = case_pick[free].valid;
+  assign act_take    = case_pick[free].act_take;
+  assign second_take = case_pick[free].second_take;
   assign bias_take   = pick_service && bias_valid;
   assign param_take  = pick_service && !bias_valid;
 
@@ -278,24 +289,24 @@ module jnp_vpu_read
       for (int p = 0; p < READ_PORTS; p++) begin
         if (flush) begin
           if (accept[p] || !offered[p]) held_valid[p] <= 1'b0;
-        end else if (pick.valid[p] || (p == 0 && pick_service)) begin
+        end else if (pick_valid[p] || (p == 0 && pick_service)) begin
           held_valid[p] <= 1'b1;
         end else if (accept[p]) begin
           held_valid[p] <= 1'b0;
         end
       end
       offered <= req_valid & ~req_ready;
-      if (pick.valid != '0) act_first <= !act_first;
+      if (pick_valid != '0) act_first <= !act_first;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_service) begin
       held[0] <= '{dest: bias_valid ? READ_BIAS : READ_PARAM, slot: '0, addr: service_addr};
-    end else if (pick.valid[0]) begin
-      held[0] <= cand[pick.cand[0]];
+    end else if (pick_valid[0]) begin
+      held[0] <= pick_held[0];
     end
-    if (pick.valid[1]) held[1] <= cand[pick.cand[1]];
+    if (pick_valid[1]) held[1] <= pick_held[1];
   end
 
   // RESPONSES

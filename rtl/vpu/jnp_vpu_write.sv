@@ -166,6 +166,17 @@ module jnp_vpu_write
     end
   end
 
+  // The head and count are formed for each number of pops, which the readies then pick.
+  logic [2:0][  PTR_W-1:0] head_after;
+  logic [2:0][COUNT_W-1:0] count_after;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      head_after[k]  = head + PTR_W'(k);
+      count_after[k] = count + COUNT_W'(push_count) - COUNT_W'(k);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || drop) begin
       tail  <= '0;
@@ -173,8 +184,8 @@ module jnp_vpu_write
       count <= '0;
     end else begin
       tail  <= tail + PTR_W'(push_count);
-      head  <= head + PTR_W'(pop_count);
-      count <= count + COUNT_W'(push_count) - COUNT_W'(pop_count);
+      head  <= head_after[pop_count];
+      count <= count_after[pop_count];
     end
   end
 
@@ -226,14 +237,28 @@ module jnp_vpu_write
     end
   end
 
-  // A word without bytes is never offered.
-  logic [WRITE_PORTS-1:0][PTR_W-1:0] load_ptr;
+  // A word without bytes is never offered. The head word and the one behind it are read from
+  // the registered head, so the late readies only pick between the two for port 1.
+  word_t head_word;
+  word_t next_word;
+  word_t load_word[WRITE_PORTS];
+  logic head_empty_last;
+  logic next_empty_last;
+  logic head_has_bytes;
+  logic next_has_bytes;
+
+  assign head_word       = words[head];
+  assign next_word       = words[head+1'b1];
+  assign head_empty_last = head_word.last && head_word.mask == '0;
+  assign next_empty_last = next_word.last && next_word.mask == '0;
+  assign head_has_bytes  = head_word.mask != '0;
+  assign next_has_bytes  = next_word.mask != '0;
 
   always_comb begin
-    for (int p = 0; p < WRITE_PORTS; p++) begin
-      load_ptr[p]  = head + PTR_W'(p == 1 && load[0]);
-      last_load[p] = load[p] && words[load_ptr[p]].last && words[load_ptr[p]].mask == '0;
-    end
+    load_word[0] = head_word;
+    load_word[1] = load[0] ? next_word : head_word;
+    last_load[0] = load[0] && head_empty_last;
+    last_load[1] = load[1] && (load[0] ? next_empty_last : head_empty_last);
   end
 
   always_ff @(posedge clk) begin
@@ -242,7 +267,7 @@ module jnp_vpu_write
       held       <= '0;
     end else begin
       for (int p = 0; p < WRITE_PORTS; p++) begin
-        if (load[p]) port_valid[p] <= words[load_ptr[p]].mask != '0;
+        if (load[p]) port_valid[p] <= p == 1 && load[0] ? next_has_bytes : head_has_bytes;
         else if (accept[p] || (flush && !held[p])) port_valid[p] <= 1'b0;
       end
       held <= req_valid & ~req_ready;
@@ -251,7 +276,7 @@ module jnp_vpu_write
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < WRITE_PORTS; p++) begin
-      if (load[p]) port_word[p] <= words[load_ptr[p]];
+      if (load[p]) port_word[p] <= load_word[p];
     end
   end
 
