@@ -167,14 +167,30 @@ module jnp_vpu_write
   end
 
   // The head and count are formed for each number of pops, which the readies then pick.
-  logic [2:0][  PTR_W-1:0] head_after;
-  logic [2:0][COUNT_W-1:0] count_after;
+  logic [        2:0][  PTR_W-1:0] head_after;
+  logic [        2:0][COUNT_W-1:0] count_after;
+  logic [  PTR_W-1:0]              head_next;
+  logic [COUNT_W-1:0]              count_next;
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
       head_after[k]  = head + PTR_W'(k);
       count_after[k] = count + COUNT_W'(push_count) - COUNT_W'(k);
     end
+    case (pop_count)
+      2'd0: begin
+        head_next  = head_after[0];
+        count_next = count_after[0];
+      end
+      2'd1: begin
+        head_next  = head_after[1];
+        count_next = count_after[1];
+      end
+      default: begin
+        head_next  = head_after[2];
+        count_next = count_after[2];
+      end
+    endcase
   end
 
   always_ff @(posedge clk) begin
@@ -184,8 +200,8 @@ module jnp_vpu_write
       count <= '0;
     end else begin
       tail  <= tail + PTR_W'(push_count);
-      head  <= head_after[pop_count];
-      count <= count_after[pop_count];
+      head  <= head_next;
+      count <= count_next;
     end
   end
 
