@@ -15,9 +15,10 @@ set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
 
 # RESET
 # rst_n is a synchronous reset that the SoC drives from the last flop of its own reset synchronizer,
-# which may sit far from the block. It gets the 40% of an AXI input rather than a flop-to-flop
-# budget, because its net reaches every unit and is buffered only by the layout flow. No false path
-# or multicycle path is set on it, so every reset term is timed.
+# which may sit far from the block. It gets the 40% of an AXI input, and inside the block it reaches
+# only the register file, the DMA engine and the reset stage of each other unit. Those stages drive
+# the large reset nets from flops, so their paths get a whole cycle. No false path or multicycle path
+# is set on any reset, so every reset term is timed.
 set_input_delay -clock clk -max [expr {0.40 * $clock_period}] [get_ports rst_n]
 set_input_delay -clock clk -min [expr {0.05 * $clock_period}] [get_ports rst_n]
 

@@ -25,3 +25,4 @@ rtl/common/jnp_ram_sp.sv
 rtl/common/jnp_ram_1r1w.sv
 rtl/common/jnp_fifo.sv
 rtl/common/jnp_skid.sv
+rtl/common/jnp_reset_stage.sv

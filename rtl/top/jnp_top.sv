@@ -101,6 +101,80 @@ module jnp_top
   jnp_out_if out_if ();
   jnp_bias_if bias_if ();
 
+  // RESET DISTRIBUTION
+  // The register file and the DMA engine face the ports and take rst_n at once. Every other unit
+  // takes it through a stage of its own, so its reset net starts at a flop and not at the port.
+  logic cmd_rst_n;
+  logic spad_rst_n;
+  logic seq_rst_n;
+  logic recoder_row_rst_n;
+  logic recoder_word_rst_n;
+  logic monitor_rst_n;
+  logic dist_rst_n;
+  logic pe_array_rst_n;
+  logic acc_rst_n;
+  logic vpu_rst_n;
+
+  jnp_reset_stage u_reset_cmd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(cmd_rst_n)
+  );
+
+  jnp_reset_stage u_reset_spad (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(spad_rst_n)
+  );
+
+  jnp_reset_stage u_reset_seq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(seq_rst_n)
+  );
+
+  jnp_reset_stage u_reset_recoder_row (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(recoder_row_rst_n)
+  );
+
+  jnp_reset_stage u_reset_recoder_word (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(recoder_word_rst_n)
+  );
+
+  jnp_reset_stage u_reset_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(monitor_rst_n)
+  );
+
+  jnp_reset_stage u_reset_dist (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(dist_rst_n)
+  );
+
+  jnp_reset_stage u_reset_pe_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(pe_array_rst_n)
+  );
+
+  jnp_reset_stage u_reset_acc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(acc_rst_n)
+  );
+
+  jnp_reset_stage u_reset_vpu (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(vpu_rst_n)
+  );
+
   // REGISTERS AND INTERRUPTS
   jnp_regs #(
       .INSTANCE_ID(INSTANCE_ID)
@@ -139,7 +213,7 @@ module jnp_top
   // COMMAND PROCESSOR
   jnp_cmd u_cmd (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (cmd_rst_n),
       .job     (job_if.cmd),
       .csr     (csr_if.cmd),
       .dma     (dma_if.cmd),
@@ -197,7 +271,7 @@ module jnp_top
   // SCRATCHPAD
   jnp_spad u_spad (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (spad_rst_n),
       .csr       (csr_if.spad),
       .stats     (stats_if.spad),
       .err       (err_spad_if.src),
@@ -218,7 +292,7 @@ module jnp_top
       .HOLD_PATCH(1'b1)
   ) u_seq (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (seq_rst_n),
       .ctl      (ctl_if.seq),
       .stats    (stats_if.seq),
       .choice   (choice_if.seq),
@@ -233,14 +307,14 @@ module jnp_top
   // RECODERS, one for the broadcast and one for the streamed operand
   jnp_recoder u_recoder_row (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(recoder_row_rst_n),
       .in   (row_word_if.dst),
       .out  (row_slice_if.src)
   );
 
   jnp_recoder u_recoder_word (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(recoder_word_rst_n),
       .in   (stream_word_if.dst),
       .out  (stream_slice_if.src)
   );
@@ -251,7 +325,7 @@ module jnp_top
       .HIGH_FIRST_BUILT(1'b1)
   ) u_monitor (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (monitor_rst_n),
       .ctl     (ctl_if.monitor),
       .csr     (csr_if.monitor),
       .row_mon (row_slice_if.mon),
@@ -265,7 +339,7 @@ module jnp_top
       .HOLD_PATCH(1'b1)
   ) u_dist (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (dist_rst_n),
       .ctl    (ctl_if.net),
       .stats  (stats_if.net),
       .row_in (row_slice_if.dst),
@@ -279,7 +353,7 @@ module jnp_top
       .SPEC_BUILT(SPEC_BUILT)
   ) u_pe_array (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(pe_array_rst_n),
       .ctl  (ctl_if.pe),
       .ring (ring_if.pe),
       .drain(drain_if.pe),
@@ -291,7 +365,7 @@ module jnp_top
       .SPEC_BUILT(SPEC_BUILT)
   ) u_acc (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(acc_rst_n),
       .ctl  (ctl_if.acc),
       .stats(stats_if.acc),
       .err  (err_acc_if.src),
@@ -306,7 +380,7 @@ module jnp_top
   // VECTOR POST-PROCESSOR
   jnp_vpu u_vpu (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (vpu_rst_n),
       .ctl     (ctl_if.vpu),
       .in      (out_if.vpu),
       .bias    (bias_if.vpu),
