@@ -617,10 +617,15 @@ Post-processor
 --------------
 
 The post-processor has sixteen lanes, one per channel of a beat. A lane adds the bias, multiplies by the
-channel's multiplier in eight partial products of 16 by 8 bits, rounds the shift, applies ReLU and the
-activation table (whose slope multiply has four such products) and saturates to OUT_PREC. No stage holds
-more than one add of about 32 bits. With the register that turns the requantization entries to lane order,
-a beat takes 17 stages. Beats of the accumulator unit enter through a skid buffer, so the lookup of their
+channel's multiplier, rounds the shift, applies ReLU and the activation table and saturates to OUT_PREC. Both
+multiplies start from products of two bytes (16 for the requantization, 8 for the table slope), which fit in
+16 bits each. The next stage adds the two cross terms of each pair of 16-bit halves, the one after forms the
+products of the halves, and the rest of the adds follow one per stage, so no stage holds more than one add of
+about 32 bits. A product of 16 by 8 bits in one stage, as we first had it, missed 400 MHz by up to 87 ps at the
+slow corner, mostly in the fan-out of its operands. A layer without bias stores zero in place of every bias
+when the entries are fetched. A layer without the table runs the same stages with a slope of 1.0 and no
+offset, which returns the value exactly, so the value is not carried past the slope products. With the
+register that turns the requantization entries to lane order, a beat takes 19 stages. Beats of the accumulator unit enter through a skid buffer, so the lookup of their
 entries starts from flops. The requantization entries of a window of 64 channels are read ahead
 into one of two slots, and a beat waits only when the entries of its window are not loaded yet. Beats are
 taken in any order, so the unit does not depend on the tile shape.
@@ -853,7 +858,18 @@ The 64-bit counters of the register file never chain the low add into the high w
 from a flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the carry out of the low word in a
 register that the high word adds a cycle later.
 
-The reset input arrives late in the cycle, so we keep it out of arbitration and accept logic. The scratchpad
-arbiters see only the registered initialization flag, and ``rst_n`` masks the port readies at the output.
+The reset input arrives late in the cycle, with a 40% input delay, so it reaches only the register file, the
+DMA engine and one reset stage per other unit (``jnp_reset_stage``, a single flop without a reset of its own).
+The register file and the DMA engine face the ports, whose readies and valids the specification ties to the
+first reset edge, and the register file must answer in the first cycle after reset. Every other unit takes
+its reset from its own stage, so the large reset nets start at flops that the layout can place beside their
+units and get a whole cycle, and the readies that ``jnp_fifo``, ``jnp_skid`` and the units mask with their
+reset start from a flop too. Those units enter and leave reset a cycle after the ports. Between a unit on
+``rst_n`` and one on a stage, a transfer can complete only at the first reset edge, after which both sides
+are reset. In the other cycles where only one side is in reset, its readies are low and its valids come
+from flops that the reset has cleared. The checkers see the reset of their own unit.
+
+Inside the units we still keep the reset out of arbitration and accept logic. The scratchpad arbiters see
+only the registered initialization flag, and the reset masks the port readies at the output.
 The DMA engine looks up whether a read slot belongs to a descriptor fetch as the R beat lands, so the read
 error that stops AR issue comes straight from flops.
