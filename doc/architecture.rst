@@ -621,14 +621,18 @@ channel's multiplier, rounds the shift, applies ReLU and the activation table an
 multiplies start from products of two bytes (16 for the requantization, 8 for the table slope), which fit in
 16 bits each. The next stage adds the two cross terms of each pair of 16-bit halves, the one after forms the
 products of the halves, and the rest of the adds follow one per stage, so no stage holds more than one add of
-about 32 bits. A product of 16 by 8 bits in one stage, as we first had it, missed 400 MHz by up to 87 ps at the
-slow corner, mostly in the fan-out of its operands. A layer without bias stores zero in place of every bias
-when the entries are fetched. A layer without the table runs the same stages with a slope of 1.0 and no
-offset, which returns the value exactly, so the value is not carried past the slope products. With the
-register that turns the requantization entries to lane order, a beat takes 19 stages. Beats of the accumulator unit enter through a skid buffer, so the lookup of their
-entries starts from flops. The requantization entries of a window of 64 channels are read ahead
-into one of two slots, and a beat waits only when the entries of its window are not loaded yet. Beats are
-taken in any order, so the unit does not depend on the tile shape.
+about 32 bits. The slope products of the low half of the value are made a stage before those of the high half,
+from a second copy of the slope, so that one slope register drives the products of two value bytes and not
+four. A product of 16 by 8 bits in one stage, as we first had it, missed 400 MHz by up to 87 ps at the slow
+corner, mostly in the fan-out of its operands. A layer without bias stores zero in place of every bias when
+the entries are fetched. A layer without the table runs the same stages with a slope of 1.0 and no offset,
+which returns the value exactly, so the value is not carried past the slope products. With the register that
+turns the requantization entries to lane order, a beat takes 20 stages.
+
+Beats of the accumulator unit enter through a skid buffer, so the lookup of their entries starts from flops.
+The requantization entries of a window of 64 channels are read ahead into one of two slots, and a beat waits
+only when the entries of its window are not loaded yet. Beats are taken in any order, so the unit does not
+depend on the tile shape.
 
 Packing places the lanes of a beat in one word, or two at INT16, and zeroes the padding after the last
 channel of a pixel. The words enter a queue of 16, from which the two write ports take up to two words a

@@ -94,14 +94,14 @@ module jnp_vpu_sva
   endfunction
 
   // HANDSHAKES
-  // The accumulator unit may withdraw a beat when flushed. Scratchpad requests are never
-  // withdrawn outside reset. The antecedents test the sampled rst_n, because a testbench may
-  // drive rst_n on the active edge, where disable iff sees it late.
+  // The accumulator unit may withdraw a beat when flushed or reset. Scratchpad requests are
+  // never withdrawn outside reset. The antecedents and consequents test the sampled rst_n,
+  // because a testbench may drive rst_n on the active edge, where disable iff sees it late.
   a_in_held :
-  assert property (in_valid && !in_ready |=> in_valid || flush)
+  assert property (rst_n && in_valid && !in_ready |=> in_valid || flush || !rst_n)
   else fail("beat offer withdrawn before ready");
   a_in_stable :
-  assert property (in_valid && !in_ready |=> $stable(in_beat) || flush)
+  assert property (rst_n && in_valid && !in_ready |=> $stable(in_beat) || flush || !rst_n)
   else fail("beat changed while waiting for ready");
   a_rd_held :
   assert property (rst_n && rd_req_valid && !rd_req_ready |=> rd_req_valid)

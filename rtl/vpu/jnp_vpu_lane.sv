@@ -223,94 +223,128 @@ module jnp_vpu_lane
   end
 
   // SLOPE BYTE PRODUCTS
-  // The slope splits into an unsigned low byte and a signed high byte.
-  logic [3:0][1:0][15:0] slope_product_s12;
+  // The slope splits into an unsigned low byte and a signed high byte. The low half of the value
+  // is multiplied a stage before the high half, from a second copy of the slope, so each slope
+  // register drives the products of two value bytes and not four.
+  logic [1:0][1:0][15:0] slope_product_low_s12;
+  logic [15:0] slope_s12;
+  logic [15:0] clipped_high_s12;
   logic [TABLE_IDX_W-1:0] segment_s12;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          slope_product_s12[i][j] <=
-              16'(byte_times(slope_s11[8*j+:8], j == 1, clipped_s11[8*i+:8], i == 3));
+          slope_product_low_s12[i][j] <=
+              16'(byte_times(slope_s11[8*j+:8], j == 1, clipped_s11[8*i+:8], 1'b0));
         end
       end
-      segment_s12 <= segment_s11;
+      slope_s12        <= slope_s11;
+      clipped_high_s12 <= clipped_s11[31:16];
+      segment_s12      <= segment_s11;
     end
   end
 
-  // SLOPE CROSS TERMS
-  logic        [            1:0][31:0] slope_diagonal_s13;
-  logic signed [           17:0]       slope_cross_s13    [2];
-  logic        [TABLE_IDX_W-1:0]       segment_s13;
+  logic [1:0][1:0][15:0] slope_product_high_s13;
+  logic [31:0] slope_diagonal_low_s13;
+  logic signed [17:0] slope_cross_low_s13;
+  logic [TABLE_IDX_W-1:0] segment_s13;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      for (int h = 0; h < 2; h++) begin
-        slope_diagonal_s13[h] <= {slope_product_s12[2*h+1][1], slope_product_s12[2*h][0]};
-        slope_cross_s13[h] <= extend(
-            slope_product_s12[2*h+1][0], h == 1
-        ) + extend(
-            slope_product_s12[2*h][1], 1'b1
-        );
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          slope_product_high_s13[i][j] <=
+              16'(byte_times(slope_s12[8*j+:8], j == 1, clipped_high_s12[8*i+:8], i == 1));
+        end
       end
+      slope_diagonal_low_s13 <= {slope_product_low_s12[1][1], slope_product_low_s12[0][0]};
+      slope_cross_low_s13 <= extend(
+          slope_product_low_s12[1][0], 1'b0
+      ) + extend(
+          slope_product_low_s12[0][1], 1'b1
+      );
       segment_s13 <= segment_s12;
     end
   end
 
   // SLOPE HALF PRODUCTS
-  logic signed [31:0] slope_high_s14;
+  // A half of the value times the slope is the diagonal of its byte products plus their cross
+  // terms shifted by a byte.
   logic signed [32:0] slope_low_s14;
+  logic [31:0] slope_diagonal_high_s14;
+  logic signed [17:0] slope_cross_high_s14;
   logic [TABLE_IDX_W-1:0] segment_s14;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      slope_high_s14 <= $signed(slope_diagonal_s13[1]) + 32'($signed({slope_cross_s13[1], 8'h00}));
       slope_low_s14 <= 33'($signed(
-          slope_diagonal_s13[0]
+          slope_diagonal_low_s13
       )) + 33'($signed(
-          {slope_cross_s13[0], 8'h00}
+          {slope_cross_low_s13, 8'h00}
       ));
+      slope_diagonal_high_s14 <= {slope_product_high_s13[1][1], slope_product_high_s13[0][0]};
+      slope_cross_high_s14 <= extend(
+          slope_product_high_s13[1][0], 1'b1
+      ) + extend(
+          slope_product_high_s13[0][1], 1'b1
+      );
       segment_s14 <= segment_s13;
     end
   end
 
-  // SCALED VALUE
-  logic [47:0] scaled_s15;
-  logic [31:0] offset_s15;
+  logic signed [31:0] slope_high_s15;
+  logic signed [32:0] slope_low_s15;
+  logic [TABLE_IDX_W-1:0] segment_s15;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      scaled_s15[47:16] <= slope_high_s14 + 32'(slope_low_s14 >>> 16);
-      scaled_s15[15:0]  <= slope_low_s14[15:0];
-      offset_s15        <= table_en ? offsets[segment_s14] : '0;
+      slope_high_s15 <= $signed(
+          slope_diagonal_high_s14
+      ) + 32'($signed(
+          {slope_cross_high_s14, 8'h00}
+      ));
+      slope_low_s15 <= slope_low_s14;
+      segment_s15 <= segment_s14;
+    end
+  end
+
+  // SCALED VALUE
+  logic [47:0] scaled_s16;
+  logic [31:0] offset_s16;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      scaled_s16[47:16] <= slope_high_s15 + 32'(slope_low_s15 >>> 16);
+      scaled_s16[15:0]  <= slope_low_s15[15:0];
+      offset_s16        <= table_en ? offsets[segment_s15] : '0;
     end
   end
 
   // ROUND AND ADD OFFSET, LOW WORD
   logic        table_round;
-  logic [32:0] table_low_s16;
-  logic [ 7:0] scaled_top_s16;
-  logic        offset_negative_s16;
+  logic [32:0] table_low_s17;
+  logic [ 7:0] scaled_top_s17;
+  logic        offset_negative_s17;
 
-  assign table_round = scaled_s15[7] && (!scaled_s15[47] || |scaled_s15[6:0]);
+  assign table_round = scaled_s16[7] && (!scaled_s16[47] || |scaled_s16[6:0]);
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      table_low_s16       <= {1'b0, scaled_s15[39:8]} + {1'b0, offset_s15} + 33'(table_round);
-      scaled_top_s16      <= scaled_s15[47:40];
-      offset_negative_s16 <= offset_s15[31];
+      table_low_s17       <= {1'b0, scaled_s16[39:8]} + {1'b0, offset_s16} + 33'(table_round);
+      scaled_top_s17      <= scaled_s16[47:40];
+      offset_negative_s17 <= offset_s16[31];
     end
   end
 
   // HIGH BYTE
-  logic [TABLE_VALUE_W-1:0] table_value_s17;
+  logic [TABLE_VALUE_W-1:0] table_value_s18;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      table_value_s17[TABLE_VALUE_W-1:32] <=
-          scaled_top_s16 + {8{offset_negative_s16}} + 8'(table_low_s16[32]);
-      table_value_s17[31:0] <= table_low_s16[31:0];
+      table_value_s18[TABLE_VALUE_W-1:32] <=
+          scaled_top_s17 + {8{offset_negative_s17}} + 8'(table_low_s17[32]);
+      table_value_s18[31:0] <= table_low_s17[31:0];
     end
   end
 
@@ -320,22 +354,22 @@ module jnp_vpu_lane
   always_comb begin
     logic fits;
     logic negative;
-    negative = table_value_s17[TABLE_VALUE_W-1];
+    negative = table_value_s18[TABLE_VALUE_W-1];
     case (out_prec)
       PREC_INT4: begin
-        fits = &table_value_s17[TABLE_VALUE_W-1:3] || ~|table_value_s17[TABLE_VALUE_W-1:3];
+        fits = &table_value_s18[TABLE_VALUE_W-1:3] || ~|table_value_s18[TABLE_VALUE_W-1:3];
         saturated = negative ? 16'hfff8 : 16'h0007;
       end
       PREC_INT8: begin
-        fits = &table_value_s17[TABLE_VALUE_W-1:7] || ~|table_value_s17[TABLE_VALUE_W-1:7];
+        fits = &table_value_s18[TABLE_VALUE_W-1:7] || ~|table_value_s18[TABLE_VALUE_W-1:7];
         saturated = negative ? 16'hff80 : 16'h007f;
       end
       default: begin
-        fits = &table_value_s17[TABLE_VALUE_W-1:15] || ~|table_value_s17[TABLE_VALUE_W-1:15];
+        fits = &table_value_s18[TABLE_VALUE_W-1:15] || ~|table_value_s18[TABLE_VALUE_W-1:15];
         saturated = negative ? 16'h8000 : 16'h7fff;
       end
     endcase
-    if (fits) saturated = table_value_s17[OUT_VALUE_W-1:0];
+    if (fits) saturated = table_value_s18[OUT_VALUE_W-1:0];
   end
 
   always_ff @(posedge clk) begin

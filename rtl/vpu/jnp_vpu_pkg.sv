@@ -4,7 +4,7 @@ package jnp_vpu_pkg;
 
   // LANES AND STAGES
   localparam int LANES_OUT = DRAIN_LANES;  // outputs per beat
-  localparam int LANE_STAGES = 19;  // operand register to saturated result
+  localparam int LANE_STAGES = 20;  // operand register to saturated result
   localparam int OUT_VALUE_W = 16;
   localparam int TABLE_VALUE_W = 40;  // table product over 256 plus offset
 
