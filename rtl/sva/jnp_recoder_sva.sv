@@ -124,11 +124,16 @@ module jnp_recoder_sva
   endtask
 
   // verilator lint_off BLKSEQ
-  // The scoreboard moves its queue and the shared failure count in the same step.
+  // The scoreboard moves its queue and the shared failure count in the same step. It starts at
+  // the first reset edge of the unit, because the unit's reset comes from a stage flop that can
+  // power up high for the first edge.
+  bit reset_seen;  // 2-state, so it starts at 0
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pending.delete();
-    end else begin
+      reset_seen = 1'b1;
+    end else if (reset_seen) begin
       if (out_valid && out_ready) begin
         output_expected_a :
         assert (pending.size() != 0)
