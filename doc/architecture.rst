@@ -674,10 +674,14 @@ input delay. We keep both off long paths:
 * the operand queues store the bank of every address and form their next head and count for zero, one
   and two takes ahead, so that only a mux follows the takes.
 
-Synthesized alone (``make synth TOP=jnp_vpu``), the post-processor misses timing only in the lanes, by up
-to 87 ps before buffering, and meets it with the layout estimate (+19 ps). The same run before these
-changes also missed in the operand queue counts and the write ports. The whole block has not been
-synthesized again since.
+Synthesized alone (``make synth TOP=jnp_vpu``), the post-processor meets timing with a worst slack of
++59.8 ps before buffering and +126 ps with the layout estimate (283,902 cells, 57,433 registers,
+49,171 um2). The worst paths are now in the divide by nine of average pooling, and the lanes have +252 ps.
+With products of 16 by 8 bits the lanes had missed by up to 87 ps (266,449 cells, 46,660 um2), so the
+faster lanes cost 5% of the unit's area. In the whole block the readies of the post-processor's ports
+arrive late from the scratchpad arbiters, so the write ports form their next words, the queue head and
+the count ahead for every number of words taken, and the read ports form the request of every
+free-or-held case ahead, and the readies only pick among them.
 
 An add of two 32x32x64 INT8 tensors runs at 0.99 beats a cycle in ``make test T=top_perf_vpu_add``. With
 INT16 outputs the same add uses all four ports every cycle, and ``make test T=top_perf_vpu_int16`` measures
