@@ -875,7 +875,10 @@ units and get a whole cycle, and the readies that ``jnp_fifo``, ``jnp_skid`` and
 reset start from a flop too. Those units enter and leave reset a cycle after the ports. Between a unit on
 ``rst_n`` and one on a stage, a transfer can complete only at the first reset edge, after which both sides
 are reset. In the other cycles where only one side is in reset, its readies are low and its valids come
-from flops that the reset has cleared. The checkers see the reset of their own unit.
+from flops that the reset has cleared. The checkers see the reset of their own unit. The stage flop carries
+a keep attribute, because in the first synthesis of the whole block all ten stages were joined with the DMA
+engine's own registered copy of ``rst_n`` into one flop that drove every reset net. The readies of the FIFOs
+inside the DMA engine still take ``rst_n`` from the port.
 
 Inside the units we still keep the reset out of arbitration and accept logic. The scratchpad arbiters see
 only the registered initialization flag, and the reset masks the port readies at the output.
