@@ -884,3 +884,44 @@ Inside the units we still keep the reset out of arbitration and accept logic. Th
 only the registered initialization flag, and the reset masks the port readies at the output.
 The DMA engine looks up whether a read slot belongs to a descriptor fetch as the R beat lands, so the read
 error that stops AR issue comes straight from flops.
+
+Area
+----
+
+``make synth`` reports the cells, registers, macros and area of every instance of ``jnp_top``. The figures
+below are from a scratch merge of this design with the weight buffer of the distribution network built in,
+the shipped configuration (3,108,163 cells, 796,042 um2). The reset stages take one flop each.
+
+That run misses 400 MHz by 425.5 ps before buffering and meets it with 0 ps to spare with the layout
+estimate. Of its 9,332 failing endpoints, 6,994 lie in the accumulate stage of the PEs (worst -155.5 ps,
+from the bank select copies, which synthesis joins into one register), 1,168 in the DMA engine (worst
+-271.1 ps, mostly from ``m_axi_arready``), 624 in the accumulator unit, 97 in the sequencer and 17 in the
+scratchpad. The 432 in the post-processor (worst -425.5 ps) all start at a register of the sequencer and
+reach the post-processor through the scratchpad arbiters as late readies. A run without the weight buffer,
+and with the reset stages still joined into one flop, gave -197.0 ps and -66 ps.
+
+=================== =========== =========== ======== ============ ======
+Instance            Cells       Registers   Macros   Area (um2)   Share
+=================== =========== =========== ======== ============ ======
+``u_pe_array``      2,216,903   445,479     640      359,084      45.1%
+``u_spad``          99,315      20,415      64       228,782      28.7%
+``u_dist``          163,825     37,457      192      76,728       9.6%
+``u_acc``           201,497     43,333      16       57,641       7.2%
+``u_vpu``           286,163     57,936      30       49,491       6.2%
+``u_dma``           57,271      15,721      15       12,633       1.6%
+``u_cmd``           28,389      7,897       6        4,684        0.6%
+``u_seq``           21,126      4,105       0        2,931        0.4%
+other instances     33,674      5,729       0        4,067        0.5%
+=================== =========== =========== ======== ============ ======
+
+A PE holds 6,849 registers (``make synth TOP=jnp_pe``): 2,048 in its two accumulator banks, 1,232 in its
+queue of four words, 1,024 in the shifted addends, 448 that hold the last read word of its two ring banks,
+256 in the slice products and most of the rest in the row and operand registers. The accumulators and the
+queue are read and written every cycle across all lanes or are four rows deep, so no register-file macro fits
+them. We see two ways to save flops in the array without a macro. The slice product can be made in the stage
+that adds the pairs, which removes 16,384 flops, and the ring banks could drop their read hold if the PE read
+its ring on every cycle, which removes 28,672. The largest flop memory outside the array is the row buffer of
+the distribution network (358 bits by 32 words). It takes one push and one pop a cycle and would fit eight
+fakeregfile_32x46 macros behind a FIFO that reads a cycle ahead. In the post-processor no flop store fits a
+macro, because its parameter store is 16 arrays of 8 by 70 bits and its operand slots and write queue take
+two words a cycle.
