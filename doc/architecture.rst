@@ -617,13 +617,22 @@ Post-processor
 --------------
 
 The post-processor has sixteen lanes, one per channel of a beat. A lane adds the bias, multiplies by the
-channel's multiplier in eight partial products of 16 by 8 bits, rounds the shift, applies ReLU and the
-activation table (whose slope multiply has four such products) and saturates to OUT_PREC. No stage holds
-more than one add of about 32 bits. With the register that turns the requantization entries to lane order,
-a beat takes 17 stages. Beats of the accumulator unit enter through a skid buffer, so the lookup of their
-entries starts from flops. The requantization entries of a window of 64 channels are read ahead
-into one of two slots, and a beat waits only when the entries of its window are not loaded yet. Beats are
-taken in any order, so the unit does not depend on the tile shape.
+channel's multiplier, rounds the shift, applies ReLU and the activation table and saturates to OUT_PREC. Both
+multiplies start from products of two bytes (16 for the requantization, 8 for the table slope), which fit in
+16 bits each. The next stage adds the two cross terms of each pair of 16-bit halves, the one after forms the
+products of the halves, and the rest of the adds follow one per stage, so no stage holds more than one add of
+about 32 bits. The slope products of the low half of the value are made a stage before those of the high half,
+from a second copy of the slope, so that one slope register drives the products of two value bytes and not
+four. A product of 16 by 8 bits in one stage, as we first had it, missed 400 MHz by up to 87 ps at the slow
+corner, mostly in the fan-out of its operands. A layer without bias stores zero in place of every bias when
+the entries are fetched. A layer without the table runs the same stages with a slope of 1.0 and no offset,
+which returns the value exactly, so the value is not carried past the slope products. With the register that
+turns the requantization entries to lane order, a beat takes 20 stages.
+
+Beats of the accumulator unit enter through a skid buffer, so the lookup of their entries starts from flops.
+The requantization entries of a window of 64 channels are read ahead into one of two slots, and a beat waits
+only when the entries of its window are not loaded yet. Beats are taken in any order, so the unit does not
+depend on the tile shape.
 
 Packing places the lanes of a beat in one word, or two at INT16, and zeroes the padding after the last
 channel of a pixel. The words enter a queue of 16, from which the two write ports take up to two words a
@@ -665,10 +674,14 @@ input delay. We keep both off long paths:
 * the operand queues store the bank of every address and form their next head and count for zero, one
   and two takes ahead, so that only a mux follows the takes.
 
-Synthesized alone (``make synth TOP=jnp_vpu``), the post-processor misses timing only in the lanes, by up
-to 87 ps before buffering, and meets it with the layout estimate (+19 ps). The same run before these
-changes also missed in the operand queue counts and the write ports. The whole block has not been
-synthesized again since.
+Synthesized alone (``make synth TOP=jnp_vpu``), the post-processor meets timing with a worst slack of
++59.8 ps before buffering and +126 ps with the layout estimate (283,902 cells, 57,433 registers,
+49,171 um2). The worst paths are now in the divide by nine of average pooling, and the lanes have +252 ps.
+With products of 16 by 8 bits the lanes had missed by up to 87 ps (266,449 cells, 46,660 um2), so the
+faster lanes cost 5% of the unit's area. In the whole block the readies of the post-processor's ports
+arrive late from the scratchpad arbiters, so the write ports form their next words, the queue head and
+the count ahead for every number of words taken, and the read ports form the request of every
+free-or-held case ahead, and the readies only pick among them.
 
 An add of two 32x32x64 INT8 tensors runs at 0.99 beats a cycle in ``make test T=top_perf_vpu_add``. With
 INT16 outputs the same add uses all four ports every cycle, and ``make test T=top_perf_vpu_int16`` measures
@@ -853,7 +866,62 @@ The 64-bit counters of the register file never chain the low add into the high w
 from a flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the carry out of the low word in a
 register that the high word adds a cycle later.
 
-The reset input arrives late in the cycle, so we keep it out of arbitration and accept logic. The scratchpad
-arbiters see only the registered initialization flag, and ``rst_n`` masks the port readies at the output.
+The reset input arrives late in the cycle, with a 40% input delay, so it reaches only the register file, the
+DMA engine and one reset stage per other unit (``jnp_reset_stage``, a single flop without a reset of its own).
+The register file and the DMA engine face the ports, whose readies and valids the specification ties to the
+first reset edge, and the register file must answer in the first cycle after reset. Every other unit takes
+its reset from its own stage, so the large reset nets start at flops that the layout can place beside their
+units and get a whole cycle, and the readies that ``jnp_fifo``, ``jnp_skid`` and the units mask with their
+reset start from a flop too. Those units enter and leave reset a cycle after the ports. Between a unit on
+``rst_n`` and one on a stage, a transfer can complete only at the first reset edge, after which both sides
+are reset. In the other cycles where only one side is in reset, its readies are low and its valids come
+from flops that the reset has cleared. The checkers see the reset of their own unit. The stage flop carries
+a keep attribute, because in the first synthesis of the whole block all ten stages were joined with the DMA
+engine's own registered copy of ``rst_n`` into one flop that drove every reset net. The readies of the FIFOs
+inside the DMA engine still take ``rst_n`` from the port.
+
+Inside the units we still keep the reset out of arbitration and accept logic. The scratchpad arbiters see
+only the registered initialization flag, and the reset masks the port readies at the output.
 The DMA engine looks up whether a read slot belongs to a descriptor fetch as the R beat lands, so the read
 error that stops AR issue comes straight from flops.
+
+Area
+----
+
+``make synth`` reports the cells, registers, macros and area of every instance of ``jnp_top``. The figures
+below are from a scratch merge of this design with the weight buffer of the distribution network built in,
+the shipped configuration (3,108,163 cells, 796,042 um2). The reset stages take one flop each.
+
+That run misses 400 MHz by 425.5 ps before buffering and meets it with 0 ps to spare with the layout
+estimate. Of its 9,332 failing endpoints, 6,994 lie in the accumulate stage of the PEs (worst -155.5 ps,
+from the bank select copies, which synthesis joins into one register), 1,168 in the DMA engine (worst
+-271.1 ps, mostly from ``m_axi_arready``), 624 in the accumulator unit, 97 in the sequencer and 17 in the
+scratchpad. The 432 in the post-processor (worst -425.5 ps) all start at a register of the sequencer and
+reach the post-processor through the scratchpad arbiters as late readies. A run without the weight buffer,
+and with the reset stages still joined into one flop, gave -197.0 ps and -66 ps.
+
+=================== =========== =========== ======== ============ ======
+Instance            Cells       Registers   Macros   Area (um2)   Share
+=================== =========== =========== ======== ============ ======
+``u_pe_array``      2,216,903   445,479     640      359,084      45.1%
+``u_spad``          99,315      20,415      64       228,782      28.7%
+``u_dist``          163,825     37,457      192      76,728       9.6%
+``u_acc``           201,497     43,333      16       57,641       7.2%
+``u_vpu``           286,163     57,936      30       49,491       6.2%
+``u_dma``           57,271      15,721      15       12,633       1.6%
+``u_cmd``           28,389      7,897       6        4,684        0.6%
+``u_seq``           21,126      4,105       0        2,931        0.4%
+other instances     33,674      5,729       0        4,067        0.5%
+=================== =========== =========== ======== ============ ======
+
+A PE holds 6,849 registers (``make synth TOP=jnp_pe``): 2,048 in its two accumulator banks, 1,232 in its
+queue of four words, 1,024 in the shifted addends, 448 that hold the last read word of its two ring banks,
+256 in the slice products and most of the rest in the row and operand registers. The accumulators and the
+queue are read and written every cycle across all lanes or are four rows deep, so no register-file macro fits
+them. We see two ways to save flops in the array without a macro. The slice product can be made in the stage
+that adds the pairs, which removes 16,384 flops, and the ring banks could drop their read hold if the PE read
+its ring on every cycle, which removes 28,672. The largest flop memory outside the array is the row buffer of
+the distribution network (358 bits by 32 words). It takes one push and one pop a cycle and would fit eight
+fakeregfile_32x46 macros behind a FIFO that reads a cycle ahead. In the post-processor no flop store fits a
+macro, because its parameter store is 16 arrays of 8 by 70 bits and its operand slots and write queue take
+two words a cycle.
