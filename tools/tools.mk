@@ -28,6 +28,7 @@ ELAB_OPTS  := lint --rules chip --no-latches --ours tools/macro_stubs.sv --empty
 # SYNTHESIS
 SYNTH      := gatesyn
 include tools/synth.mk
+include tools/pnr.mk
 
 # VERILATOR SIMULATION
 # make test SIM=verilator builds one binary per test top and runs the tests on it. A +random_init

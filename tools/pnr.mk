@@ -1,0 +1,101 @@
+# LAYOUT
+# Each unit of PNR_UNITS is synthesized alone by gatesyn, placed and routed by laypnr under the stock
+# OpenROAD-flow-scripts with syn/config.mk, and its routed netlist is proved equal to the RTL by eqcheck.
+# jnp_pe stands for the PE array and takes the parameters of its instance there.
+LAYPNR         := laypnr
+EQCHECK        := eqcheck
+PNR_DIR        ?= build/pnr
+PNR_CONFIG     ?= syn/config.mk
+PNR_REPORT_TCL ?= syn/layout_report.tcl
+PNR_CORES      ?= 4
+PNR_TIMEOUT    ?= 10800
+PNR_EQ_WALL    ?= 3600
+PNR_REPORT     := tools/pnr_report.py
+PNR_PARAMS     := tools/unit_params.py
+PNR_INSTANCE_OF_jnp_pe := jnp_pe_array
+
+PNR_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+# Variables that the flow's own Makefile reads, for every step of one unit
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  JNP_ROOT=$(CURDIR) JNP_UNIT=$* JNP_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$*.v) \
+  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+
+# Every unit runs even after one fails, and the summary of each is printed at the end.
+define PNR_RECIPE
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	@for tool in $(LAYPNR) $(EQCHECK); do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH"; exit 1; }; \
+	done
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	echo; \
+	for unit in $(PNR_UNITS); do \
+	  cat $(PNR_DIR)/$$unit/summary.txt 2> /dev/null || echo "$$unit FAIL no summary"; \
+	done; \
+	exit $$status
+endef
+
+# ONE UNIT
+pnr-%: FORCE
+	@for file in $(PNR_LIBS) $(SYNTH_LEFS); do \
+	  test -f $$file || { echo "error: no file $$file"; exit 1; }; \
+	done
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
+	@echo "pnr $*: synthesis"
+	@params=$$(python3 $(PNR_PARAMS) --top rtl/top/jnp_top.sv --unit $* \
+	  $(if $(PNR_INSTANCE_OF_$*),--instance-of $(PNR_INSTANCE_OF_$*))) || exit 1; \
+	timeout $(SYNTH_TIMEOUT) $(SYNTH) --top $* $$(printf -- '-G%s ' $$params) $(addprefix --lib ,$(PNR_LIBS)) \
+	  --sdc $(SYNTH_SDC) --same-polarity --mem-max-bits $(SYNTH_MEMORY_MAX_BITS) --threads $(SYNTH_THREADS) --stages $(PNR_DIR)/$*/eq/in/stages \
+	  -o $(PNR_DIR)/$*/synth/$*.v -f $(RTL_FILES) > $(PNR_DIR)/$*/synth/synth.log 2>&1 && \
+	$(SYNTH) ref --top $* $$(printf -- '-G%s ' $$params) $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) --findings $(PNR_DIR)/$*/eq/ref_findings.txt \
+	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(RTL_FILES) > $(PNR_DIR)/$*/eq/ref.log 2>&1 || \
+	  { echo "error: synthesis of $* failed, see $(PNR_DIR)/$*/synth/"; python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$*; exit 1; }
+	@echo "pnr $*: layout"
+	@timeout $(PNR_TIMEOUT) $(PNR_FLOW) > $(PNR_DIR)/$*/flow.log 2>&1; echo $$? > $(PNR_DIR)/$*/flow.rc
+	@$(PNR_FLOW) RUN_SCRIPT=$(abspath $(PNR_REPORT_TCL)) RUN_LOG_NAME_STEM=layout_report run \
+	  > $(PNR_DIR)/$*/layout_report.log 2>&1 || true
+	@echo "pnr $*: equivalence"
+	@if [ -f $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v ]; then \
+	  cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v; \
+	  { echo "input_paths:"; \
+	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	    echo "verilog_design1_top: '$*'"; \
+	    echo "verilog_design2_top: '$*'"; \
+	    echo "liberty_files: [$$(printf "'%s', " $(PNR_LIBS) | sed 's/, $$//')]"; \
+	    echo "mode: replace"; \
+	    echo "golden_x: free"; \
+	    echo "coarse_cells: true"; \
+	    echo "clock: ['clk']"; \
+	    echo "hints: ['in/stages']"; \
+	    echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	  } > $(PNR_DIR)/$*/eq/job.yaml; \
+	  cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo $$? > eq.rc; \
+	fi
+	@python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$*
+
+# GATE LEVEL
+# The netlist of make synth runs tb_gate in poppy from unknown state, with the platform's cell models
+# and no specify blocks, so every gate has zero delay. The macros use the project's own models.
+GATES_DIR      ?= build/gates
+GATES_NETLIST  ?= $(SYNTH_DIR)/$(TOP).v
+GATES_TIMEOUT  ?= 7200
+GATES_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+define GATES_RECIPE
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	@test -f $(GATES_NETLIST) || { echo "error: no netlist $(GATES_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GATES_DIR)
+	@start=$$(date +%s); \
+	timeout $(GATES_TIMEOUT) $(SIM) sim $(SIM_THREADS) -nospecify $(GATES_CELLS) -f rtl/common/macros_sim.f \
+	  -f dv/gate/tb_gate.f $(GATES_NETLIST) --top tb_gate --seed $(TEST_SEED) > $(GATES_DIR)/gates.log 2>&1; \
+	status=$$?; \
+	echo "wall time $$(( $$(date +%s) - start )) s, exit $$status" | tee -a $(GATES_DIR)/gates.log; \
+	grep -E "INIT_DONE|TEST PASSED|TEST FAILED|Error|error" $(GATES_DIR)/gates.log | head -20; \
+	test $$status -eq 0 && grep -q "^TEST PASSED gate_regs" $(GATES_DIR)/gates.log
+endef
