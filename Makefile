@@ -80,6 +80,22 @@ elab: tools
 synth: tools
 	$(SYNTH_RECIPE)
 
+# LAYOUT
+# Not run in CI. The block is far past the size that the router takes whole, so every unit of jnp_top is
+# laid out alone, with one PE standing for the PE array. Each unit must route with no DRC violation, meet
+# setup and hold at both corners and be proved equal to its RTL.
+PNR_UNITS ?= jnp_recoder jnp_regs jnp_monitor jnp_seq jnp_cmd jnp_pe jnp_dma jnp_vpu jnp_dist jnp_spad jnp_acc
+
+.PHONY: pnr gates
+
+pnr: tools
+	$(PNR_RECIPE)
+
+# The netlist of make synth runs tb_gate, which resets the block from unknown state, requires every control
+# output to be known from the first reset edge on and checks the register file. Not run in CI.
+gates: tools
+	$(GATES_RECIPE)
+
 # SIMULATION TESTS
 # The model check of a full run is one more job beside the simulations. The test recipes never fail, so a
 # failed sub-make means a failed model check, which fails the target after the summary.

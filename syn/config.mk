@@ -1,8 +1,11 @@
-export DESIGN_NAME = jnp_top
+# The layout is run one unit at a time. JNP_UNIT names the module, JNP_NETLIST its synthesized
+# netlist, and the per-unit settings below size each floorplan.
+export DESIGN_NAME = $(JNP_UNIT)
+export DESIGN_NICKNAME = $(JNP_UNIT)
 export PLATFORM = asap7
-export DESIGN_NICKNAME = jnp
 
-export VERILOG_FILES = $(JNP_VERILOG_FILES)
+export VERILOG_FILES = $(JNP_NETLIST)
+export SYNTH_NETLIST_FILES = $(JNP_NETLIST)
 export SDC_FILE = $(JNP_ROOT)/syn/jnp_top.sdc
 
 # MACROS
@@ -24,5 +27,5 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

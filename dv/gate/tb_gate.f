@@ -1,0 +1,3 @@
+dv/tb/tb_pkg.sv
+dv/tb/tb_axil_host.sv
+dv/gate/tb_gate.sv
