@@ -1,7 +1,11 @@
 # CLOCK
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Hold gets less uncertainty than setup, because a hold check compares one edge with itself and sees
+# no jitter, and the layout times the clock tree as built. 50 ps of hold uncertainty asked for a hold
+# buffer on most register-to-register paths at the fast corner and ran hold repair out of buffers.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT DELAYS
 # Both AXI ports face an interconnect register stage, so each side gets 40% of the cycle at most and
