@@ -2,8 +2,6 @@
 # Each unit of PNR_UNITS is synthesized alone by gatesyn, placed and routed by laypnr under the stock
 # OpenROAD-flow-scripts with syn/config.mk, and its routed netlist is proved equal to the RTL by eqcheck.
 # jnp_pe stands for the PE array and takes the parameters of its instance there.
-LAYPNR         := laypnr
-EQCHECK        := eqcheck
 PNR_DIR        ?= build/pnr
 PNR_CONFIG     ?= syn/config.mk
 PNR_REPORT_TCL ?= syn/layout_report.tcl
@@ -48,10 +46,11 @@ pnr-%: FORCE
 	@echo "pnr $*: synthesis"
 	@params=$$(python3 $(PNR_PARAMS) --top rtl/top/jnp_top.sv --unit $* \
 	  $(if $(PNR_INSTANCE_OF_$*),--instance-of $(PNR_INSTANCE_OF_$*))) || exit 1; \
-	timeout $(SYNTH_TIMEOUT) $(SYNTH) --top $* $$(printf -- '-G%s ' $$params) $(addprefix --lib ,$(PNR_LIBS)) \
+	overrides=$$(for param in $$params; do printf -- '-G%s ' $$param; done); \
+	timeout $(SYNTH_TIMEOUT) $(SYNTH) --top $* $$overrides $(addprefix --lib ,$(PNR_LIBS)) \
 	  --sdc $(SYNTH_SDC) --same-polarity --mem-max-bits $(SYNTH_MEMORY_MAX_BITS) --threads $(SYNTH_THREADS) --stages $(PNR_DIR)/$*/eq/in/stages \
 	  -o $(PNR_DIR)/$*/synth/$*.v -f $(RTL_FILES) > $(PNR_DIR)/$*/synth/synth.log 2>&1 && \
-	$(SYNTH) ref --top $* $$(printf -- '-G%s ' $$params) $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) --findings $(PNR_DIR)/$*/eq/ref_findings.txt \
+	$(SYNTH) ref --top $* $$overrides $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) --findings $(PNR_DIR)/$*/eq/ref_findings.txt \
 	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(RTL_FILES) > $(PNR_DIR)/$*/eq/ref.log 2>&1 || \
 	  { echo "error: synthesis of $* failed, see $(PNR_DIR)/$*/synth/"; python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$*; exit 1; }
 	@echo "pnr $*: layout"

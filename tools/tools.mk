@@ -28,6 +28,10 @@ ELAB_OPTS  := lint --rules chip --no-latches --ours tools/macro_stubs.sv --empty
 # SYNTHESIS
 SYNTH      := gatesyn
 include tools/synth.mk
+
+# LAYOUT AND EQUIVALENCE
+LAYPNR     := laypnr
+EQCHECK    := eqcheck
 include tools/pnr.mk
 
 # VERILATOR SIMULATION
