@@ -27,5 +27,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
+# The DMA engine has about 2,500 pins for 50,000 cells. At 40% utilization the router left about 1,400
+# spacing violations among the pins of one edge, so its core is made larger.
+ifeq ($(DESIGN_NAME),jnp_dma)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
