@@ -27,8 +27,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The DMA engine has about 2,500 pins for 50,000 cells. At 40% utilization the router left about 1,400
-# spacing violations among the pins of one edge, so its core is made larger.
+# The DMA engine gets a larger core, because at 40% utilization detailed routing left 1,432 violations
+# beside the pins of its reorder buffer macros and some nets unrouted.
 ifeq ($(DESIGN_NAME),jnp_dma)
 export CORE_UTILIZATION ?= 25
 endif
