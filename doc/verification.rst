@@ -195,8 +195,8 @@ What is not checked yet:
   with SPEC_EN 1 and once with SPEC_EN 0 on the same data. Both runs must match the model and each other,
   and at least four layers of each test must drop groups in the model. ``make model-check`` compares the
   model's drop counts with a second implementation of the rule in NumPy on 48 random layers.
-- Line and branch coverage has been measured over a part of the suite only, and formal proofs and layout
-  have not been run.
+- Line and branch coverage has been measured over a part of the suite only, and formal proofs have not
+  been run. Layout passes for 6 of the 11 units (Layout and gate level).
 
 Speculation cases
 ~~~~~~~~~~~~~~~~~
@@ -584,3 +584,82 @@ out because the count is computed inside ``jnp_monitor``. We ran eqy once on m45
 ``jnp_monitor`` placed in a scratch wrapper with flat ports, and it reported the ``denominator``
 partition as unknown. That wrapper is not kept, and m46 was not run through eqy. Both rows stay
 waived by reasoning. No assertion checks the 2^26 bound.
+
+Layout and gate level
+---------------------
+
+The block holds about 3 million cells, far past what the router takes in one run, so ``make pnr`` lays
+out the units of ``jnp_top`` one at a time. Each unit is synthesized alone with the parameter values of
+its instance in ``jnp_top``, and one PE (``jnp_pe``) stands for the PE array of 64. No unit is laid out
+at a reduced size. Every layout uses the one configuration ``syn/config.mk`` and the block's
+constraints ``syn/jnp_top.sdc``: a 2,500 ps clock, and on every port of the unit a maximum input and
+output delay of 40% of the period and a minimum of 5%. The router's flow times the ASAP7 slow (WC) and
+fast (BC) corners together. A unit passes with every net routed, no DRC violation after detailed
+routing, no negative setup or hold slack at either corner, and a proof by the equivalence checker that
+its routed netlist equals its RTL. ``tools/README.rst`` gives the steps.
+
+The clock has 50 ps of setup uncertainty and 20 ps of hold uncertainty. With 50 ps for hold as well,
+``jnp_cmd`` and ``jnp_pe`` ended with -13.6 ps and -10.9 ps of hold slack at BC, and a 30 ps hold repair
+margin on top of it ran hold repair out of buffers on ``jnp_recoder``, ``jnp_cmd`` and ``jnp_dma``.
+Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
+40% detailed routing left more violations (below).
+
+Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the configuration as committed, while the
+8 cores carried a load average of 50 to 70. Slack is in ps, at the slow (WC) and fast (BC) corners, and
+areas are in um2. Cells and cell area count every cell but fill, tap and decap cells.
+
+=============== ====== ========= ======== ======== ======= ======== ======= === ======== =========== =======
+Unit            Cells  Cell area Die area WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
+=============== ====== ========= ======== ======== ======= ======== ======= === ======== =========== =======
+``jnp_recoder`` 7,268  934       2,359    351.5    45.2    403.2    9.0     0   0        proved      pass
+``jnp_regs``    5,075  607       1,491    340.3    9.9     395.5    9.7     0   0        proved      pass
+``jnp_monitor`` 6,562  950       2,436    284.2    48.0    891.4    10.8    0   0        proved      pass
+``jnp_seq``     22,816 2,804     6,834    231.7    18.8    346.0    12.7    0   0        proved      pass
+``jnp_cmd``     28,710 4,704     11,069   264.9    28.4    888.1    7.9     0   0        proved      pass
+``jnp_pe``      37,975 5,688     12,883   145.2    34.6    306.2    8.2     0   0        proved      pass
+=============== ====== ========= ======== ======== ======= ======== ======= === ======== =========== =======
+
+Five units did not pass or were not run:
+
+- ``jnp_dma`` misses after two attempts. Detailed routing left 1,432 DRC violations at 40% utilization
+  (with unrouted nets, so the flow stopped) and 906 at 25%, 807 of them on M4 and 645 against VDD or VSS.
+  They lie along the pin edges of its 15 ``fakeregfile_128x64`` macros (the read reorder buffer). The
+  flow's final report then refused to extract parasitics from the faulty layout, so no slack was
+  measured after routing. The routed netlist of the second attempt was proved equal to the RTL.
+- ``jnp_dist`` (32 ``fakeregfile_128x64`` macros, 130,000 cells after unit synthesis) reached detailed
+  routing once, with 2,137 violations left after five iterations, and was stopped there for lack of
+  time. Its violations were not examined.
+- ``jnp_spad`` (64 ``fakeram7_2048x39`` macros, 114,000 cells) was stopped in global placement for lack
+  of time, so it has no layout figure. Its unit synthesis estimate misses 2,500 ps by 418 ps on the path
+  from the DMA write request address to a bank's operand register, which takes 40% of the cycle as input
+  delay.
+- ``jnp_acc`` (170,000 cells) and ``jnp_vpu`` (243,000 cells) were not run, for lack of time on the
+  shared machine. The unit synthesis estimate of ``jnp_vpu`` misses 2,500 ps by 70 ps.
+
+Gate level
+~~~~~~~~~~
+
+``tb_top`` reaches into the design's hierarchy (the scratchpad backdoor, the idle flags of internal
+interfaces, a PE's product) and builds its instances with INSTANCE_ID 1 and 2, so it cannot be built
+around the netlist of ``make synth``, which has none of those names and INSTANCE_ID 0.
+``dv/gate/tb_gate.sv`` is a top-level testbench that uses the block's ports alone. Every flop and macro
+of the netlist starts unknown. The testbench holds rst_n low for four cycles and requires every control
+output (irq, fault and each valid and ready of both AXI ports) to be low from the first reset edge on
+and known at every edge after it. Through the AXI4-Lite host of ``tb_top`` it then reads the ID register
+and the reset values of six registers, checks that an unmapped read answers SLVERR with data 0, waits
+for INIT_DONE, checks byte lanes and a write mask, and raises and clears the doorbell-ignored interrupt.
+Expected values are those of the register map in the specification. The memory port is held idle and
+no job runs.
+
+The cell models change a flop's output in the same time step as the clock edge, so the netlist is
+clocked 0.2 ns after the testbench and its inputs arrive 0.5 ns after the testbench drives them. The
+testbench then samples settled outputs, as it does on the RTL, where it also passes.
+
+``make gates`` passed on the netlist of a ``make synth`` run of this design (2,977,083 cells, 624,522
+registers). Every control output was low from the first reset edge and known after it, INIT_DONE was
+set 2,052 cycles after reset, and the test ended at cycle 2,119. The whole netlist fits the simulator (3.9 GB), and the run took
+72 s of wall time with compilation on the loaded machine, so no unit netlist was needed. A copy of the
+netlist whose cells were cut from rst_n failed the run with every control output unknown in reset, which
+shows that the netlist ran rather than the RTL. No job runs at gate level. The routed netlists of ``make
+pnr`` were not simulated. Each is proved equal to its RTL instead.
+

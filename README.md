@@ -58,6 +58,9 @@ make lint test elab
 `dv/tests.list`, and `make elab` checks the design as synthesis reads it for latches, loops and undriven or
 multiply driven nets. `make mutants` runs the mutant table, with equivalence proofs for the mutants listed
 in `dv/mutants/proofs.tsv`. `make synth` synthesizes `jnp_top` at the slow corner and reports area and timing.
+`make pnr` lays out the units of `jnp_top` one at a time, with one PE standing for the PE array, because the
+block is far too large for one layout run. It proves each routed netlist equal to the unit's RTL. `make gates`
+runs the netlist of `make synth` from unknown state in the simulator. Neither is part of CI.
 `make test SIM=verilator` and `make coverage` run the tests under Verilator and measure line and branch
 coverage. The tools and their versions are listed in `tools/README.rst`. `.ci/run` installs what the flow
 needs and runs the test command and the mutants.
@@ -88,6 +91,8 @@ Each figure is printed by the make target named beside it. The targets are the s
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Error detection to ready | at most 2,000 cycles | 459 cycles at most | `make test T=top_err_abort` |
 | Synthesis, ASAP7 slow corner, 2,500 ps | no negative slack | worst slack -120 ps (unbuffered), -147 ps with the layout estimate; 2,985,642 cells, 740,741 um2, 72 fakeram7_2048x39, 646 fakeregfile_32x46, 77 fakeregfile_128x64, 8 fakeregfile_64x64 | `make synth` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 6 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`), with at least 145.2 ps of setup slack (`jnp_pe`, WC) and 7.9 ps of hold slack (`jnp_cmd`, BC); `jnp_dma` fails with 906 DRC violations, the others in the known issues | `make pnr PNR_UNITS=<unit>` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, register test `tb_gate` passed (2,119 cycles, 72 s) | `make gates` |
 | Line and branch coverage, 10 top-level tests under Verilator | reported only | 85.2% of lines, 83.7% of branches | `make coverage` (command in `doc/verification.rst`) |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 59 rows: 56 killed, 3 proved equivalent, none waived | `make mutants` |
 
@@ -102,7 +107,8 @@ tests (up to 297 s) set the tail.
 The synthesis figures are for the design with speculation built, taken before the last change of the
 accumulator unit's sum hold (a few gates of control). The run before this round's timing fixes gave
 -642 ps unbuffered and -338 ps with the layout estimate. Place and route, hold timing and the fast corner
-have not been run.
+are measured unit by unit by `make pnr`, whose figures for each unit are in `doc/verification.rst` (Layout and
+gate level).
 
 ## Known issues
 
@@ -182,4 +188,13 @@ have not been run.
 - `make test` takes about 15 minutes on 8 cores, above the ten minutes the flow aims at. The longest tests
   (`top_perf_conv_mode_w`, about 467,000 cycles, the random ring tests and `top_pool_types`) set the tail
   and exceed the 900 s `TEST_TIMEOUT` on a heavily loaded machine.
-- `make formal` and `make pnr` do not exist yet.
+- `make formal` does not exist yet.
+- `make pnr` passes for 6 of the 11 units. `jnp_dma` missed twice on detailed routing (best 906 DRC
+  violations, at 25% utilization), 807 of them on M4 and 645 against power, at the pin edges of its
+  `fakeregfile_128x64` macros. `jnp_dist` was stopped in detailed routing with 2,137 violations left,
+  and `jnp_spad` in placement, both for lack of time. `jnp_acc` and `jnp_vpu` were not
+  laid out for lack of time on the shared machine. Figures per unit are in `doc/verification.rst` (Layout and
+  gate level).
+- `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so no test of `dv/tests.list` runs on
+  the netlist of `make synth`. `make gates` runs `dv/gate/tb_gate.sv` instead, which checks reset from
+  unknown state and the register file at the ports, and runs no job.
