@@ -29,6 +29,11 @@ ELAB_OPTS  := lint --rules chip --no-latches --ours tools/macro_stubs.sv --empty
 SYNTH      := gatesyn
 include tools/synth.mk
 
+# LAYOUT AND EQUIVALENCE
+LAYPNR     := laypnr
+EQCHECK    := eqcheck
+include tools/pnr.mk
+
 # VERILATOR SIMULATION
 # make test SIM=verilator builds one binary per test top and runs the tests on it. A +random_init
 # line adds VERILATOR_RANDOM_INIT at run time, which randomizes every variable without an
