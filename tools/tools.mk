@@ -4,6 +4,9 @@ SIM_OPTS   :=
 # make test runs one simulation a core, so each one runs on a single thread. The simulator's own threads
 # took 1.6 to 2.5 times the CPU time of one and saved no wall time, even on an idle machine.
 SIM_THREADS := --threads 1 --build-threads 1
+# Unit benches are built once into this folder and shared by their tests. Poppy keeps no build of a
+# design with DPI-C code, so tb_top is still built by every test.
+SIM_CACHE   = --cache $(SIM_CACHE_DIR)
 # A test line with +random_init starts every instance of jnp_top from random two-state flop and memory values.
 SIM_RANDOM_INIT := --two-state=random:7 --two-state-module jnp_top
 # A test line with +one_instance builds tb_top without the second jnp_top.
