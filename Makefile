@@ -18,16 +18,17 @@ XFAIL_LIST   := dv/xfail.list
 TEST_DIR     := build/test
 TEST_SEED    := 1
 TEST_TIMEOUT ?= 900
+SIM_CACHE_DIR ?= build/cache/sim
 NPROC        := $(shell nproc)
 ALL_TESTS    := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(TESTS_LIST))
 T            ?=
 # The longest simulations start first and the short unit tests last, so the run ends on a short tail.
-FIRST_TESTS  := top_random_ring_s1 top_pool_types top_random_ring_s2 top_pool_int4 top_random_ring_s3 \
-                top_perf_conv_mode_w top_pool_int8 top_perf_conv top_pool_int16 top_perf_conv_half_zero \
-                top_perf_feed top_modes_precision_w top_random_init top_spec_pool_w top_spec_pool_a \
-                top_spec_relu_w top_spec_cycles top_spec_pool_auto top_spec_errors top_spec_relu_a \
-                top_modes_monitor top_spec_relu_auto top_modes_precision_auto top_regs_reset top_err_scrub_ded \
-                top_err_residue
+FIRST_TESTS  := top_perf_conv_mode_w top_perf_feed top_perf_conv top_random_ring_s1 top_random_ring_s2 \
+                top_random_ring_s3 top_perf_conv_half_zero top_pool_types top_pool_int16 top_pool_int8 \
+                top_pool_int4 top_modes_precision_w top_spec_pool_w top_spec_pool_a top_spec_pool_auto \
+                top_spec_relu_w top_spec_relu_a top_spec_relu_auto top_spec_cycles top_random_init \
+                top_modes_monitor top_spec_errors top_err_residue top_modes_precision_auto top_err_scrub_ded \
+                top_regs_reset
 OTHER_TESTS  := $(filter-out $(FIRST_TESTS),$(ALL_TESTS))
 SELECTED     := $(if $(T),$(T),$(foreach name,$(FIRST_TESTS),$(filter $(name),$(ALL_TESTS))) \
                   $(filter top_%,$(OTHER_TESTS)) $(filter-out top_%,$(OTHER_TESTS)))
@@ -122,7 +123,7 @@ $(TEST_DIR)/%.log: FORCE
 	start=$$(date +%s%N); \
 	extra=; case " $$* " in *" +random_init "*) extra="$(SIM_RANDOM_INIT)";; esac; \
 	case " $$* " in *" +one_instance "*) extra="$$extra $(SIM_ONE_INSTANCE)";; esac; \
-	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_THREADS) $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
+	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_THREADS) $(SIM_CACHE) $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
 	  > $@ 2>&1; \
 	echo $$? > $(TEST_DIR)/$*.rc; \
 	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms; \
@@ -202,7 +203,7 @@ coverage: tools
 	exit $$status
 
 clean:
-	rm -rf build/test build/lint build/elab build/verilator
+	rm -rf build/test build/lint build/elab build/verilator $(SIM_CACHE_DIR)
 
 # MUTANTS
 # Runs the rows of the units in MUTANT_UNITS, or every row when it is not set.
