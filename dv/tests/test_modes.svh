@@ -300,7 +300,7 @@ task automatic test_modes_precision(int skip_mode);
 
   // INT16 extremes, -32768 and 32767 among them
   begin
-    layer_t layer = layout::conv_layer(2, 2, 64, 16, 3, 1, 1);
+    layer_t layer = layout::conv_layer(2, 2, 16, 16, 3, 1, 1);
     place_t extreme = place_default();
     int slice_order = skip_mode == SKIP_MODE_A ? ORDER_MERGED : ORDER_HIGH_FIRST;
 

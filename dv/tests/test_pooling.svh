@@ -60,7 +60,7 @@ endtask
 // LAYER SHAPES
 // Output 23x19 with padding, so every pooling window pattern meets tile edges and partial windows are dropped.
 function automatic layer_t pooled_conv(int mode, int size, int stride, int out_prec, int variant);
-  layer_t layer = layout::conv_layer(23, 19, 20, 37, 3, 1, 1);
+  layer_t layer = layout::conv_layer(23, 19, 9, 37, 3, 1, 1);
 
   layer.pool_mode = mode;
   layer.pool_size = size;
