@@ -3,6 +3,9 @@ SIM        := poppy
 SIM_OPTS   :=
 # make test runs one simulation a core, so each one runs on a single thread. The simulator's own threads
 # took 1.6 to 2.5 times the CPU time of one and saved no wall time, even on an idle machine.
+# On a machine loaded far beyond its cores, poppy often gave up a long run after an internal fault and
+# started it again from the first cycle. --repeat kept it from doing so, but doubled the CPU time of
+# the vpu test, so it is left off.
 SIM_THREADS := --threads 1 --build-threads 1
 # Unit benches are built once into this folder and shared by their tests. Poppy keeps no build of a
 # design with DPI-C code, so tb_top is still built by every test.
