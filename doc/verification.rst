@@ -38,8 +38,7 @@ and ``POOLING_BUILT`` in ``tb_layer_pkg.sv`` are 1, like ``POOLING_BUILT`` in ``
 Tests and results
 -----------------
 
-``make test`` on 8 cores took about 290 s of wall time for 67 simulation tests, most of it in the top-level
-tests.
+The run time of ``make test`` and what it was cut to are given under Run time below.
 
 .. list-table::
    :header-rows: 1
@@ -131,7 +130,7 @@ Random ring test
 ~~~~~~~~~~~~~~~~
 
 Each seed (101, 202 and 303) gives each instance a ring of 3 to 12 entries and runs jobs on both instances at
-once until 100,000 cycles have passed. A job holds one to four layers, drawn from everything that validation
+once until 40,000 cycles have passed. A job holds one to four layers, drawn from everything that validation
 accepts:
 
 - the four layer types, kernels of 1 to 7 on each axis, stride 1 or 2 and any padding below the kernel size,
@@ -149,9 +148,9 @@ interleaving again for every job.
 After each job every stored beat is compared with the model, and so is SKIP_ACT when every layer of the job
 is a convolution or matrix multiply. A mismatch prints the first output word that differs, with its layer.
 
-A seed simulates 104,000 to 117,000 cycles and runs 50 to 65 layers. Seed 101 took 176 s of wall time while
-the machine was loaded about six times over its 8 cores (``make test T=top_random_ring_s1``). Its time on an
-idle machine has not been measured.
+With the earlier budget of 100,000 cycles a seed simulated 104,000 to 117,000 cycles and ran 50 to 65
+layers. With 40,000 a seed runs past the budget by up to the length of the jobs in flight (the first job of
+seed 202 on instance 2 took 53,294 cycles). The three seeds had not finished when these notes were written.
 
 Checks after a failed job
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -258,6 +257,78 @@ top_spec_bias_wrap top_spec_pool_tie top_spec_cycles top_spec_errors"``, and onc
 against 20,179 (18.2% fewer). A 16x16x32 layer of the same kind, whose passes hold two blocks, saved no
 cycles (10,425 against 10,427 with 10 of its 16 tiles dropped whole), because every decision came after
 the sequencer had left the tile.
+
+Run time
+--------
+
+``make test`` runs one simulation a core on one simulator thread and starts the longest tests first
+(``FIRST_TESTS`` in the Makefile). Most of its CPU time goes to the top-level tests. The tests that measure a
+target of the specification or a figure of the README's results table keep their sizes, and the longest of
+them set the tail of a run on 8 cores: ``top_perf_conv_mode_w`` (about 467,000 cycles, 311 s of CPU time in
+an earlier run), ``top_perf_conv``, ``top_perf_feed`` and ``top_perf_conv_half_zero``.
+
+We found the time in these places:
+
+- Every top-level test builds ``tb_top`` again, because the simulator keeps no build of a bench that holds
+  DPI-C code. A run that stops after 2,000 cycles took 7 s of CPU time with one instance of ``jnp_top`` and
+  12 s with two, 2 s of it in compiling the reference model. Over the 74 top-level tests this is about
+  9 minutes of CPU time.
+- The unit benches are now built once for each set of sources and options and shared by their tests,
+  through the simulator's build cache in ``build/``. A build took 0.1 to 2.6 s (``tb_feed`` the longest).
+- The bound checkers take about a quarter of the simulator's time. They stay on.
+- On a machine loaded far beyond its cores, the simulator often dropped a run after an internal fault and
+  started it again from the first cycle, so the CPU time spent until then was lost. Most long tests did so
+  while the machine ran 40 to 65 processes on its 8 cores, and several exceeded the 900 s
+  ``TEST_TIMEOUT``. The simulator's repeatable mode avoided it (two runs of ``feed_hold_perf`` took 39 and
+  41 s of CPU time, against 55 s for a run in the default mode that started over), but it took about twice
+  the CPU time of the default mode on ``vpu`` (7.3 to 8.6 s against 3.2 to 4.2 s in three runs each), so
+  the default mode stays. ``make test`` needs a machine that is not loaded beyond its cores.
+
+Tests that measure no target were made smaller, as below. No test was removed, because we found none whose
+checks another test makes in full. The figures come from ``make test T=<name>`` (the cycles printed in the
+log and ``build/test/<name>.cpu``), run on the loaded machine beside the other work. Cycle counts do not
+depend on the load, but the CPU times include runs that the simulator started over, so they only bound the
+cost. The mode comparisons on ``feed_hold_perf`` and ``vpu`` ran the simulator directly on those benches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Change
+     - Before
+     - After
+   * - ``top_random_ring_s1`` to ``_s3``
+     - cycle budget of 40,000 cycles instead of 100,000
+     - 104,000 to 117,000 cycles a seed, up to 297 s
+     - not finished after about 200 s each, with one restart each
+   * - ``top_pool_int4``, ``_int8``, ``_int16`` and ``top_pool_types``
+     - 9 input channels instead of 20 in the pooled convolutions
+     - first layer of ``top_pool_int8`` 22,902 cycles, of ``top_pool_int4`` 12,749
+     - 13,364 and 12,755 cycles (INT4 activations take one word either way)
+   * - ``top_modes_precision_a``, ``_w`` and ``_auto``
+     - 16 input channels instead of 64 in the INT16 extremes layer
+     - 32,771, 260,646 and 37,118 cycles (32 s, 108 s and 43 s)
+     - 30,424 and 29,788 cycles for ``_a`` and ``_auto`` (40 s after one restart, and 30 s), ``_w`` not
+       finished
+   * - ``top_random_init``
+     - one instance of ``jnp_top`` instead of two
+     - 20,351 cycles, 223 s after one restart
+     - 20,291 cycles, 28 s
+
+Before these changes, two runs of ``.ci/run`` on a clean clone spent 769 s and 1,017 s of wall time and
+5,721 s and 6,484 s of simulator CPU time in ``make test`` on 8 cores, and the whole script took 22 and 24
+minutes.
+
+A full ``make test`` after these changes was not run to its end, and neither was ``make test`` under
+``taskset -c 0,1`` or ``make mutants``. With the machine loaded as above, each simulation got 5 to 12% of a
+core, so a full run would have taken hours. We estimate from the cycle counts and the CPU time per cycle of
+earlier runs that the changes save about 750 s of CPU time on a machine that is not loaded: about 400 s in
+the random ring tests, 170 s in the pooling tests, 100 s in the mode and random initial state tests, and
+70 s of unit bench builds. ``make test`` would then need 5,000 to 5,700 s of CPU time, which is 10 to 12
+minutes on 8 cores if the tests pack well and 42 to 48 minutes on 2 cores. These figures are estimates. They
+miss the ten minutes for ``make lint test elab`` on 8 cores that the flow aims at, and the largest
+remaining costs are the builds of ``tb_top`` in every top-level test, the target measurements and the six
+random speculation tests (``top_spec_relu_*`` and ``top_spec_pool_*``, 69,000 to 119,000 cycles each).
 
 Simulators and coverage
 -----------------------
