@@ -96,8 +96,12 @@ known failures) and the model cross-check (721 cases) in 769 s and 1,017 s on 8 
 6,484 s of simulator CPU, and the whole script took 22 and 24 minutes. That is above the ten minutes the
 flow aims at. Every simulation runs on one simulator thread,
 tests that use one instance of `jnp_top` are built with one (`+one_instance`), and the longest tests start
-first. The forced mode W run of the 3x3 layer (`top_perf_conv_mode_w`, 311 s of CPU) and the random ring
-tests (up to 297 s) set the tail.
+first. Since those runs the random ring tests stop starting jobs after 40,000 cycles instead of 100,000,
+the pooling tests and the INT16 extremes layers of the mode tests have fewer input channels,
+`top_random_init` uses one instance, and the unit benches are built once for all their tests. These
+changes are estimated to save about 750 s of CPU time, and a full run after them has not been timed
+(`doc/verification.rst`, Run time). The forced mode W run of the 3x3 layer (`top_perf_conv_mode_w`, 311 s
+of CPU) sets the tail.
 
 The synthesis figures are for the design with speculation built, taken before the last change of the
 accumulator unit's sum hold (a few gates of control). The run before this round's timing fixes gave
@@ -179,7 +183,11 @@ have not been run.
   have not run under Verilator yet and stay listed. The speculation benches and tests (`acc_spec_*`,
   `pe_spec_*`, `feed_drop*`, `top_spec_*`), `monitor_long` and `feed_hold_mode_w_perf` have not been run under
   Verilator, and neither have the unit benches changed since the last Verilator run.
-- `make test` takes about 15 minutes on 8 cores, above the ten minutes the flow aims at. The longest tests
-  (`top_perf_conv_mode_w`, about 467,000 cycles, the random ring tests and `top_pool_types`) set the tail
-  and exceed the 900 s `TEST_TIMEOUT` on a heavily loaded machine.
+- `make test` took 13 to 17 minutes on 8 cores, above the ten minutes the flow aims at. After the cuts of
+  the test sizes it is estimated at 5,000 to 5,700 s of CPU time (10 to 12 minutes on 8 cores, 42 to 48 on
+  2), which has not been measured. Every top-level test builds `tb_top` again (7 s of CPU time with one
+  instance, 12 s with two), because the simulator keeps no build of a bench with DPI-C code.
+- On a machine loaded far beyond its cores the simulator often restarts a long test from its first cycle
+  after an internal fault, which loses the CPU time spent and can exceed the 900 s `TEST_TIMEOUT`. Its
+  repeatable mode avoids this but took twice the CPU time on `vpu`, so it is off.
 - `make formal` and `make pnr` do not exist yet.
