@@ -303,13 +303,13 @@ cost. The mode comparisons on ``feed_hold_perf`` and ``vpu`` ran the simulator d
      - not finished after about 200 s each, with one restart each
    * - ``top_pool_int4``, ``_int8``, ``_int16`` and ``top_pool_types``
      - 9 input channels instead of 20 in the pooled convolutions
-     - first layer of ``top_pool_int8`` 22,902 cycles, of ``top_pool_int4`` 12,749
-     - 13,364 and 12,755 cycles (INT4 activations take one word either way)
+     - first two layers of ``top_pool_int8`` 22,902 and 53,155 cycles, of ``top_pool_int4`` 12,749 and
+       38,648
+     - 13,364 and 41,298 cycles, and 12,755 and 21,711 (INT4 activations take one word either way)
    * - ``top_modes_precision_a``, ``_w`` and ``_auto``
      - 16 input channels instead of 64 in the INT16 extremes layer
      - 32,771, 260,646 and 37,118 cycles (32 s, 108 s and 43 s)
-     - 30,424 and 29,788 cycles for ``_a`` and ``_auto`` (40 s after one restart, and 30 s), ``_w`` not
-       finished
+     - 30,424, 147,580 and 29,788 cycles (40 s after one restart, 151 s under a heavier load, and 30 s)
    * - ``top_random_init``
      - one instance of ``jnp_top`` instead of two
      - 20,351 cycles, 223 s after one restart
@@ -322,9 +322,9 @@ minutes.
 A full ``make test`` after these changes was not run to its end, and neither was ``make test`` under
 ``taskset -c 0,1`` or ``make mutants``. With the machine loaded as above, each simulation got 5 to 12% of a
 core, so a full run would have taken hours. We estimate from the cycle counts and the CPU time per cycle of
-earlier runs that the changes save about 750 s of CPU time on a machine that is not loaded: about 400 s in
-the random ring tests, 170 s in the pooling tests, 100 s in the mode and random initial state tests, and
-70 s of unit bench builds. ``make test`` would then need 5,000 to 5,700 s of CPU time, which is 10 to 12
+earlier runs that the changes save about 700 s of CPU time on a machine that is not loaded: about 400 s in
+the random ring tests, 150 s in the pooling tests, 100 s in the mode and random initial state tests, and
+70 s of unit bench builds. ``make test`` would then need 5,000 to 5,800 s of CPU time, which is 10 to 12
 minutes on 8 cores if the tests pack well and 42 to 48 minutes on 2 cores. These figures are estimates. They
 miss the ten minutes for ``make lint test elab`` on 8 cores that the flow aims at, and the largest
 remaining costs are the builds of ``tb_top`` in every top-level test, the target measurements and the six
