@@ -149,8 +149,9 @@ After each job every stored beat is compared with the model, and so is SKIP_ACT 
 is a convolution or matrix multiply. A mismatch prints the first output word that differs, with its layer.
 
 With the earlier budget of 100,000 cycles a seed simulated 104,000 to 117,000 cycles and ran 50 to 65
-layers. With 40,000 a seed runs past the budget by up to the length of the jobs in flight (the first job of
-seed 202 on instance 2 took 53,294 cycles). The three seeds had not finished when these notes were written.
+layers. With 40,000 a seed runs past the budget by up to the length of the jobs in flight. Seed 202
+simulated 68,263 cycles and ran 17 layers, and its first job on instance 2 alone took 53,294 cycles. Seeds
+101 and 303 had not finished when these notes were written.
 
 Checks after a failed job
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -300,7 +301,7 @@ cost. The mode comparisons on ``feed_hold_perf`` and ``vpu`` ran the simulator d
    * - ``top_random_ring_s1`` to ``_s3``
      - cycle budget of 40,000 cycles instead of 100,000
      - 104,000 to 117,000 cycles a seed, up to 297 s
-     - not finished after about 200 s each, with one restart each
+     - seed 202 68,263 cycles and 17 layers, 272 s after one restart, the other two not finished
    * - ``top_pool_int4``, ``_int8``, ``_int16`` and ``top_pool_types``
      - 9 input channels instead of 20 in the pooled convolutions
      - first two layers of ``top_pool_int8`` 22,902 and 53,155 cycles, of ``top_pool_int4`` 12,749 and
@@ -322,10 +323,10 @@ minutes.
 A full ``make test`` after these changes was not run to its end, and neither was ``make test`` under
 ``taskset -c 0,1`` or ``make mutants``. With the machine loaded as above, each simulation got 5 to 12% of a
 core, so a full run would have taken hours. We estimate from the cycle counts and the CPU time per cycle of
-earlier runs that the changes save about 700 s of CPU time on a machine that is not loaded: about 400 s in
+earlier runs that the changes save about 650 s of CPU time on a machine that is not loaded: about 350 s in
 the random ring tests, 150 s in the pooling tests, 100 s in the mode and random initial state tests, and
-70 s of unit bench builds. ``make test`` would then need 5,000 to 5,800 s of CPU time, which is 10 to 12
-minutes on 8 cores if the tests pack well and 42 to 48 minutes on 2 cores. These figures are estimates. They
+70 s of unit bench builds. ``make test`` would then need 5,100 to 5,800 s of CPU time, which is 11 to 12
+minutes on 8 cores if the tests pack well and 42 to 49 minutes on 2 cores. These figures are estimates. They
 miss the ten minutes for ``make lint test elab`` on 8 cores that the flow aims at, and the largest
 remaining costs are the builds of ``tb_top`` in every top-level test, the target measurements and the six
 random speculation tests (``top_spec_relu_*`` and ``top_spec_pool_*``, 69,000 to 119,000 cycles each).

@@ -99,7 +99,7 @@ tests that use one instance of `jnp_top` are built with one (`+one_instance`), a
 first. Since those runs the random ring tests stop starting jobs after 40,000 cycles instead of 100,000,
 the pooling tests and the INT16 extremes layers of the mode tests have fewer input channels,
 `top_random_init` uses one instance, and the unit benches are built once for all their tests. These
-changes are estimated to save about 700 s of CPU time, and a full run after them has not been timed
+changes are estimated to save about 650 s of CPU time, and a full run after them has not been timed
 (`doc/verification.rst`, Run time). The forced mode W run of the 3x3 layer (`top_perf_conv_mode_w`, 311 s
 of CPU) sets the tail.
 
@@ -184,7 +184,7 @@ have not been run.
   `pe_spec_*`, `feed_drop*`, `top_spec_*`), `monitor_long` and `feed_hold_mode_w_perf` have not been run under
   Verilator, and neither have the unit benches changed since the last Verilator run.
 - `make test` took 13 to 17 minutes on 8 cores, above the ten minutes the flow aims at. After the cuts of
-  the test sizes it is estimated at 5,000 to 5,800 s of CPU time (10 to 12 minutes on 8 cores, 42 to 48 on
+  the test sizes it is estimated at 5,100 to 5,800 s of CPU time (11 to 12 minutes on 8 cores, 42 to 49 on
   2), which has not been measured. Every top-level test builds `tb_top` again (7 s of CPU time with one
   instance, 12 s with two), because the simulator keeps no build of a bench with DPI-C code.
 - On a machine loaded far beyond its cores the simulator often restarts a long test from its first cycle
