@@ -873,7 +873,7 @@ void jnp_job_run(jnp_mem_t *mem, uint8_t *spad, int owner, uint64_t ring_base, u
                 jnp_xfer_load(&desc.xfer[slot], mem, spad);
         if (desc.type == JNP_TYPE_CONV || desc.type == JNP_TYPE_MATMUL)
             result->skip_act += jnp_skip_act(&desc, spad);
-        else
+        else if (desc.type == JNP_TYPE_DEPTHWISE)
             result->skip_act_known = 0;
         jnp_modes_layer(owner, &desc, spad);
         if (acc && jnp_acc_count(&desc) <= acc_max) {
@@ -1265,7 +1265,7 @@ long jnp_spec_groups_dropped_words(const uint32_t *words, const uint8_t *spad, u
 
 /* SKIP MODES AND THE SPARSITY MONITOR */
 /* The tile shape and the issue order of super-tiles are left to the design, so every shape is kept as a
- * candidate per layer, and the issue order and the held patch as candidates per job. */
+ * candidate per layer and the issue order as a candidate per job. */
 #define MODE_OWNERS 4
 #define MODE_LAYERS 256
 #define MODE_SHAPES 7
@@ -1296,6 +1296,7 @@ typedef struct {
     uint64_t wgt_a_zeros, wgt_a_words;
     uint64_t act_w_zeros, act_w_words;
     uint64_t wgt_w_zeros, wgt_w_words;
+    uint64_t wgt_h_zeros, wgt_h_words;  /* mode W with held weights, one tile */
     uint64_t dense;
     uint64_t skip_a, skip_w;
     uint64_t dropped_a, dropped_w;      /* groups dropped when the super-tile runs high-first */
@@ -1309,7 +1310,8 @@ typedef struct {
     unsigned ranges;
     unsigned blocks_y[MODE_SHAPES];
     unsigned blocks_x[MODE_SHAPES];
-    int held_fits[MODE_SHAPES];
+    int patch_fits[MODE_SHAPES];
+    int weights_fit;
     super_tile_t *supers[MODE_SHAPES];  /* index (by * blocks_x + bx) * ranges + range */
 } mode_layer_t;
 
@@ -1459,6 +1461,8 @@ static void conv_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsigned w
                     s->skip_w += zeros * (64u / e_a);
             }
     s->wgt_w_words = (uint64_t)(64u / e_a) * 64u * wgt_cw * taps;
+    s->wgt_h_zeros = s->wgt_w_zeros / (64u / e_a);
+    s->wgt_h_words = s->wgt_w_words / (64u / e_a);
 
     /* mode W activations and the SKIP_ACT of one mode A tile, pixel by pixel */
     for (p = 0; p < 64u; p++) {
@@ -1601,6 +1605,10 @@ void jnp_modes_layer(int owner, const jnp_desc_t *d, const uint8_t *spad)
     if (!layer->array)
         return;
     layer->ranges = (d->out_c + 63u) / 64u;
+    layer->weights_fit = d->type != JNP_TYPE_DEPTHWISE &&
+                         64u * (uint64_t)jnp_channel_words(d->in_c, jnp_prec_bits(d->wgt_prec)) * d->kernel_h *
+                                 d->kernel_w <=
+                             4096u;
     for (shape = 0; shape < MODE_SHAPES; shape++) {
         unsigned tile_w = 1u << shape;
         unsigned tile_h = 64u >> shape;
@@ -1613,7 +1621,7 @@ void jnp_modes_layer(int owner, const jnp_desc_t *d, const uint8_t *spad)
 
         if (tile_w < 8u)
             pitch += positive_mod((long)tile_w - pitch, 8);
-        layer->held_fits[shape] = d->type != JNP_TYPE_DEPTHWISE &&
+        layer->patch_fits[shape] = d->type != JNP_TYPE_DEPTHWISE &&
                                   (uint64_t)blocks * rows * (uint64_t)pitch * (d->stride == 1 ? 1u : 2u) <= 512u;
         layer->blocks_y[shape] = (d->out_h + tile_h - 1u) / tile_h;
         layer->blocks_x[shape] = (d->out_w + tile_w - 1u) / tile_w;
@@ -1639,9 +1647,9 @@ void jnp_modes_layer(int owner, const jnp_desc_t *d, const uint8_t *spad)
         mode_overflow[owner] = 1;
 }
 
-/* Runs the monitor's choice over one layer for one tile shape, issue order and held-patch setting. The
- * order bit 0 puts the channel range outside the pixel blocks, and bit 1 walks the blocks by column. */
-static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned order, int held, unsigned margin,
+/* Runs the monitor's choice over one layer for one tile shape and issue order. The order bit 0 puts the
+ * channel range outside the pixel blocks, and bit 1 walks the blocks by column. */
+static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned order, unsigned margin,
                            unsigned threshold, uint64_t *fields)
 {
     const jnp_desc_t *d = &layer->desc;
@@ -1681,6 +1689,8 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
 
         speculate = high_first && spec_layer_allows(d);
         if (mode_w) {
+            int hold = layer->weights_fit && !high_first;
+
             tiles = s->tiles_w;
             fields[FIELD_TILES_W] += tiles;
             fields[FIELD_SKIP_WGT] += s->skip_w;
@@ -1688,10 +1698,10 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
             fields[FIELD_DROPPED] += speculate ? s->dropped_w : 0;
             act_zeros = s->act_w_zeros;
             act_words = s->act_w_words;
-            wgt_zeros = s->wgt_w_zeros;
-            wgt_words = s->wgt_w_words;
+            wgt_zeros = hold ? s->wgt_h_zeros : s->wgt_w_zeros;
+            wgt_words = hold ? s->wgt_h_words : s->wgt_w_words;
         } else {
-            int hold = held && layer->held_fits[shape] && !high_first;
+            int hold = layer->patch_fits[shape] && !high_first;
 
             tiles = s->tiles_a;
             fields[FIELD_TILES_A] += tiles;
@@ -1781,24 +1791,19 @@ int jnp_modes_may_drop(int owner)
     return 0;
 }
 
-/* Compares the counters of the last job with every candidate. Tiles of elementwise add layers are not
- * specified, so they may add the same number to TILES_MODE_A and TILES_MERGED. SKIP_ACT is compared only
- * when every layer is a convolution or matrix multiply, and the MONITOR registers only when the last layer
- * of the job runs on the array. GROUPS_DROPPED is exact, and SKIP_ACT and SKIP_WGT may lie anywhere between
- * the counts without the lower passes of the dropped groups and the counts without speculation. A design
- * built without speculation must drop nothing. Returns 1 on a match, 0 on none and -1 when the model cannot
- * decide. */
-int jnp_modes_match(int owner, unsigned margin, unsigned threshold, int spec_built, const uint64_t *seen, char *text,
-                    size_t size)
+/* Compares the counters of the last job with every candidate. Elementwise add layers run no array tiles and
+ * add nothing. SKIP_ACT is compared only when no layer is depthwise, and the MONITOR registers only when the
+ * last layer of the job runs on the array. GROUPS_DROPPED is exact, and SKIP_ACT and
+ * SKIP_WGT may lie anywhere between the counts without the lower passes of the dropped groups and the counts
+ * without speculation. Returns 1 on a match, 0 on none and -1 when the model cannot decide. */
+int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64_t *seen, char *text, size_t size)
 {
     int layers;
-    int adds = 0;
     int skip_known = 1;
     int monitor_known;
     int best_misses = 100;
     long fewest_dropped = -1;
     unsigned order;
-    int held;
     int k;
 
     if (text && size)
@@ -1812,109 +1817,99 @@ int jnp_modes_match(int owner, unsigned margin, unsigned threshold, int spec_bui
     for (k = 0; k < layers; k++) {
         unsigned type = mode_layers[owner][k].desc.type;
 
-        adds += type == JNP_TYPE_ADD;
-        skip_known &= type == JNP_TYPE_CONV || type == JNP_TYPE_MATMUL;
+        skip_known &= type != JNP_TYPE_DEPTHWISE;
     }
     monitor_known = layers > 0 && mode_layers[owner][layers - 1].array;
 
-    for (order = 0; order < MODE_ORDERS; order++)
-        for (held = 0; held < 2; held++) {
-            uint64_t *set = (uint64_t *)calloc(MODE_FIELDS, sizeof(uint64_t));
-            size_t count = 1;
-            size_t i;
+    for (order = 0; order < MODE_ORDERS; order++) {
+        uint64_t *set = (uint64_t *)calloc(MODE_FIELDS, sizeof(uint64_t));
+        size_t count = 1;
+        size_t i;
 
-            if (!set)
-                return -1;
-            for (k = 0; k < layers; k++) {
-                const mode_layer_t *layer = &mode_layers[owner][k];
-                uint64_t options[MODE_SHAPES * MODE_FIELDS];
-                size_t option_count = 0;
-                uint64_t *next;
-                size_t j, o;
-                unsigned shape;
+        if (!set)
+            return -1;
+        for (k = 0; k < layers; k++) {
+            const mode_layer_t *layer = &mode_layers[owner][k];
+            uint64_t options[MODE_SHAPES * MODE_FIELDS];
+            size_t option_count = 0;
+            uint64_t *next;
+            size_t j, o;
+            unsigned shape;
 
-                if (!layer->array)
-                    continue;
-                for (shape = 0; shape < MODE_SHAPES; shape++) {
-                    mode_layer_run(layer, shape, order, held, margin, threshold,
-                                   &options[MODE_FIELDS * option_count]);
-                    option_count++;
-                }
-                option_count = unique_fields(options, option_count);
-                if (count * option_count > MODE_SET_MAX) {
-                    free(set);
-                    return -1;
-                }
-                next = (uint64_t *)malloc(count * option_count * MODE_FIELDS * sizeof(uint64_t));
-                if (!next) {
-                    free(set);
-                    return -1;
-                }
-                for (j = 0; j < count; j++)
-                    for (o = 0; o < option_count; o++) {
-                        uint64_t *out = &next[MODE_FIELDS * (j * option_count + o)];
-                        int f;
-
-                        for (f = 0; f < MODE_FIELDS; f++) {
-                            int report = f >= FIELD_ZEROS_ACT && f <= FIELD_SUPER_TILE;
-
-                            out[f] = report ? options[MODE_FIELDS * o + f]
-                                            : set[MODE_FIELDS * j + f] + options[MODE_FIELDS * o + f];
-                        }
-                    }
+            if (!layer->array)
+                continue;
+            for (shape = 0; shape < MODE_SHAPES; shape++) {
+                mode_layer_run(layer, shape, order, margin, threshold, &options[MODE_FIELDS * option_count]);
+                option_count++;
+            }
+            option_count = unique_fields(options, option_count);
+            if (count * option_count > MODE_SET_MAX) {
                 free(set);
-                set = next;
-                count = unique_fields(set, count * option_count);
+                return -1;
             }
-
-            for (i = 0; i < count; i++) {
-                const uint64_t *want = &set[MODE_FIELDS * i];
-                int misses = 0;
-                int f;
-
-                if (fewest_dropped < 0 || want[FIELD_DROPPED] < (uint64_t)fewest_dropped)
-                    fewest_dropped = (long)want[FIELD_DROPPED];
-                for (f = 0; f < JNP_MODE_FIELDS; f++) {
-                    int differs = seen[f] != want[f];
-
-                    if (f == FIELD_SKIP_ACT)
-                        differs = skip_known &&
-                                  (seen[f] < want[spec_built ? FIELD_SKIP_ACT_LOW : f] || seen[f] > want[f]);
-                    if (f == FIELD_SKIP_WGT)
-                        differs = seen[f] < want[spec_built ? FIELD_SKIP_WGT_LOW : f] || seen[f] > want[f];
-                    if (f == FIELD_DROPPED && !spec_built)
-                        differs = seen[f] != 0;
-                    if (f >= FIELD_ZEROS_ACT && f <= FIELD_SUPER_TILE && !monitor_known)
-                        differs = 0;
-                    if ((f == FIELD_TILES_A || f == FIELD_MERGED) && adds)
-                        differs = seen[FIELD_TILES_A] < want[FIELD_TILES_A] ||
-                                  seen[FIELD_TILES_A] - want[FIELD_TILES_A] !=
-                                      seen[FIELD_MERGED] - want[FIELD_MERGED];
-                    misses += differs;
-                }
-                if (misses < best_misses && text && size) {
-                    best_misses = misses;
-                    snprintf(text, size,
-                             "tiles A %llu W %llu merged %llu high-first %llu, skipped %llu..%llu/%llu..%llu, "
-                             "dropped %llu, monitor zeros %llu/%llu estimates %llu/%llu super-tile 0x%llx (issue "
-                             "order %u, held patch %d)",
-                             (unsigned long long)want[FIELD_TILES_A], (unsigned long long)want[FIELD_TILES_W],
-                             (unsigned long long)want[FIELD_MERGED], (unsigned long long)want[FIELD_HIGH_FIRST],
-                             (unsigned long long)want[FIELD_SKIP_ACT_LOW], (unsigned long long)want[FIELD_SKIP_ACT],
-                             (unsigned long long)want[FIELD_SKIP_WGT_LOW], (unsigned long long)want[FIELD_SKIP_WGT],
-                             (unsigned long long)want[FIELD_DROPPED], (unsigned long long)want[FIELD_ZEROS_ACT],
-                             (unsigned long long)want[FIELD_ZEROS_WGT], (unsigned long long)want[FIELD_ESTIMATE_A],
-                             (unsigned long long)want[FIELD_ESTIMATE_W], (unsigned long long)want[FIELD_SUPER_TILE],
-                             order, held);
-                }
-                if (misses == 0) {
-                    mode_dropped[owner] = (long)want[FIELD_DROPPED];
-                    free(set);
-                    return 1;
-                }
+            next = (uint64_t *)malloc(count * option_count * MODE_FIELDS * sizeof(uint64_t));
+            if (!next) {
+                free(set);
+                return -1;
             }
+            for (j = 0; j < count; j++)
+                for (o = 0; o < option_count; o++) {
+                    uint64_t *out = &next[MODE_FIELDS * (j * option_count + o)];
+                    int f;
+
+                    for (f = 0; f < MODE_FIELDS; f++) {
+                        int report = f >= FIELD_ZEROS_ACT && f <= FIELD_SUPER_TILE;
+
+                        out[f] = report ? options[MODE_FIELDS * o + f]
+                                        : set[MODE_FIELDS * j + f] + options[MODE_FIELDS * o + f];
+                    }
+                }
             free(set);
+            set = next;
+            count = unique_fields(set, count * option_count);
         }
+
+        for (i = 0; i < count; i++) {
+            const uint64_t *want = &set[MODE_FIELDS * i];
+            int misses = 0;
+            int f;
+
+            if (fewest_dropped < 0 || want[FIELD_DROPPED] < (uint64_t)fewest_dropped)
+                fewest_dropped = (long)want[FIELD_DROPPED];
+            for (f = 0; f < JNP_MODE_FIELDS; f++) {
+                int differs = seen[f] != want[f];
+
+                if (f == FIELD_SKIP_ACT)
+                    differs = skip_known && (seen[f] < want[FIELD_SKIP_ACT_LOW] || seen[f] > want[f]);
+                if (f == FIELD_SKIP_WGT)
+                    differs = seen[f] < want[FIELD_SKIP_WGT_LOW] || seen[f] > want[f];
+                if (f >= FIELD_ZEROS_ACT && f <= FIELD_SUPER_TILE && !monitor_known)
+                    differs = 0;
+                misses += differs;
+            }
+            if (misses < best_misses && text && size) {
+                best_misses = misses;
+                snprintf(text, size,
+                         "tiles A %llu W %llu merged %llu high-first %llu, skipped %llu..%llu/%llu..%llu, "
+                         "dropped %llu, monitor zeros %llu/%llu estimates %llu/%llu super-tile 0x%llx (issue "
+                         "order %u)",
+                         (unsigned long long)want[FIELD_TILES_A], (unsigned long long)want[FIELD_TILES_W],
+                         (unsigned long long)want[FIELD_MERGED], (unsigned long long)want[FIELD_HIGH_FIRST],
+                         (unsigned long long)want[FIELD_SKIP_ACT_LOW], (unsigned long long)want[FIELD_SKIP_ACT],
+                         (unsigned long long)want[FIELD_SKIP_WGT_LOW], (unsigned long long)want[FIELD_SKIP_WGT],
+                         (unsigned long long)want[FIELD_DROPPED], (unsigned long long)want[FIELD_ZEROS_ACT],
+                         (unsigned long long)want[FIELD_ZEROS_WGT], (unsigned long long)want[FIELD_ESTIMATE_A],
+                         (unsigned long long)want[FIELD_ESTIMATE_W], (unsigned long long)want[FIELD_SUPER_TILE],
+                         order);
+            }
+            if (misses == 0) {
+                mode_dropped[owner] = (long)want[FIELD_DROPPED];
+                free(set);
+                return 1;
+            }
+        }
+        free(set);
+    }
     mode_dropped[owner] = fewest_dropped;
     return 0;
 }

@@ -159,8 +159,7 @@ void jnp_job_run(jnp_mem_t *mem, uint8_t *spad, int owner, uint64_t ring_base, u
 void jnp_modes_clear(int owner);
 void jnp_modes_layer(int owner, const jnp_desc_t *desc, const uint8_t *spad);
 int jnp_modes_may_drop(int owner);
-int jnp_modes_match(int owner, unsigned margin, unsigned threshold, int spec_built, const uint64_t *seen, char *text,
-                    size_t size);
+int jnp_modes_match(int owner, unsigned margin, unsigned threshold, const uint64_t *seen, char *text, size_t size);
 long jnp_modes_dropped(int owner);
 
 #ifdef __cplusplus

@@ -177,18 +177,17 @@ int jnp_dpi_acc(int inst, int index)
 /* SKIP MODES AND THE MONITOR */
 static char modes_text[512];
 
-int jnp_dpi_modes_check(int inst, int margin, int threshold, int spec_built, long long tiles_a, long long tiles_w,
-                        long long merged, long long high_first, long long skip_act, long long skip_wgt,
-                        long long zeros_act, long long zeros_wgt, long long estimate_a, long long estimate_w,
-                        long long super_tile, long long dropped)
+int jnp_dpi_modes_check(int inst, int margin, int threshold, long long tiles_a, long long tiles_w, long long merged,
+                        long long high_first, long long skip_act, long long skip_wgt, long long zeros_act,
+                        long long zeros_wgt, long long estimate_a, long long estimate_w, long long super_tile,
+                        long long dropped)
 {
     uint64_t seen[JNP_MODE_FIELDS] = {(uint64_t)tiles_a, (uint64_t)tiles_w, (uint64_t)merged,
                                       (uint64_t)high_first, (uint64_t)skip_act, (uint64_t)skip_wgt,
                                       (uint64_t)zeros_act, (uint64_t)zeros_wgt, (uint64_t)estimate_a,
                                       (uint64_t)estimate_w, (uint64_t)super_tile, (uint64_t)dropped};
 
-    return jnp_modes_match(inst, (unsigned)margin, (unsigned)threshold, spec_built, seen, modes_text,
-                           sizeof(modes_text));
+    return jnp_modes_match(inst, (unsigned)margin, (unsigned)threshold, seen, modes_text, sizeof(modes_text));
 }
 
 int jnp_dpi_modes_may_drop(int inst)

@@ -1,8 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_top #(
-    parameter int INSTANCES  = 2,
-    parameter bit SPEC_BUILT = 1'b1
+    parameter int INSTANCES = 2
 );
   import tb_pkg::*;
   import tb_mem_pkg::*;
@@ -89,8 +88,7 @@ module tb_top #(
     bit           output_x_seen = 1'b0;
 
     jnp_top #(
-        .INSTANCE_ID(8'(i + 1)),
-        .SPEC_BUILT (SPEC_BUILT)
+        .INSTANCE_ID(8'(i + 1))
     ) u_dut (
         .clk           (clk),
         .rst_n         (rst_n[i]),

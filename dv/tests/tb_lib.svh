@@ -637,7 +637,6 @@ import "DPI-C" function int jnp_dpi_modes_check(
   input int inst,
   input int margin,
   input int threshold,
-  input int spec_built,
   input longint tiles_a,
   input longint tiles_w,
   input longint merged,
@@ -655,8 +654,7 @@ import "DPI-C" function string jnp_dpi_modes_text();
 import "DPI-C" function int jnp_dpi_modes_may_drop(input int inst);
 
 // The model runs the monitor's choice over every layer of the job and must reproduce every counter. Where
-// it drops groups, SKIP_ACT and SKIP_WGT need only lie within the range that the model gives, and a design
-// built without speculation must drop nothing.
+// it drops groups, SKIP_ACT and SKIP_WGT need only lie within the range that the model gives.
 task automatic check_mode_counters(int inst, string what);
   longint unsigned skip_act;
   longint unsigned skip_wgt;
@@ -689,7 +687,6 @@ task automatic check_mode_counters(int inst, string what);
       inst,
       margin[7:0],
       threshold[15:0],
-      SPEC_BUILT,
       value[0],
       value[1],
       value[2],

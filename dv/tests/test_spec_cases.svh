@@ -139,12 +139,11 @@ task automatic check_case_dropped(int inst, layer_t layer, longint hand, bit mod
   logic [31:0] seen;
 
   reg_read(inst, REG_GROUPS_DROPPED, seen);
-  $display("SPEC %s: GROUPS_DROPPED %0d, model %0d, by hand %0d, SPEC_BUILT %0d", what, seen,
-           model, hand, SPEC_BUILT);
+  $display("SPEC %s: GROUPS_DROPPED %0d, model %0d, by hand %0d", what, seen, model, hand);
   if (model < 0) fail($sformatf("%s: the model could not count dropped groups", what));
   if (hand >= 0 && model != hand)
     fail($sformatf("%s: the model drops %0d groups, the hand count is %0d", what, model, hand));
-  check_value($sformatf("%s: GROUPS_DROPPED", what), seen, SPEC_BUILT ? model : 0);
+  check_value($sformatf("%s: GROUPS_DROPPED", what), seen, model);
 endtask
 
 // Checks one output of the model's scratchpad against a value worked out by hand.
@@ -466,7 +465,7 @@ task automatic case_cycle_run(bit large_bias, int dropped_tiles, string what, ou
       what, with_spec.job_cycles, without_spec.job_cycles,
       100.0 * real'(saved) / real'(without_spec.job_cycles), dropped_tiles, CASE_CYCLE_TILES,
       "whole");
-  if (SPEC_BUILT && saved <= 0)
+  if (saved <= 0)
     fail($sformatf(
          "%s: %0d cycles with SPEC_EN 1, not below %0d with SPEC_EN 0",
          what,
@@ -483,7 +482,7 @@ task automatic test_spec_cycles();
   cycle_limit = 2_000_000;
   case_cycle_run(1'b0, 4, "spec_relu_negative_bias", saved_some);
   case_cycle_run(1'b1, 6, "spec_relu_tiles_dropped", saved_more);
-  if (SPEC_BUILT && saved_more <= saved_some)
+  if (saved_more <= saved_some)
     fail($sformatf(
          "tiles dropped whole: %0d cycles saved with 6 tiles, not more than %0d with 4",
          saved_more,
