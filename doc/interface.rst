@@ -640,6 +640,8 @@ Skip mode, slice order and speculation
 
 SKIP_MODE, SLICE_ORDER and SPEC_EN change only the cycle count and the counters, never an output bit.
 Every array tile counts once in TILES_MODE_A or TILES_MODE_W and once in TILES_MERGED or TILES_HIGH_FIRST.
+An elementwise add layer runs on the post-processor alone and has no array tiles, so it adds nothing to the
+TILES registers, SKIP_ACT, SKIP_WGT or GROUPS_DROPPED.
 A super-tile of ``C`` channels has ``ceil(C/E_w)`` array tiles of 64 pixels in mode A, and ``64/E_a`` array
 tiles of ``E_a`` pixels and all ``C`` channels in mode W, whether or not their pixels lie inside the output.
 Speculation may drop the low-slice work of an output only when ReLU or max pooling provably makes it

@@ -146,7 +146,11 @@ function automatic void check_mode_counts(int inst, layer_t layer, mode_counts_t
   if (counts.merged + counts.high_first != total)
     fail($sformatf(
          "%s: %0d tiles by mode but %0d by order", what, total, counts.merged + counts.high_first));
-  if (!is_array_layer(layer)) return;
+  if (!is_array_layer(layer)) begin
+    check_value({what, ": array tiles of an elementwise add"},
+                total + counts.merged + counts.high_first, 0);
+    return;
+  end
 
   check_monitor(inst, layer, counts, what);
   blocks = (int'(counts.super_tile[15:0]) + 1) / channel_ranges(layer);
