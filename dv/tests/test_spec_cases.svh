@@ -394,12 +394,11 @@ task automatic test_spec_pool_tie();
 endtask
 
 // CYCLE GAIN
-// An 8x16x128 to 64 3x3 layer in mode A and high-first order, so a pass holds eight input-channel blocks and a
-// late decision can still cut it. Inputs of rows and columns 0 to 8 lie in [-8, 7], so their top digit is 0,
-// and every bias is -R of its channel. Every output of the left 8x8 block then has P + b + R = 0 and its four
-// tiles drop whole. With CASE_LARGE_BIAS on channels 32 to 63, their tiles of the right block drop whole too.
+// 3x3 ReLU layers to 64 channels in mode A and high-first order, with every bias -R of its channel. Inputs of
+// rows and columns 0 to 8 lie in [-8, 7], so their top digit is 0, every output of the top left 8x8 block has
+// P + b + R = 0 and its four tiles drop whole. With CASE_LARGE_BIAS on channels 32 to 63, their tiles of the
+// other blocks drop whole too. An 8x16x128 input holds eight input-channel blocks a pass, a 16x16x32 input two.
 localparam int CASE_LARGE_BIAS = -30_000_000;   // below -136 * S for the largest S of a channel (1152 * 128)
-localparam int CASE_CYCLE_TILES = 8;
 
 // Inputs of the given top rows and left columns are small, and the others are drawn over the whole INT8 range.
 function automatic void case_dense_operands(layer_t layer, bit large_bias, int small_rows,
@@ -435,9 +434,26 @@ function automatic layer_t case_cycle_layer(int in_h, int in_w, int in_c, int ou
   return layer;
 endfunction
 
+// Mode A tiles of the layer, 8x8 pixels by E_w channels.
+function automatic int case_cycle_tiles(layer_t layer);
+  return ((int'(layer.out_h) + 7) / 8) * ((int'(layer.out_w) + 7) / 8) * ((int'(layer.out_c) + 15) / 16);
+endfunction
+
+// Lower passes of a dense mode A tile: of its 32 * B * K dense cycles, the streamed activations of N slice
+// positions give (N - 1) / N to the passes after the top one.
+function automatic longint case_lower_cycles(layer_t layer, int tiles);
+  int positions = prec_bits(layer.act_prec) / 4;
+  longint dense = 32 * longint'(channel_words(
+      layer.in_c, layer.act_prec
+  )) * int'(layer.kernel_h) * int'(layer.kernel_w);
+
+  return longint'(tiles) * dense * (positions - 1) / positions;
+endfunction
+
 // Runs the layer with SPEC_EN 1 and 0 on the same operands and gives the cycles saved.
-task automatic case_cycle_run(bit large_bias, int dropped_tiles, string what, output longint saved);
-  layer_t   layer = case_cycle_layer(8, 16, 128, 64);
+task automatic case_cycle_run(int in_h, int in_w, int in_c, bit large_bias, int dropped_tiles,
+                              string what, output longint saved);
+  layer_t   layer = case_cycle_layer(in_h, in_w, in_c, 64);
   layer_t   off;
   outcome_t with_spec;
   outcome_t without_spec;
@@ -460,11 +476,11 @@ task automatic case_cycle_run(bit large_bias, int dropped_tiles, string what, ou
   check_case_dropped(0, off, 0, 1'b0, 3, {what, ", SPEC_EN 0"});
 
   saved = longint'(without_spec.job_cycles) - longint'(with_spec.job_cycles);
-  $display(
-      "PERF %s: JOB_CYCLES %0d with SPEC_EN 1, %0d with SPEC_EN 0, %0.1f%% fewer, %0d of %0d tiles dropped %s",
-      what, with_spec.job_cycles, without_spec.job_cycles,
-      100.0 * real'(saved) / real'(without_spec.job_cycles), dropped_tiles, CASE_CYCLE_TILES,
-      "whole");
+  $display("PERF %s: JOB_CYCLES %0d with SPEC_EN 1, %0d with SPEC_EN 0, %0d fewer (%0.1f%%)", what,
+           with_spec.job_cycles, without_spec.job_cycles, saved,
+           100.0 * real'(saved) / real'(without_spec.job_cycles));
+  $display("PERF %s: %0d of %0d tiles dropped whole, whose lower passes take %0d dense cycles",
+           what, dropped_tiles, case_cycle_tiles(layer), case_lower_cycles(layer, dropped_tiles));
   if (saved <= 0)
     fail($sformatf(
          "%s: %0d cycles with SPEC_EN 1, not below %0d with SPEC_EN 0",
@@ -478,16 +494,18 @@ endtask
 task automatic test_spec_cycles();
   longint saved_some;
   longint saved_more;
+  longint saved_two_blocks;
 
   cycle_limit = 2_000_000;
-  case_cycle_run(1'b0, 4, "spec_relu_negative_bias", saved_some);
-  case_cycle_run(1'b1, 6, "spec_relu_tiles_dropped", saved_more);
+  case_cycle_run(8, 16, 128, 1'b0, 4, "spec_relu_negative_bias", saved_some);
+  case_cycle_run(8, 16, 128, 1'b1, 6, "spec_relu_tiles_dropped", saved_more);
   if (saved_more <= saved_some)
     fail($sformatf(
          "tiles dropped whole: %0d cycles saved with 6 tiles, not more than %0d with 4",
          saved_more,
          saved_some
          ));
+  case_cycle_run(16, 16, 32, 1'b1, 10, "spec_relu_two_blocks", saved_two_blocks);
 endtask
 
 // ERRORS INSIDE A SPECULATIVE TILE
