@@ -146,8 +146,13 @@ below 24,000 cycles and its regions take less than 112 KiB. The regions of one j
 fences that the test sets only add order. The memory port of each instance draws its latency, readiness and
 interleaving again for every job.
 
-After each job every stored beat is compared with the model, and so is SKIP_ACT when every layer of the job
-is a convolution or matrix multiply. A mismatch prints the first output word that differs, with its layer.
+Half the layers that allow speculation (SPEC_EN 1, no table, ReLU or max pooling, conv or matrix multiply)
+get biases 4 to 16 times the spread of their sums below zero, so that ReLU can drop whole groups.
+
+After each job every stored beat is compared with the model, and so are the mode counters (see Mode
+counters). A mismatch prints the first output word that differs, with its layer. At the end the test adds up
+TILES_MODE_W, TILES_HIGH_FIRST and GROUPS_DROPPED of every finished job and counts the layers that force
+mode W in merged order with weights that fit the weight buffer, and it fails when any of the four is 0.
 
 A seed simulates 104,000 to 117,000 cycles and runs 50 to 65 layers. Seed 101 took 176 s of wall time while
 the machine was loaded about six times over its 8 cores (``make test T=top_random_ring_s1``). Its time on an
@@ -175,18 +180,23 @@ Mode counters
 
 Every finished job has its TILES, SKIP and MONITOR registers compared with the reference model, which
 applies the monitor's choice rule of the specification to its own zero-slice counts for each super-tile.
-The specification leaves the tile shape of a layer and the issue order of super-tiles to the design, so the
-model tries every tile shape of each layer, four issue orders and the held patch on and off for each job,
-and the registers must match one of these combinations exactly. On a mismatch the testbench prints the
-nearest one. Depthwise layers must run in mode A and merged order, and an INT4 streamed operand in merged
-order. The ``top_modes_*`` tests force each mode and order, run auto on layers whose sparsity changes
+The model counts the held patch and the held weights where the specification says they are used, so a
+mode A super-tile in merged order counts the activation words of one array tile when its patch fits, and a
+mode W super-tile in merged order the weight words of one array tile when ``64 * W * K <= 4096``. The
+specification leaves only the tile shape of a layer and the issue order of super-tiles to the design, so
+the model tries every tile shape of each layer and four issue orders for each job, and the registers must
+match one of these combinations exactly. On a mismatch the testbench prints the nearest one. Depthwise
+layers must run in mode A and merged order, and an INT4 streamed operand in merged order. An elementwise
+add layer must add nothing to the TILES registers, SKIP_ACT, SKIP_WGT or GROUPS_DROPPED, which the model
+checks on every job and ``check_mode_counts`` once more on the add layers of the ``top_modes_types_*``
+tests. The ``top_modes_*`` tests force each mode and order, run auto on layers whose sparsity changes
 between super-tiles, and check the high-first cycle bound of the specification.
 
 What is not checked yet:
 
-- SKIP_ACT is modelled for convolution and matrix multiply only.
-- The specification does not say whether elementwise add tiles count in the TILES registers, so an add
-  layer may add the same count to TILES_MODE_A and TILES_MERGED.
+- SKIP_ACT is not modelled for depthwise layers, so it is not compared for a job that holds one.
+- The MONITOR registers are compared only when the last layer of the job runs on the array, because the
+  specification does not say what an elementwise add layer leaves in them.
 - GROUPS_DROPPED is compared with the model's count for every job. Where the model drops a group,
   SKIP_ACT and SKIP_WGT are only checked to lie in the range the specification gives, because they depend
   on when the decision reaches the PEs.
@@ -205,7 +215,7 @@ These tests give their operands element by element, so that the bounds of the sp
 round numbers. Each test works the bounds out with its own recoding and asserts them before the run. Every
 layer runs in forced high-first order and is compared bit for bit with the model. GROUPS_DROPPED is compared
 with the model's count (``jnp_spec_groups_dropped``), and the model's count with a count by hand where the
-case has one. In a build without speculation (``SPEC_BUILT`` 0) GROUPS_DROPPED must read 0.
+case has one.
 
 .. list-table::
    :header-rows: 1

@@ -226,6 +226,7 @@ package tb_pkg;
   localparam int QUANT_SCALED = 0;
   localparam int QUANT_WIDE = 1;
   localparam int QUANT_UNIT = 2;
+  localparam int QUANT_NEGATIVE = 3;  // biases far below the spread of the sums, for ReLU speculation
 
   // DESCRIPTORS AND LAYOUTS
   class layout;
@@ -475,6 +476,15 @@ package tb_pkg;
             bias = $urandom;
             multiplier = $urandom;
             shift = $urandom_range(63);
+          end
+          QUANT_NEGATIVE: begin
+            longint limit = longint'(1) << (spread_bits > 26 ? 26 : spread_bits);
+
+            multiplier = $urandom_range(32767, 16384);
+            shift = spread_bits + 15 - (out_bits - 1);
+            if (shift < 0) shift = 0;
+            if (shift > 63) shift = 63;
+            bias = 32'(-(limit << $urandom_range(4, 2)));
           end
           default: begin
             longint limit = longint'(1) << (spread_bits > 30 ? 30 : spread_bits);

@@ -4,6 +4,12 @@ localparam int RING_LAYER_BYTES = 112 * 1024;  // scratchpad bytes of one drawn 
 localparam int RING_JOB_LAYERS = 4;
 localparam longint RING_CYCLE_BUDGET = 100_000;  // no new job starts after this many cycles
 
+// Counters of the finished jobs of both instances, which must show every feature of the shipped design
+longint ring_tiles_w = 0;
+longint ring_tiles_high_first = 0;
+longint ring_groups_dropped = 0;
+int ring_held_weight_layers = 0;
+
 typedef enum int {
   CHAIN_NONE,
   CHAIN_SPAD,  // input is the previous layer's output region
@@ -167,6 +173,21 @@ function automatic style_e draw_style();
   endcase
 endfunction
 
+// Layers whose descriptor allows speculation, given a high-first tile
+function automatic bit ring_may_drop(layer_t layer);
+  return (layer.layer_type == TYPE_CONV || layer.layer_type == TYPE_MATMUL) && layer.spec_en &&
+      !layer.table_en && (layer.relu_en || layer.pool_mode == POOL_MAX);
+endfunction
+
+// Mode W forced in merged order on a layer whose weights fit the weight buffer
+function automatic bit ring_holds_weights(layer_t layer);
+  int words = channel_words(layer.in_c, layer.wgt_prec);
+
+  return layer.layer_type != TYPE_DEPTHWISE && layer.layer_type != TYPE_ADD &&
+      layer.skip_mode == SKIP_MODE_W && layer.slice_order == ORDER_MERGED &&
+      64 * words * int'(layer.kernel_h) * int'(layer.kernel_w) <= 4096;
+endfunction
+
 // PLACEMENT
 // Regions of one job are placed one after the other, so no fence is needed and the drawn fences only add order.
 function automatic int spad_take(ref int next, input int bytes);
@@ -185,8 +206,9 @@ function automatic void place_ring_layer(int inst, ref layer_t layer, input laye
   place.act_style  = draw_style();
   place.wgt_style  = draw_style();
   place.quant_mode = roll == 0 ? QUANT_WIDE : (roll == 1 ? QUANT_UNIT : QUANT_SCALED);
-  place.misalign   = chance(70);
-  place.load_act   = chain == CHAIN_NONE;
+  if (ring_may_drop(layer) && chance(50)) place.quant_mode = QUANT_NEGATIVE;
+  place.misalign = chance(70);
+  place.load_act = chain == CHAIN_NONE;
 
   if (chain == CHAIN_SPAD) layer.act_base = previous.out_base;
   else layer.act_base = spad_take(next, 16 * act_words(layer));
@@ -264,6 +286,17 @@ task automatic ring_job(int inst, int number, inout int layers_run);
          ));
   wait_job(inst, expect_model(), outcome, what);
   $display("RING %s: %0d layers, %0d cycles", what, layers.size(), outcome.job_cycles);
+  if (outcome.state == STATE_DONE) begin
+    logic [31:0] value;
+
+    reg_read(inst, REG_TILES_MODE_W, value);
+    ring_tiles_w += value;
+    reg_read(inst, REG_TILES_HIGH_FIRST, value);
+    ring_tiles_high_first += value;
+    reg_read(inst, REG_GROUPS_DROPPED, value);
+    ring_groups_dropped += value;
+    foreach (layers[k]) ring_held_weight_layers += ring_holds_weights(layers[k]);
+  end
   foreach (layers[k]) begin
     $display("RING %s layer %0d (input %s): %s skip %0d order %0d spec %0d fences %0d%0d%0d", what,
              k, chains[k].name(), layer_text(layers[k]), layers[k].skip_mode,
@@ -298,6 +331,12 @@ task automatic test_random_ring();
       "RING TOTAL: instance 1 ran %0d jobs of %0d layers, instance 2 ran %0d jobs of %0d layers",
       jobs[0], layers_run[0], jobs[1], layers_run[1]);
   if (jobs[0] == 0 || jobs[1] == 0) fail("an instance ran no job");
+  $display("RING COUNTERS: %0d tiles in mode W, %0d in high-first order, %0d groups dropped",
+           ring_tiles_w, ring_tiles_high_first, ring_groups_dropped);
+  $display("RING COUNTERS: %0d layers with held weights", ring_held_weight_layers);
+  if (ring_tiles_w == 0 || ring_tiles_high_first == 0 || ring_groups_dropped == 0 ||
+        ring_held_weight_layers == 0)
+    fail("the seed ran no mode W tile, high-first tile, dropped group or layer with held weights");
 endtask
 
 // DISPATCH
