@@ -2,10 +2,7 @@
 module jnp_dist
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-#(
-    parameter bit HOLD_PATCH   = 1'b0,  // must match the sequencer
-    parameter bit HOLD_WEIGHTS = 1'b0   // must match the sequencer
-) (
+(
     input logic            clk,
     input logic            rst_n,
           jnp_ctl_if.net   ctl,
@@ -29,10 +26,7 @@ module jnp_dist
 
   assign flush = ctl.flush;
 
-  jnp_seq_plan #(
-      .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS)
-  ) u_plan (
+  jnp_seq_plan u_plan (
       .clk  (clk),
       .rst_n(rst_n),
       .start(ctl.start),
@@ -91,9 +85,7 @@ module jnp_dist
   logic [QUEUE_LANES-1:0] lane_active;
   logic                   lanes_mode_w;
 
-  jnp_dist_patch #(
-      .HOLD_WEIGHTS(HOLD_WEIGHTS)
-  ) u_patch (
+  jnp_dist_patch u_patch (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),

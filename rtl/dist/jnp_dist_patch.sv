@@ -2,9 +2,7 @@
 module jnp_dist_patch
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-#(
-    parameter bit HOLD_WEIGHTS = 1'b0
-) (
+(
     input logic       clk,
     input logic       rst_n,
     input logic       flush,
@@ -558,39 +556,28 @@ module jnp_dist_patch
   // HELD WEIGHTS
   // The buffer issues only while no mode A word is on its way, and the patch waits for the
   // buffer to drain, so mode A and mode W words reach every queue in tile order.
-  if (HOLD_WEIGHTS) begin : g_weights
-    jnp_dist_weights #(
-        .ENTRY_W(ENTRY_W)
-    ) u_weights (
-        .clk(clk),
-        .rst_n(rst_n),
-        .flush(flush),
-        .plan(plan),
-        .fill_valid  (word_in.valid && word_mode_w && word_held && patch_empty && plan_ready
-            && live && !flush),
-        .fill_ready(weights_ready),
-        .fill_entry({word_in.word.slices, word_in.word.zero_map, word_in.word.slice_res}),
-        .fill_channel(word_in.meta.tag[TAG_CHANNEL]),
-        .allowed(state == READ_IDLE && pipe_valid == '0 && !data_valid),
-        .has_credit(has_credit),
-        .spend(weights_spend),
-        .out_valid(weights_valid),
-        .out_group(weights_group),
-        .out_entry(weights_entry),
-        .out_active(weights_active),
-        .out_last(weights_last),
-        .idle(weights_idle)
-    );
-  end else begin : g_no_weights
-    assign weights_ready  = 1'b0;
-    assign weights_idle   = 1'b1;
-    assign weights_spend  = '0;
-    assign weights_valid  = 1'b0;
-    assign weights_group  = '0;
-    assign weights_entry  = '0;
-    assign weights_active = '0;
-    assign weights_last   = 1'b0;
-  end
+  jnp_dist_weights #(
+      .ENTRY_W(ENTRY_W)
+  ) u_weights (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .plan(plan),
+      .fill_valid  (word_in.valid && word_mode_w && word_held && patch_empty && plan_ready
+          && live && !flush),
+      .fill_ready(weights_ready),
+      .fill_entry({word_in.word.slices, word_in.word.zero_map, word_in.word.slice_res}),
+      .fill_channel(word_in.meta.tag[TAG_CHANNEL]),
+      .allowed(state == READ_IDLE && pipe_valid == '0 && !data_valid),
+      .has_credit(has_credit),
+      .spend(weights_spend),
+      .out_valid(weights_valid),
+      .out_group(weights_group),
+      .out_entry(weights_entry),
+      .out_active(weights_active),
+      .out_last(weights_last),
+      .idle(weights_idle)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) direct_pe <= '0;

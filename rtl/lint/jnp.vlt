@@ -18,10 +18,6 @@ lint_off -rule PINCONNECTEMPTY
 // The job interface's abort request keeps the register's name; it is a C++ keyword only to Verilator's output.
 lint_off -rule SYMRSVDWORD -file "*rtl/common/jnp_job_if.sv" -match "*'abort'*"
 
-// The monitor's margin and threshold feed the mode choice, which is held to mode A in merged order.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_csr_if.sv" -match "*'monitor_margin'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_csr_if.sv" -match "*'monitor_threshold'*"
-
 // Magnitude sums, drop decisions and forwarded biases serve speculation, which is not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_mag_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_spec_if.sv"

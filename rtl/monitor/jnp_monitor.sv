@@ -3,10 +3,7 @@ module jnp_monitor
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
   import jnp_monitor_pkg::*;
-#(
-    parameter bit MODE_W_BUILT     = 1'b0,
-    parameter bit HIGH_FIRST_BUILT = 1'b0
-) (
+(
     input logic                 clk,
     input logic                 rst_n,
           jnp_ctl_if.monitor    ctl,
@@ -382,10 +379,7 @@ module jnp_monitor
     if (estimate_end) report_dense <= dense;
   end
 
-  jnp_monitor_choice #(
-      .MODE_W_BUILT    (MODE_W_BUILT),
-      .HIGH_FIRST_BUILT(HIGH_FIRST_BUILT)
-  ) u_choice (
+  jnp_monitor_choice u_choice (
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),

@@ -2,10 +2,7 @@
 module jnp_monitor_choice
   import jnp_pkg::*;
   import jnp_monitor_pkg::*;
-#(
-    parameter bit MODE_W_BUILT     = 1'b0,
-    parameter bit HIGH_FIRST_BUILT = 1'b0
-) (
+(
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       flush,
@@ -53,10 +50,10 @@ module jnp_monitor_choice
   logic order_forced;
   logic waits;  // the next choice needs the report of the current super-tile
 
-  assign mode_auto = MODE_W_BUILT && !depthwise && skip_mode == SKIP_AUTO;
-  assign mode_forced_w = MODE_W_BUILT && !depthwise && skip_mode == SKIP_WGT;
-  assign order_auto = HIGH_FIRST_BUILT && !depthwise && slice_order == ORDER_AUTO && spec_en;
-  assign order_forced = HIGH_FIRST_BUILT && !depthwise && slice_order == ORDER_HIGH_FIRST;
+  assign mode_auto = !depthwise && skip_mode == SKIP_AUTO;
+  assign mode_forced_w = !depthwise && skip_mode == SKIP_WGT;
+  assign order_auto = !depthwise && slice_order == ORDER_AUTO && spec_en;
+  assign order_forced = !depthwise && slice_order == ORDER_HIGH_FIRST;
   assign waits = mode_auto || order_auto;
 
   // High-first order needs a streamed operand of more than one slice.

@@ -3,12 +3,10 @@ module jnp_seq
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
 #(
-    parameter bit HOLD_PATCH   = 1'b0,  // must match the distribution network
-    parameter bit HOLD_WEIGHTS = 1'b0,  // must match the distribution network
     // Tiles predicted to drop hold their lower passes until their decision. It stays off at
     // the top, because with it a 1x1 INT16 layer hangs there, and the wait idles the fetch
     // ports for the whole decision latency, which a pass of few blocks does not win back.
-    parameter bit SPEC_WAIT    = 1'b0
+    parameter bit SPEC_WAIT = 1'b0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -39,10 +37,7 @@ module jnp_seq
 
   assign flush = ctl.flush;
 
-  jnp_seq_plan #(
-      .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS)
-  ) u_plan (
+  jnp_seq_plan u_plan (
       .clk  (clk),
       .rst_n(rst_n),
       .start(ctl.start),

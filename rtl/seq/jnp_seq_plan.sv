@@ -2,10 +2,7 @@
 module jnp_seq_plan
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-#(
-    parameter bit HOLD_PATCH   = 1'b0,
-    parameter bit HOLD_WEIGHTS = 1'b0
-) (
+(
     input  logic       clk,
     input  logic       rst_n,
     input  logic       start,
@@ -161,10 +158,9 @@ module jnp_seq_plan
   // OFFSETS OF THE CHOSEN SHAPE
   always_ff @(posedge clk) begin
     if (state == PLAN_OFFSETS) begin
-      plan.hold <= HOLD_PATCH && !plan.depthwise
-          && 32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS);
+      plan.hold <= !plan.depthwise && 32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS);
       plan.block_words <= PATCH_ADDR_W'(patch_size);
-      plan.hold_weights <= HOLD_WEIGHTS && !plan.depthwise
+      plan.hold_weights <= !plan.depthwise
           && 32'(plan.wgt_words) * 32'(plan.taps) * 32'(NUM_PE) <= 32'(WEIGHT_BANKS * WEIGHT_ROWS);
       plan.weight_rows <= (WEIGHT_ROW_W + 1)'(32'(plan.wgt_words) * 32'(plan.taps)
           * 32'(NUM_PE / WEIGHT_BANKS));

@@ -1,8 +1,5 @@
 // Checkers of the sparsity monitor: the choice handshake and the estimator.
-module jnp_monitor_sva #(
-    parameter bit MODE_W_BUILT     = 1'b0,
-    parameter bit HIGH_FIRST_BUILT = 1'b0
-) (
+module jnp_monitor_sva (
     input logic       clk,
     input logic       rst_n,
     input logic       flush,
@@ -38,13 +35,6 @@ module jnp_monitor_sva #(
       .ready(choice_ready),
       .data ({mode_w, high_first})
   );
-
-  mode_built_a :
-  assert property (choice_valid |-> (MODE_W_BUILT || !mode_w) && (HIGH_FIRST_BUILT || !high_first))
-  else begin
-    jnp_sva_pkg::failures++;
-    $error("the monitor offered a mode that is not built");
-  end
 
   depthwise_mode_a_a :
   assert property (choice_valid && choice_ready && depthwise |-> !mode_w && !high_first)
@@ -84,10 +74,7 @@ module jnp_monitor_sva #(
 
 endmodule
 
-bind jnp_monitor jnp_monitor_sva #(
-    .MODE_W_BUILT    (MODE_W_BUILT),
-    .HIGH_FIRST_BUILT(HIGH_FIRST_BUILT)
-) u_monitor_sva (
+bind jnp_monitor jnp_monitor_sva u_monitor_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .flush       (ctl.flush),

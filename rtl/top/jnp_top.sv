@@ -214,9 +214,7 @@ module jnp_top
   );
 
   // LOOP SEQUENCER
-  jnp_seq #(
-      .HOLD_PATCH(1'b1)
-  ) u_seq (
+  jnp_seq u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
       .ctl      (ctl_if.seq),
@@ -246,10 +244,7 @@ module jnp_top
   );
 
   // SPARSITY MONITOR
-  jnp_monitor #(
-      .MODE_W_BUILT    (1'b1),
-      .HIGH_FIRST_BUILT(1'b1)
-  ) u_monitor (
+  jnp_monitor u_monitor (
       .clk     (clk),
       .rst_n   (rst_n),
       .ctl     (ctl_if.monitor),
@@ -261,9 +256,7 @@ module jnp_top
   );
 
   // DISTRIBUTION NETWORK
-  jnp_dist #(
-      .HOLD_PATCH(1'b1)
-  ) u_dist (
+  jnp_dist u_dist (
       .clk    (clk),
       .rst_n  (rst_n),
       .ctl    (ctl_if.net),

@@ -10,4 +10,3 @@ rtl/sva/jnp_recoder_sva.sv
 rtl/sva/jnp_monitor_sva.sv
 rtl/sva/jnp_dist_sva.sv
 dv/unit/feed/tb_feed.sv
-dv/unit/feed/tb_feed_hold.sv

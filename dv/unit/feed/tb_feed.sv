@@ -1,10 +1,6 @@
 // Feed testbench: sequencer, recoders, monitor and distribution network against direct convolution.
-module tb_feed
+module tb_feed;
   import jnp_pkg::*;
-#(
-    parameter bit HOLD_PATCH   = 1'b0,
-    parameter bit HOLD_WEIGHTS = 1'b0
-);
 
   localparam int SPAD_DEPTH = 1 << SPAD_WADDR_W;
   localparam int LAYER_WATCHDOG = 400000;
@@ -73,9 +69,7 @@ module tb_feed
   jnp_spec_if spec_if ();
 
   jnp_seq #(
-      .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS),
-      .SPEC_WAIT   (1'b1)
+      .SPEC_WAIT(1'b1)
   ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -115,10 +109,7 @@ module tb_feed
       .stats   (stats_if.monitor)
   );
 
-  jnp_dist #(
-      .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS)
-  ) u_dist (
+  jnp_dist u_dist (
       .clk    (clk),
       .rst_n  (rst_n),
       .ctl    (ctl_if.net),
@@ -995,7 +986,7 @@ module tb_feed
     int cols;
     int pitch;
     int words;
-    if (!HOLD_PATCH || cfg.layer_type == LAYER_DWCONV || tile.mode_w || tile.high_first) return 0;
+    if (cfg.layer_type == LAYER_DWCONV || tile.mode_w || tile.high_first) return 0;
     stride = int'(cfg.stride);
     tile_w = 1 << int'(tile.width_log2);
     rows   = (NUM_PE / tile_w - 1) * stride + int'(cfg.kernel_h);
@@ -1491,6 +1482,13 @@ module tb_feed
     super_ends = '{0, 0};
     cuts_before = cuts_seen;
     clear_array();
+
+    // A mode or order that the testbench forces goes into the descriptor as well, so the
+    // monitor offers it at the super-tile edge, as it does at the top level.
+    cfg.skip_mode = policy == POLICY_MODE_A ? SKIP_ACT : policy == POLICY_MODE_W ? SKIP_WGT
+        : SKIP_AUTO;
+    cfg.slice_order = order_policy == ORDER_POLICY_MERGED ? ORDER_MERGED
+        : order_policy == ORDER_POLICY_HIGH_FIRST ? ORDER_HIGH_FIRST : ORDER_AUTO;
     @(posedge clk);
     ctl_if.cfg   <= cfg;
     ctl_if.start <= 1'b1;
@@ -1617,12 +1615,10 @@ module tb_feed
   endtask
 
   function automatic string run_name();
-    string name;
-    name = mode_w_perf ? "feed_mode_w_perf" : high_first_perf ? "feed_high_first_perf"
+    return mode_w_perf ? "feed_mode_w_perf" : high_first_perf ? "feed_high_first_perf"
         : sparse_mode ? "feed_sparse" : perf_mode ? "feed_perf"
         : mode_w_run ? "feed_mode_w" : drop_wait_run ? "feed_drop_wait" : drop_run ? "feed_drop"
         : high_first_run ? "feed_high_first" : "feed";
-    return HOLD_PATCH ? {"feed_hold", name.substr(4, name.len() - 1)} : name;
   endfunction
 
   // LAYER LIST

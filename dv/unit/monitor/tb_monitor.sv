@@ -17,10 +17,7 @@ module tb_monitor;
   jnp_choice_if choice_if ();
   jnp_stats_if stats_if ();
 
-  jnp_monitor #(
-      .MODE_W_BUILT    (1'b1),
-      .HIGH_FIRST_BUILT(1'b1)
-  ) u_monitor (
+  jnp_monitor u_monitor (
       .clk     (clk),
       .rst_n   (rst_n),
       .ctl     (ctl_if.monitor),
