@@ -81,6 +81,8 @@ module jnp_dist_patch
   logic [PATCH_BANKS-1:0][ENTRY_W-1:0] weights_entry;
   logic [PATCH_BANKS-1:0]              weights_active;
   logic                                weights_last;
+  logic                                weights_high_first;
+  logic [            1:0]              weights_position;
 
   // HIGH-FIRST REPACKING
   // A high-first word holds digit p of each element of the streamed word, element i in
@@ -568,6 +570,7 @@ module jnp_dist_patch
       .fill_ready(weights_ready),
       .fill_entry({word_in.word.slices, word_in.word.zero_map, word_in.word.slice_res}),
       .fill_channel(word_in.meta.tag[TAG_CHANNEL]),
+      .fill_high_first(word_in.meta.high_first),
       .allowed(state == READ_IDLE && pipe_valid == '0 && !data_valid),
       .has_credit(has_credit),
       .spend(weights_spend),
@@ -576,6 +579,8 @@ module jnp_dist_patch
       .out_entry(weights_entry),
       .out_active(weights_active),
       .out_last(weights_last),
+      .out_high_first(weights_high_first),
+      .out_position(weights_position),
       .idle(weights_idle)
   );
 
@@ -616,6 +621,8 @@ module jnp_dist_patch
     held_word.mode.row_prec = plan.act_prec;
     held_word.mode.queue_prec = plan.wgt_prec;
     held_word.group_last = weights_last;
+    held_word.mode.high_first = weights_high_first;
+    held_word.position = weights_position;
   end
 
   // A direct word waits a cycle in its own register, which is loaded every cycle, so the take
@@ -662,6 +669,7 @@ module jnp_dist_patch
         q_word[l] <= direct_word_held;
       end else if (weights_valid) begin
         entry = weights_entry[l];
+        if (weights_high_first) entry = digits(entry, plan.wgt_elems_log2, weights_position);
         word = held_word;
         word.slices = entry.slices;
         word.zero_map = entry.zero_map;

@@ -17,23 +17,31 @@ module jnp_dist_weights
     input  logic               fill_valid,
     output logic               fill_ready,
     input  logic [ENTRY_W-1:0] fill_entry,
-    input  logic               fill_channel, // the PE holds a channel of the layer
+    input  logic               fill_channel,    // the PE holds a channel of the layer
+    input  logic               fill_high_first,
 
     // QUEUE FILL
-    input  logic                                 allowed,     // no mode A word is in flight
+    input  logic                                 allowed,         // no mode A word is in flight
     input  logic [      NUM_PE-1:0]              has_credit,
     output logic [      NUM_PE-1:0]              spend,
     output logic                                 out_valid,
-    output logic [             2:0]              out_group,   // PEs 8 x out_group and up
+    output logic [             2:0]              out_group,       // PEs 8 x out_group and up
     output logic [WEIGHT_BANKS-1:0][ENTRY_W-1:0] out_entry,
     output logic [WEIGHT_BANKS-1:0]              out_active,
-    output logic                                 out_last,    // last group of the tile
+    output logic                                 out_last,        // last group of the tile
+    output logic                                 out_high_first,
+    output logic [             1:0]              out_position,
 
     output logic idle
 );
 
   localparam int COUNT_W = WEIGHT_ROW_W + 1;  // row counts wrap at twice the buffer
   localparam int DATA_W = ENTRY_W + 1;
+  // A tile's weights take at least one row per fill lane, so the buffer holds at most 64
+  // sets, and the flags of twice as many keep a set that is still read apart from the one
+  // that fills after it.
+  localparam int SETS = 2 * WEIGHT_ROWS / (NUM_PE / WEIGHT_BANKS);
+  localparam int SET_W = $clog2(SETS);
 
   // BANKS
   logic [WEIGHT_BANKS-1:0]             bank_we;
@@ -85,6 +93,33 @@ module jnp_dist_weights
     end
   end
 
+  // SETS
+  // A set is the weights of one fill. It serves every tile of a super-tile in merged order,
+  // and every pass of one tile in high-first order.
+  logic [   SETS-1:0] set_high_first;
+  logic [  SET_W-1:0] fill_set;
+  logic [  SET_W-1:0] read_set;
+  logic [COUNT_W+2:0] set_words;  // words of the filling set taken so far
+  logic               fill_first;
+  logic               fill_last;
+
+  assign fill_first = set_words == '0;
+  assign fill_last  = set_words == {plan.weight_rows, 3'b000} - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fill_set  <= '0;
+      set_words <= '0;
+    end else if (fill_take) begin
+      if (fill_first) fill_set <= fill_set + 1'b1;
+      set_words <= fill_last ? '0 : set_words + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_take && fill_first) set_high_first[fill_set] <= fill_high_first;
+  end
+
   // A row is readable once its last word has been written.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) written <= '0;
@@ -92,8 +127,8 @@ module jnp_dist_weights
   end
 
   // REPLAY
-  // Every tile of the super-tile reads its rows in fill order, and the last tile releases
-  // them as it goes.
+  // Every replay reads the rows of the set in fill order, and the last one releases them as
+  // it goes. High-first replays run from the top slice position down.
   logic [COUNT_W-1:0] super_base;  // first row of the super-tile being replayed
   logic [COUNT_W-1:0] tile_row;  // row within the tile
   logic [        3:0] replay;
@@ -103,8 +138,12 @@ module jnp_dist_weights
   logic               last_replay;
   logic               row_ready;
   logic               issue;
+  logic               read_high_first;
 
-  assign replays = 4'((NUM_PE >> plan.act_elems_log2) - 1);
+  assign read_high_first = set_high_first[read_set];
+  assign replays = read_high_first ? 4'(top_position(
+      plan.wgt_elems_log2
+  )) : 4'((NUM_PE >> plan.act_elems_log2) - 1);
   assign read_row = super_base + tile_row;
   assign last_row = tile_row == plan.weight_rows - 1'b1;
   assign last_replay = replay == replays;
@@ -118,6 +157,7 @@ module jnp_dist_weights
       tile_row <= '0;
       replay <= '0;
       released <= '0;
+      read_set <= '0;
     end else if (issue) begin
       if (last_replay) released <= read_row + 1'b1;
       if (!last_row) begin
@@ -126,6 +166,7 @@ module jnp_dist_weights
         tile_row <= '0;
         replay   <= last_replay ? '0 : replay + 1'b1;
         if (last_replay) super_base <= read_row + 1'b1;
+        if (last_replay) read_set <= read_set + 1'b1;
       end
     end
   end
@@ -133,8 +174,10 @@ module jnp_dist_weights
   // READ PIPELINE
   // Issue, RAM read, RAM output register.
   logic [1:0] pipe_valid;
-  logic [2:0] pipe_group [2];
-  logic       pipe_last  [2];
+  logic [2:0] pipe_group     [2];
+  logic       pipe_last      [2];
+  logic       pipe_high_first[2];
+  logic [1:0] pipe_position  [2];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) pipe_valid <= '0;
@@ -145,10 +188,15 @@ module jnp_dist_weights
     if (issue) begin
       bank_raddr <= WEIGHT_ROW_W'(read_row);
       pipe_group[0] <= tile_row[2:0];
-      pipe_last[0] <= tile_row >= plan.weight_rows - COUNT_W'(NUM_PE / WEIGHT_BANKS);
+      pipe_last[0] <= tile_row >= plan.weight_rows - COUNT_W'(NUM_PE / WEIGHT_BANKS)
+          && (!read_high_first || last_replay);
+      pipe_high_first[0] <= read_high_first;
+      pipe_position[0] <= read_high_first ? 2'(replays - replay) : '0;
     end
     pipe_group[1] <= pipe_group[0];
-    pipe_last[1]  <= pipe_last[0];
+    pipe_last[1] <= pipe_last[0];
+    pipe_high_first[1] <= pipe_high_first[0];
+    pipe_position[1] <= pipe_position[0];
   end
 
   assign bank_re = pipe_valid[0];
@@ -161,7 +209,9 @@ module jnp_dist_weights
   always_ff @(posedge clk) begin
     if (pipe_valid[1]) begin
       out_group <= pipe_group[1];
-      out_last  <= pipe_last[1];
+      out_last <= pipe_last[1];
+      out_high_first <= pipe_high_first[1];
+      out_position <= pipe_position[1];
       for (int k = 0; k < WEIGHT_BANKS; k++) begin
         out_entry[k]  <= bank_rdata[k][ENTRY_W-1:0];
         out_active[k] <= bank_rdata[k][ENTRY_W];

@@ -34,36 +34,37 @@ package jnp_feed_pkg;
   localparam int TAG_LAST_CHUNK = 1;  // activation words: the super-tile holds the last channels
 
   typedef struct packed {
-    logic                         depthwise;
-    prec_e                        act_prec;         // as recoded, after any widening
-    prec_e                        wgt_prec;
-    logic [1:0]                   act_widen;        // log2 of recoded words per stored word
-    logic [1:0]                   wgt_widen;
-    logic [2:0]                   act_elems_log2;   // elements of a recoded word
-    logic [2:0]                   wgt_elems_log2;
-    logic [1:0]                   subgroups_log2;   // weight groups per block and tap
-    logic [1:0]                   split_log2;       // blocks that share one weight word
-    logic [DIM_W-1:0]             blocks;           // input-channel blocks of the reduction
-    logic [DIM_W-1:0]             act_words;        // stored words per pixel
-    logic [DIM_W-1:0]             wgt_words;        // stored words per weight tap
-    logic [DIM_W-1:0]             channels;         // output channels of the layer
-    logic [5:0]                   taps;
-    logic [2:0]                   width_log2;
-    logic                         stride2;
-    logic [PATCH_DIM_W-1:0]       rows_even;        // patch rows of plane 0 and 1
-    logic [PATCH_DIM_W-1:0]       rows_odd;         // patch rows of plane 2 and 3
-    logic [PATCH_DIM_W-1:0]       cols_even;
-    logic [PATCH_DIM_W-1:0]       cols_odd;
-    logic [PATCH_DIM_W-1:0]       pitch;            // patch buffer words per plane row
+    logic depthwise;
+    prec_e act_prec;  // as recoded, after any widening
+    prec_e wgt_prec;
+    logic [1:0] act_widen;  // log2 of recoded words per stored word
+    logic [1:0] wgt_widen;
+    logic [2:0] act_elems_log2;  // elements of a recoded word
+    logic [2:0] wgt_elems_log2;
+    logic [1:0] subgroups_log2;  // weight groups per block and tap
+    logic [1:0] split_log2;  // blocks that share one weight word
+    logic [DIM_W-1:0] blocks;  // input-channel blocks of the reduction
+    logic [DIM_W-1:0] act_words;  // stored words per pixel
+    logic [DIM_W-1:0] wgt_words;  // stored words per weight tap
+    logic [DIM_W-1:0] channels;  // output channels of the layer
+    logic [5:0] taps;
+    logic [2:0] width_log2;
+    logic stride2;
+    logic [PATCH_DIM_W-1:0] rows_even;  // patch rows of plane 0 and 1
+    logic [PATCH_DIM_W-1:0] rows_odd;  // patch rows of plane 2 and 3
+    logic [PATCH_DIM_W-1:0] cols_even;
+    logic [PATCH_DIM_W-1:0] cols_odd;
+    logic [PATCH_DIM_W-1:0] pitch;  // patch buffer words per plane row
     logic [3:0][PATCH_ADDR_W-1:0] plane_base;
-    logic [7:0][PATCH_ADDR_W-1:0] lane_offset;      // lane of a queue fill group to its word
-    logic [7:0][PATCH_ADDR_W-1:0] group_offset;     // first pixel of a group to its word
-    logic [2:0]                   pixel_rows_log2;  // mode W tile rows
-    logic [2:0]                   pixel_cols_log2;  // mode W tile columns
-    logic                         hold;             // the patches of all blocks fit one half
-    logic [PATCH_ADDR_W-1:0]      block_words;      // patch buffer words of one block
-    logic                         hold_weights;     // a mode W super-tile fits the weight buffer
-    logic [WEIGHT_ROW_W:0]        weight_rows;      // weight buffer rows of a mode W tile
+    logic [7:0][PATCH_ADDR_W-1:0] lane_offset;  // lane of a queue fill group to its word
+    logic [7:0][PATCH_ADDR_W-1:0] group_offset;  // first pixel of a group to its word
+    logic [2:0] pixel_rows_log2;  // mode W tile rows
+    logic [2:0] pixel_cols_log2;  // mode W tile columns
+    logic hold;  // the patches of all blocks fit one half
+    logic [PATCH_ADDR_W-1:0] block_words;  // patch buffer words of one block
+    logic hold_weights;  // a mode W super-tile fits the weight buffer
+    logic hold_passes;  // and a high-first tile of a layer without speculation
+    logic [WEIGHT_ROW_W:0] weight_rows;  // weight buffer rows of a mode W tile
   } feed_plan_t;
 
   // tile record from the planner to the address generators

@@ -120,11 +120,16 @@ module jnp_seq_wgt
   // HELD WEIGHTS
   // When the weights of a mode W super-tile in merged order fit the weight buffer of the
   // distribution network, its first tile sends them once and the other tiles send nothing.
+  // A held high-first tile sends its top pass, and the buffer replays it for the others.
   logic hold;
   logic reuse;
+  logic passes_held;
+  logic walk_end;  // the last pass this walk sends
 
-  assign hold  = plan.hold_weights && tile.mode_w && !tile.high_first;
-  assign reuse = hold && !tile.super_first;
+  assign hold = tile.mode_w && (tile.high_first ? plan.hold_passes : plan.hold_weights);
+  assign reuse = hold && !tile.high_first && !tile.super_first;
+  assign passes_held = hold && tile.high_first;
+  assign walk_end = pass == '0 || passes_held;
 
   // WALK
   always_ff @(posedge clk) begin
@@ -138,7 +143,7 @@ module jnp_seq_wgt
         WGT_GROUP: state <= WGT_WORDS;
         WGT_WORDS: begin
           if (item_ready && last_lane) begin
-            if (last_group && pass == '0) state <= WGT_IDLE;
+            if (last_group && walk_end) state <= WGT_IDLE;
             else if (last_group && pass == first_pass && tile.hold_lower) state <= WGT_WAIT;
             else state <= WGT_GROUP;
           end
@@ -149,7 +154,7 @@ module jnp_seq_wgt
     end
   end
 
-  assign tile_pop = state == WGT_WORDS && item_ready && last_lane && last_group && pass == '0
+  assign tile_pop = state == WGT_WORDS && item_ready && last_lane && last_group && walk_end
       || state == WGT_IDLE && tile_valid && reuse && item_ready;
 
   always_ff @(posedge clk) begin
@@ -230,8 +235,9 @@ module jnp_seq_wgt
     item_meta.pass_end = last_group;
     item_meta.tag[TAG_FIRST_GROUP] = block == '0 && tap == '0 && subgroup == '0
         && pass == first_pass;
-    item_meta.tag[TAG_TILE_END] = last_group && pass == '0;
-    item_meta.super_end = (tile.super_last || hold) && last_group && pass == '0 && last_lane;
+    item_meta.tag[TAG_TILE_END] = last_group && walk_end;
+    item_meta.super_end = (tile.super_last || hold && !tile.high_first) && last_group && walk_end
+        && last_lane;
     item_meta.tag[TAG_PART_W-1:0] = shared_part;
     if (tile.mode_w) begin
       item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && tap == '0
