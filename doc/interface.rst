@@ -834,15 +834,21 @@ merged order where SLICE_ORDER is 0. Super-tile ``t+1`` is then chosen from the 
 with ``E_A`` and ``E_W`` its two estimates (MONITOR_ESTIMATE_A and _W), ``c`` its dense cycle count and
 MARGIN and THRESHOLD the MONITOR_MARGIN and MONITOR_THRESHOLD registers:
 
-* Skip mode, when SKIP_MODE is 0. If super-tile ``t`` ran in mode A, mode W is taken when ``E_W < E_A``
-  and ``E_A - E_W >= THRESHOLD``. If it ran in mode W, mode A is taken when ``E_A < E_W`` and ``E_W - E_A
-  >= THRESHOLD``. Otherwise the mode of super-tile ``t`` is kept.
+* Skip mode, when SKIP_MODE is 0. Mode W is compared at ``F_W``, its estimate raised to the cycles that
+  its fetches take. In a layer that does not hold its weights ``F_W = 2c`` (saturating at 2^32-1),
+  because every array tile fetches the weight words of 64 channels at one word a cycle. In a layer that
+  holds its weights ``F_W = max(E_W, floor(c * max(E_a, E_w) / 32))`` when super-tile ``t`` ran in mode
+  W, which covers the activation words on the row port. When it ran in mode A, ``F_W = E_W - floor(E_W *
+  E_a / 64) + floor(c * E_a / 32)`` (saturating at 2^32-1), because the first tile of a super-tile that
+  changes to mode W waits for its weights at one word a cycle. If super-tile ``t`` ran in mode A, mode W
+  is taken when ``F_W < E_A`` and ``E_A - F_W >= THRESHOLD``. If it ran in mode W, mode A is taken when
+  ``E_A < F_W`` and ``F_W - E_A >= THRESHOLD``. Otherwise the mode of super-tile ``t`` is kept.
 * Slice order, when SLICE_ORDER is 0 and SPEC_EN is 1. With ``E`` the estimate of the mode just chosen,
   high-first order is taken when the streamed operand of that mode is INT8 or INT16 and ``floor(c/2) <= E +
   floor(E * MARGIN / 64)``. Otherwise the order is merged. The term ``floor(c/2)`` is the cost of passing
   every ring row once per slice position at two rows a cycle, which bounds high-first order from below.
 
-When a field is automatic, the choice for super-tile ``t+1`` is offered about 15 cycles after super-tile
+When a field is automatic, the choice for super-tile ``t+1`` is offered about 20 cycles after super-tile
 ``t`` is reported, and the sequencer waits for it at the super-tile edge. Otherwise it is offered when the
 sequencer ends super-tile ``t``. MARGIN and THRESHOLD are read when the decision is made.
 

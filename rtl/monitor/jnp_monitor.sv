@@ -35,7 +35,8 @@ module jnp_monitor
   // LAYER FACTORS
   // The dense cycles of a super-tile are 32 x T x B x K, or T x K x 32/E for depthwise layers,
   // with T the array tiles of its channels, B the input-channel blocks and K the taps. B x K is
-  // formed once per layer, a bit a cycle, and T is applied per super-tile.
+  // formed once per layer, a bit a cycle, and T is applied per super-tile. W x K, with W the
+  // weight words of a channel, tells whether mode W holds its weights.
   localparam int TAPS_W = 8;
   localparam int BASE_W = DIM_W + TAPS_W;  // B x K never needs more
 
@@ -46,20 +47,24 @@ module jnp_monitor
   logic [       2:0] dense_log2;
   logic [ DIM_W-1:0] blocks;
   logic [TAPS_W-1:0] taps;
+  logic [ DIM_W-1:0] weight_words;
   logic [BASE_W-1:0] base;  // B x K
   logic [BASE_W-1:0] base_addend;  // B shifted to the tap bit of this step
+  logic [BASE_W-1:0] weight_base;  // W x K
+  logic [BASE_W-1:0] weight_addend;
   logic [       3:0] base_step;
   logic              base_done;
   logic [       2:0] layer_group_log2;  // registered factors of the estimates
   logic [       2:0] layer_dense_log2;
 
   always_comb begin
-    depthwise  = ctl.cfg.layer_type == LAYER_DWCONV;
-    act_log2   = elems_log2(ctl.cfg.act_prec);
-    wgt_log2   = elems_log2(ctl.cfg.wgt_prec);
-    group_log2 = wgt_log2;
-    dense_log2 = 3'd5;
-    blocks     = DIM_W'(({1'b0, ctl.cfg.in_c} + (DIM_W + 1)'((1 << act_log2) - 1)) >> act_log2);
+    depthwise    = ctl.cfg.layer_type == LAYER_DWCONV;
+    act_log2     = elems_log2(ctl.cfg.act_prec);
+    wgt_log2     = elems_log2(ctl.cfg.wgt_prec);
+    group_log2   = wgt_log2;
+    dense_log2   = 3'd5;
+    blocks       = DIM_W'(({1'b0, ctl.cfg.in_c} + (DIM_W + 1)'((1 << act_log2) - 1)) >> act_log2);
+    weight_words = DIM_W'(({1'b0, ctl.cfg.in_c} + (DIM_W + 1)'((1 << wgt_log2) - 1)) >> wgt_log2);
     if (depthwise) begin
       group_log2 = act_log2 < wgt_log2 ? act_log2 : wgt_log2;
       dense_log2 = 3'd5 - group_log2;
@@ -75,19 +80,42 @@ module jnp_monitor
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.start) begin
-      base      <= '0;
-      base_step <= '0;
-      base_done <= 1'b0;
+      base        <= '0;
+      weight_base <= '0;
+      base_step   <= '0;
+      base_done   <= 1'b0;
     end else if (!base_done) begin
       if (taps[base_step[2:0]]) base <= base + base_addend;
+      if (taps[base_step[2:0]]) weight_base <= weight_base + weight_addend;
       base_step <= base_step + 1'b1;
       base_done <= base_step == 4'(TAPS_W - 1);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || ctl.start) base_addend <= BASE_W'(blocks);
-    else if (!base_done) base_addend <= base_addend << 1;
+    if (!rst_n || ctl.start) begin
+      base_addend   <= BASE_W'(blocks);
+      weight_addend <= BASE_W'(weight_words);
+    end else if (!base_done) begin
+      base_addend   <= base_addend << 1;
+      weight_addend <= weight_addend << 1;
+    end
+  end
+
+  // FETCH FLOOR OF MODE W
+  // A layer whose 64 x W x K weight words fit the weight buffer fetches them once per
+  // super-tile, and its row port then carries max(E_a, E_w)/32 words a dense cycle. Otherwise
+  // every tile fetches the weights of 64 channels, which takes twice the dense cycles.
+  logic       weights_held;
+  logic [1:0] floor_shift;  // log2 of 32/max(E_a, E_w)
+  logic [1:0] fetch_shift;  // log2 of 32/E_a
+  logic [1:0] tiles_shift;  // log2 of 64/E_a
+
+  always_ff @(posedge clk) begin
+    weights_held <= weight_base <= BASE_W'(WEIGHT_BANKS * WEIGHT_ROWS / NUM_PE);
+    floor_shift  <= 2'(3'd5 - (act_log2 > wgt_log2 ? act_log2 : wgt_log2));
+    fetch_shift  <= 2'(3'd5 - act_log2);
+    tiles_shift  <= 2'(3'd6 - act_log2);
   end
 
   // COUNTS PER SUPER-TILE
@@ -396,6 +424,10 @@ module jnp_monitor
       .estimate_act  (estimate_act),
       .estimate_wgt  (estimate_wgt),
       .dense         (report_dense),
+      .weights_held  (weights_held),
+      .floor_shift   (floor_shift),
+      .fetch_shift   (fetch_shift),
+      .tiles_shift   (tiles_shift),
       .super_tile_end(choice.super_tile_end),
       .ready         (choice.ready),
       .valid         (choice.valid),

@@ -3,28 +3,32 @@ module jnp_monitor_choice
   import jnp_pkg::*;
   import jnp_monitor_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       flush,
-    input  logic                       start,
-    input  logic                       depthwise,
-    input  skip_mode_e                 skip_mode,
-    input  slice_order_e               slice_order,
-    input  logic                       spec_en,
-    input  prec_e                      act_prec,
-    input  prec_e                      wgt_prec,
-    input  logic         [        7:0] margin,
-    input  logic         [       15:0] threshold,
-    input  logic                       report,
-    input  logic         [COUNT_W-1:0] estimate_act,
-    input  logic         [COUNT_W-1:0] estimate_wgt,
-    input  logic         [COUNT_W-1:0] dense,
-    input  logic                       super_tile_end,
-    input  logic                       ready,
-    output logic                       valid,
-    output logic                       mode_w,
-    output logic                       high_first,
-    output logic                       busy
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic start,
+    input logic depthwise,
+    input skip_mode_e skip_mode,
+    input slice_order_e slice_order,
+    input logic spec_en,
+    input prec_e act_prec,
+    input prec_e wgt_prec,
+    input logic [7:0] margin,
+    input logic [15:0] threshold,
+    input logic report,
+    input logic [COUNT_W-1:0] estimate_act,
+    input logic [COUNT_W-1:0] estimate_wgt,
+    input logic [COUNT_W-1:0] dense,
+    input logic weights_held,  // the layer fetches mode W weights once per super-tile
+    input logic [1:0] floor_shift,
+    input logic [1:0] fetch_shift,
+    input logic [1:0] tiles_shift,
+    input logic super_tile_end,
+    input logic ready,
+    output logic valid,
+    output logic mode_w,
+    output logic high_first,
+    output logic busy
 );
 
   localparam int DIFF_W = COUNT_W + 1;
@@ -33,8 +37,12 @@ module jnp_monitor_choice
   localparam int SCALED_LOW_W = SCALED_W / 2;
   localparam int GAIN_LOW_W = COUNT_W / 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DEC_IDLE,
+    DEC_FLOOR,
+    DEC_SWITCH,
+    DEC_PICK,
+    DEC_GAIN,
     DEC_COMPARE,
     DEC_MODE,
     DEC_SCALE,
@@ -66,6 +74,13 @@ module jnp_monitor_choice
   logic          [ COUNT_W-1:0] held_act;
   logic          [ COUNT_W-1:0] held_wgt;
   logic          [ COUNT_W-1:0] held_half;  // ring-row floor of high-first order
+  logic          [ COUNT_W-1:0] held_floor;  // fetch floor of mode W
+  logic          [ COUNT_W-1:0] held_fetch;  // weight fetch of a held super-tile
+  logic          [ COUNT_W-1:0] held_tile;  // mode W estimate of one tile
+  logic          [ COUNT_W-1:0] stay_floor;  // mode W after mode W
+  logic          [ COUNT_W-1:0] switch_part;
+  logic          [   COUNT_W:0] switch_floor;  // mode W after mode A
+  logic          [ COUNT_W-1:0] held_compared;  // mode W estimate raised to its floor
   logic          [  DIFF_W-1:0] gain_w;  // cycles saved by moving to mode W
   logic          [  DIFF_W-1:0] gain_a;
   logic                         gain_w_borrow;  // owed by the upper half of gain_w
@@ -89,7 +104,11 @@ module jnp_monitor_choice
       state <= DEC_IDLE;
     end else begin
       case (state)
-        DEC_IDLE: if (report && waits) state <= DEC_COMPARE;
+        DEC_IDLE: if (report && waits) state <= DEC_FLOOR;
+        DEC_FLOOR: state <= DEC_SWITCH;
+        DEC_SWITCH: state <= DEC_PICK;
+        DEC_PICK: state <= DEC_GAIN;
+        DEC_GAIN: state <= DEC_COMPARE;
         DEC_COMPARE: state <= DEC_MODE;
         DEC_MODE: state <= DEC_SCALE;
         DEC_SCALE: if (step == 3'd7) state <= DEC_SETTLE;
@@ -102,26 +121,45 @@ module jnp_monitor_choice
   end
 
   // The gains and the margin sum are split in two halves, and the borrow or carry of the lower
-  // half reaches the upper half a cycle later, so each adder is short. The lower halves of the
-  // gains are formed from the estimates while the decision waits, and the last carry of the
+  // half reaches the upper half a cycle later, so each adder is short. The last carry of the
   // margin sum is added in DEC_SETTLE.
   assign margin_term = step == '0 ? SCALED_W'(next_mode_w ? held_wgt : held_act) : margin_addend;
 
   always_ff @(posedge clk) begin
     case (state)
       DEC_IDLE: begin
-        held_act <= estimate_act;
-        held_wgt <= estimate_wgt;
+        held_act  <= estimate_act;
+        held_wgt  <= estimate_wgt;
         held_half <= dense >> 1;
-        {gain_w_borrow, gain_w[GAIN_LOW_W-1:0]} <= {1'b0, estimate_act[GAIN_LOW_W-1:0]}
-            - {1'b0, estimate_wgt[GAIN_LOW_W-1:0]};
-        {gain_a_borrow, gain_a[GAIN_LOW_W-1:0]} <= {1'b0, estimate_wgt[GAIN_LOW_W-1:0]}
-            - {1'b0, estimate_act[GAIN_LOW_W-1:0]};
+        if (weights_held) held_floor <= dense >> floor_shift;
+        else held_floor <= dense[COUNT_W-1] ? '1 : dense << 1;
+        held_fetch <= dense >> fetch_shift;
+        held_tile  <= estimate_wgt >> tiles_shift;
+      end
+      DEC_FLOOR: begin
+        stay_floor  <= held_floor > held_wgt ? held_floor : held_wgt;
+        switch_part <= held_wgt - held_tile;
+      end
+      DEC_SWITCH: begin
+        switch_floor <= {1'b0, switch_part} + {1'b0, held_fetch};
+      end
+      DEC_PICK: begin
+        // After mode A the first tile waits for the weights of the super-tile, which are
+        // fetched at one word a cycle, and the other tiles replay them.
+        if (!weights_held) held_compared <= held_floor;
+        else if (mode_w) held_compared <= stay_floor;
+        else held_compared <= switch_floor[COUNT_W] ? '1 : switch_floor[COUNT_W-1:0];
+      end
+      DEC_GAIN: begin
+        {gain_w_borrow, gain_w[GAIN_LOW_W-1:0]} <= {1'b0, held_act[GAIN_LOW_W-1:0]}
+            - {1'b0, held_compared[GAIN_LOW_W-1:0]};
+        {gain_a_borrow, gain_a[GAIN_LOW_W-1:0]} <= {1'b0, held_compared[GAIN_LOW_W-1:0]}
+            - {1'b0, held_act[GAIN_LOW_W-1:0]};
       end
       DEC_COMPARE: begin
         gain_w[DIFF_W-1:GAIN_LOW_W] <= {1'b0, held_act[COUNT_W-1:GAIN_LOW_W]}
-            - {1'b0, held_wgt[COUNT_W-1:GAIN_LOW_W]} - (DIFF_W - GAIN_LOW_W)'(gain_w_borrow);
-        gain_a[DIFF_W-1:GAIN_LOW_W] <= {1'b0, held_wgt[COUNT_W-1:GAIN_LOW_W]}
+            - {1'b0, held_compared[COUNT_W-1:GAIN_LOW_W]} - (DIFF_W - GAIN_LOW_W)'(gain_w_borrow);
+        gain_a[DIFF_W-1:GAIN_LOW_W] <= {1'b0, held_compared[COUNT_W-1:GAIN_LOW_W]}
             - {1'b0, held_act[COUNT_W-1:GAIN_LOW_W]} - (DIFF_W - GAIN_LOW_W)'(gain_a_borrow);
       end
       DEC_MODE: begin

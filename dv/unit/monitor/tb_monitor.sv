@@ -128,17 +128,44 @@ module tb_monitor;
     return result;
   endfunction
 
+  // Mode W is compared at no less than the cycles its fetches take: twice the dense count
+  // when every tile fetches the weights, and max(E_a, E_w)/32 of it when they are held and
+  // the last super-tile ran in mode W. After mode A the first tile fetches the held
+  // weights, E_a/32 of the dense count, while the other tiles run as estimated.
+  function automatic longint compared_w(input layer_t cfg, input bit after_mode_w,
+                                        input longint estimate_w, input longint dense);
+    int     act_log2;
+    int     wgt_log2;
+    longint weight_words;
+    longint floor_w;
+    longint switched;
+    act_log2 = elems_log2(cfg.act_prec);
+    wgt_log2 = elems_log2(cfg.wgt_prec);
+    weight_words = (longint'(cfg.in_c) + (1 << wgt_log2) - 1) >> wgt_log2;
+    if (64 * weight_words * longint'(cfg.kernel_h) * longint'(cfg.kernel_w) > 4096) begin
+      return 2 * dense > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : 2 * dense;
+    end
+    if (after_mode_w) begin
+      floor_w = dense >> (5 - (act_log2 > wgt_log2 ? act_log2 : wgt_log2));
+      return estimate_w > floor_w ? estimate_w : floor_w;
+    end
+    switched = estimate_w - (estimate_w >> (6 - act_log2)) + (dense >> (5 - act_log2));
+    return switched > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : switched;
+  endfunction
+
   function automatic choice_t next_choice(
       input layer_t cfg, input choice_t current, input longint estimate_a, input longint estimate_w,
       input longint dense, input int margin, input int threshold);
     choice_t result;
     longint  merged;
-    result = fixed_choice(cfg);
+    longint  compared;
+    result   = fixed_choice(cfg);
+    compared = compared_w(cfg, current.mode_w, estimate_w, dense);
     if (!depthwise(cfg) && cfg.skip_mode == SKIP_AUTO) begin
       if (!current.mode_w) begin
-        result.mode_w = estimate_w < estimate_a && estimate_a - estimate_w >= threshold;
+        result.mode_w = compared < estimate_a && estimate_a - compared >= threshold;
       end else begin
-        result.mode_w = !(estimate_a < estimate_w && estimate_w - estimate_a >= threshold);
+        result.mode_w = !(estimate_a < compared && compared - estimate_a >= threshold);
       end
     end
     merged = result.mode_w ? estimate_w : estimate_a;
