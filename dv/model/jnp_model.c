@@ -1660,13 +1660,15 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
     int depthwise = d->type == JNP_TYPE_DEPTHWISE;
     int mode_w = !depthwise && d->skip_mode == 2u;
     int high_first = !depthwise && d->slice_order == 2u && (mode_w ? d->wgt_prec : d->act_prec) != 0u;
+    unsigned e_a = 128u / jnp_prec_bits(d->act_prec);
+    unsigned e_w = 128u / jnp_prec_bits(d->wgt_prec);
     size_t k;
 
     memset(fields, 0, MODE_FIELDS * sizeof(uint64_t));
     for (k = 0; k < total; k++) {
         size_t range, block, by, bx;
         const super_tile_t *s;
-        uint64_t act_zeros, act_words, wgt_zeros, wgt_words, estimate_a, estimate_w, estimate;
+        uint64_t act_zeros, act_words, wgt_zeros, wgt_words, estimate_a, estimate_w, estimate, floor_w;
         unsigned tiles;
         int int4_next;
         int speculate;
@@ -1724,14 +1726,25 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
         if (depthwise)
             continue;
 
-        /* choice for the next super-tile */
+        /* choice for the next super-tile, with mode W no faster than its weight fetches allow */
+        if (!layer->weights_fit) {
+            floor_w = 2u * s->dense;
+        } else if (mode_w) {
+            floor_w = s->dense * (e_a > e_w ? e_a : e_w) / 32u;
+            if (floor_w < estimate_w)
+                floor_w = estimate_w;
+        } else {
+            floor_w = estimate_w - estimate_w * e_a / 64u + s->dense * e_a / 32u;
+        }
+        if (floor_w > 0xffffffffu)
+            floor_w = 0xffffffffu;
         if (d->skip_mode == 1u)
             mode_w = 0;
         else if (d->skip_mode == 2u)
             mode_w = 1;
-        else if (!mode_w && estimate_w < estimate_a && estimate_a - estimate_w >= threshold)
+        else if (!mode_w && floor_w < estimate_a && estimate_a - floor_w >= threshold)
             mode_w = 1;
-        else if (mode_w && estimate_a < estimate_w && estimate_w - estimate_a >= threshold)
+        else if (mode_w && estimate_a < floor_w && floor_w - estimate_a >= threshold)
             mode_w = 0;
         int4_next = (mode_w ? d->wgt_prec : d->act_prec) == 0u;
         estimate = mode_w ? estimate_w : estimate_a;
