@@ -29,17 +29,25 @@ function automatic int ceil_div(int a, int b);
 endfunction
 
 // COST OF A LAYER
+// Forced mode W is taken as twice the dense cycles, the fetch bound of a layer that does not hold its weights,
+// and forced high-first order as one merged cost per slice position of the streamed operand.
 function automatic longint layer_cost(layer_t layer);
   int e_a = 128 / prec_bits(layer.act_prec);
   int e_w = 128 / prec_bits(layer.wgt_prec);
   longint pixel_tiles = ceil_div(int'(layer.out_h) * int'(layer.out_w), 64);
   longint taps = int'(layer.kernel_h) * int'(layer.kernel_w);
+  longint dense = pixel_tiles * ceil_div(layer.out_c, e_w) * ceil_div(layer.in_c, e_a) * taps * 32;
+  bit mode_w = layer.skip_mode == SKIP_MODE_W;
 
   case (int'(layer.layer_type))
     TYPE_DEPTHWISE: return pixel_tiles * ceil_div(layer.in_c, e_a < e_w ? e_a : e_w) * taps * 32;
     TYPE_ADD: return 2 * longint'(layer.in_h) * layer.in_w * channel_words(layer.in_c, PREC_INT16);
-    default:
-    return pixel_tiles * ceil_div(layer.out_c, e_w) * ceil_div(layer.in_c, e_a) * taps * 32;
+    default: begin
+      if (mode_w) dense *= 2;
+      if (layer.slice_order == ORDER_HIGH_FIRST)
+        dense *= prec_bits(mode_w ? layer.wgt_prec : layer.act_prec) / 4;
+      return dense;
+    end
   endcase
 endfunction
 
@@ -124,6 +132,10 @@ function automatic void draw_options(ref layer_t layer);
   layer.skip_mode = pick(0, 2);
   layer.slice_order = pick(0, 2);
   layer.spec_en = chance(50);
+  if (layer.spec_en && chance(40)) begin
+    layer.relu_en  = 1'b1;
+    layer.table_en = 1'b0;
+  end
   layer.fence_load_compute = chance(15);
   layer.fence_load_store = chance(15);
   layer.fence_compute_store = chance(15);
