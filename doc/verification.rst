@@ -142,12 +142,15 @@ accepts:
 
 A layer reads fresh operands, the output region of the previous layer, or the previous layer's stored output
 loaded back from memory behind FENCE_LOAD_AFTER_STORE. A layer is drawn again until its estimated compute is
-below 24,000 cycles and its regions take less than 112 KiB. The regions of one job never overlap, so the
+below 24,000 cycles and its regions take less than 112 KiB. The estimate is the dense cycle count, doubled for
+forced mode W (the fetch bound of a layer that does not hold its weights) and multiplied by the slice
+positions of the streamed operand for forced high-first order. The regions of one job never overlap, so the
 fences that the test sets only add order. The memory port of each instance draws its latency, readiness and
 interleaving again for every job.
 
-Half the layers that allow speculation (SPEC_EN 1, no table, ReLU or max pooling, conv or matrix multiply)
-get biases 4 to 16 times the spread of their sums below zero, so that ReLU can drop whole groups.
+Two in five layers with SPEC_EN 1 also get ReLU and no table. Half the layers that allow speculation
+(SPEC_EN 1, no table, ReLU or max pooling, conv or matrix multiply) get biases 4 to 16 times the spread of
+their sums below zero, so that ReLU can drop whole groups.
 
 After each job every stored beat is compared with the model, and so are the mode counters (see Mode
 counters). A mismatch prints the first output word that differs, with its layer. At the end the test adds up
@@ -246,8 +249,10 @@ case has one.
      - An 8x16x128 input, 3x3 kernel to 64 channels, ReLU, mode A, every bias -R of its channel, so a pass
        holds eight input-channel blocks. Inputs of rows and columns 0 to 8 lie in [-8, 7], so their top digit
        is 0 and the four tiles of the left block drop whole. A second layer gives channels 32 to 63 a bias of
-       -30,000,000, so 6 of the 8 tiles drop whole. Each layer runs with SPEC_EN 1 and 0.
-     - the model's count, at least 256 and 384
+       -30,000,000, so 6 of the 8 tiles drop whole. A third layer has a 16x16x32 input, so a pass holds two
+       blocks, and the biases of the second, so 10 of its 16 tiles drop whole. Each layer runs with SPEC_EN 1
+       and 0.
+     - the model's count, at least 256, 384 and 640
    * - ``top_spec_errors``
      - A 16x16x32 input, 3x3 kernel to 32 channels, with inputs of rows 0 to 4 small, so output rows 0 to 3
        drop and every tile of the upper blocks drops a part of its groups. After a clean run an abort lands
@@ -255,11 +260,13 @@ case has one.
        after it, and accumulator bit flips start a quarter of a tile after it. A clean run follows each.
      - the model's count, at least 128
 
-``top_spec_cycles`` prints both JOB_CYCLES figures of each layer in a ``PERF`` line. With speculation built
-it fails unless each layer is faster with SPEC_EN 1, and unless the second layer, which drops two more tiles
-whole, saves more cycles than the first. The specification lets a tile whose groups all drop end before its
-lower passes are complete, so the test asks for no figure beyond these. The cycle checks are skipped
-without speculation built.
+``top_spec_cycles`` prints both JOB_CYCLES figures of each layer in a ``PERF`` line, beside the cycles that
+the lower passes of its dropped tiles take on dense operands. The testbench works these out from the dense
+count of the specification, 32 * B * K cycles a mode A tile, of which the lower passes take (N - 1) / N for
+a streamed operand of N slice positions (1,152 cycles a tile of the 8x16x128 layers and 288 of the 16x16x32
+layer). The test fails unless each layer is faster with SPEC_EN 1, and unless the second layer, which drops
+two more tiles whole, saves more cycles than the first. The specification lets a tile whose groups all drop
+end before its lower passes are complete, so the test asks for no figure beyond these.
 
 We ran the five tests with and without speculation built (``make test T="top_spec_review
 top_spec_bias_wrap top_spec_pool_tie top_spec_cycles top_spec_errors"``, and once more with
