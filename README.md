@@ -137,7 +137,7 @@ have not been run.
   super-tile.
 - The specification leaves the tile shape of a layer and the issue order of super-tiles to the design. The
   testbench therefore accepts mode counters that the reference model reproduces for some tile shape of each
-  layer, one of four issue orders and either held-patch setting of each job.
+  layer and one of four issue orders of each job.
 - Depthwise 3x3 reaches 16.1% against its 25% budget, because every 16-channel tile fetches its input patch
   through one port. Splitting the fetch across both ports needs the monitor to count each operand on each
   port.
@@ -170,8 +170,7 @@ have not been run.
   `top_spec_pool_auto` and `top_random_ring_s1`.
 - The bound checkers take about a quarter of the simulator's CPU time (measured on `top_layer_precision`).
 - The specification has no idle flag per unit, so after every failed job the top-level tests read the idle
-  outputs of the top's internal interfaces. It does not say whether elementwise add layers count in the
-  TILES registers.
+  outputs of the top's internal interfaces.
 - Under Verilator only part of the suite runs (`dv/xfail_verilator.list`). `tb_top` takes about 21 minutes
   to build at `-O0` and runs about 85 cycles a second; 14 top-level tests pass there and the others have
   not been run. The accumulator backdoor is now kept in Verilator
