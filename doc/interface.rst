@@ -835,12 +835,15 @@ with ``E_A`` and ``E_W`` its two estimates (MONITOR_ESTIMATE_A and _W), ``c`` it
 MARGIN and THRESHOLD the MONITOR_MARGIN and MONITOR_THRESHOLD registers:
 
 * Skip mode, when SKIP_MODE is 0. Mode W is compared at ``F_W``, its estimate raised to the cycles that
-  its fetches take. In a layer that does not hold its weights ``F_W = 2c`` (saturating at 2^32-1),
-  because every array tile fetches the weight words of 64 channels at one word a cycle. In a layer that
+  its fetches take. In a layer that does not hold its weights, and where SLICE_ORDER 2 would run mode W in
+  high-first order, ``F_W = 2c`` (saturating at 2^32-1), because every array tile fetches the weight
+  words of 64 channels at one word a cycle. In a layer that
   holds its weights ``F_W = max(E_W, floor(c * max(E_a, E_w) / 32))`` when super-tile ``t`` ran in mode
   W, which covers the activation words on the row port. When it ran in mode A, ``F_W = E_W - floor(E_W *
-  E_a / 64) + floor(c * E_a / 32)`` (saturating at 2^32-1), because the first tile of a super-tile that
-  changes to mode W waits for its weights at one word a cycle. If super-tile ``t`` ran in mode A, mode W
+  E_a / 64) + max(floor(E_W * E_a / 64), floor(c * E_a / 32) - floor(c * E_w / 64))`` (saturating at
+  2^32-1, and with a negative difference taken as 0). A super-tile that changes to mode W fetches its
+  weights (``c * E_a / 32`` cycles at one word a cycle) while the last mode A tile runs (``c * E_w / 64``
+  cycles), and its first tile waits for the rest. If super-tile ``t`` ran in mode A, mode W
   is taken when ``F_W < E_A`` and ``E_A - F_W >= THRESHOLD``. If it ran in mode W, mode A is taken when
   ``E_A < F_W`` and ``F_W - E_A >= THRESHOLD``. Otherwise the mode of super-tile ``t`` is kept.
 * Slice order, when SLICE_ORDER is 0 and SPEC_EN is 1. With ``E`` the estimate of the mode just chosen,

@@ -110,12 +110,14 @@ module jnp_monitor
   logic [1:0] floor_shift;  // log2 of 32/max(E_a, E_w)
   logic [1:0] fetch_shift;  // log2 of 32/E_a
   logic [1:0] tiles_shift;  // log2 of 64/E_a
+  logic [1:0] lead_shift;  // log2 of 64/E_w
 
   always_ff @(posedge clk) begin
     weights_held <= weight_base <= BASE_W'(WEIGHT_BANKS * WEIGHT_ROWS / NUM_PE);
     floor_shift  <= 2'(3'd5 - (act_log2 > wgt_log2 ? act_log2 : wgt_log2));
     fetch_shift  <= 2'(3'd5 - act_log2);
     tiles_shift  <= 2'(3'd6 - act_log2);
+    lead_shift   <= 2'(3'd6 - wgt_log2);
   end
 
   // COUNTS PER SUPER-TILE
@@ -428,6 +430,7 @@ module jnp_monitor
       .floor_shift   (floor_shift),
       .fetch_shift   (fetch_shift),
       .tiles_shift   (tiles_shift),
+      .lead_shift    (lead_shift),
       .super_tile_end(choice.super_tile_end),
       .ready         (choice.ready),
       .valid         (choice.valid),

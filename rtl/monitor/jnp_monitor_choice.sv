@@ -23,6 +23,7 @@ module jnp_monitor_choice
     input logic [1:0] floor_shift,
     input logic [1:0] fetch_shift,
     input logic [1:0] tiles_shift,
+    input logic [1:0] lead_shift,
     input logic super_tile_end,
     input logic ready,
     output logic valid,
@@ -40,6 +41,7 @@ module jnp_monitor_choice
   typedef enum logic [3:0] {
     DEC_IDLE,
     DEC_FLOOR,
+    DEC_FIRST,
     DEC_SWITCH,
     DEC_PICK,
     DEC_GAIN,
@@ -75,8 +77,12 @@ module jnp_monitor_choice
   logic          [ COUNT_W-1:0] held_wgt;
   logic          [ COUNT_W-1:0] held_half;  // ring-row floor of high-first order
   logic          [ COUNT_W-1:0] held_floor;  // fetch floor of mode W
+  logic          [ COUNT_W-1:0] held_double;  // weights fetched for every tile
   logic          [ COUNT_W-1:0] held_fetch;  // weight fetch of a held super-tile
   logic          [ COUNT_W-1:0] held_tile;  // mode W estimate of one tile
+  logic          [ COUNT_W-1:0] held_lead;  // dense cycles of one mode A tile
+  logic          [ COUNT_W-1:0] fetch_left;  // fetch not hidden behind the last mode A tile
+  logic          [ COUNT_W-1:0] first_tile;
   logic          [ COUNT_W-1:0] stay_floor;  // mode W after mode W
   logic          [ COUNT_W-1:0] switch_part;
   logic          [   COUNT_W:0] switch_floor;  // mode W after mode A
@@ -105,7 +111,8 @@ module jnp_monitor_choice
     end else begin
       case (state)
         DEC_IDLE: if (report && waits) state <= DEC_FLOOR;
-        DEC_FLOOR: state <= DEC_SWITCH;
+        DEC_FLOOR: state <= DEC_FIRST;
+        DEC_FIRST: state <= DEC_SWITCH;
         DEC_SWITCH: state <= DEC_PICK;
         DEC_PICK: state <= DEC_GAIN;
         DEC_GAIN: state <= DEC_COMPARE;
@@ -128,25 +135,30 @@ module jnp_monitor_choice
   always_ff @(posedge clk) begin
     case (state)
       DEC_IDLE: begin
-        held_act  <= estimate_act;
-        held_wgt  <= estimate_wgt;
+        held_act <= estimate_act;
+        held_wgt <= estimate_wgt;
         held_half <= dense >> 1;
-        if (weights_held) held_floor <= dense >> floor_shift;
-        else held_floor <= dense[COUNT_W-1] ? '1 : dense << 1;
+        held_floor <= dense >> floor_shift;
+        held_double <= dense[COUNT_W-1] ? '1 : dense << 1;
         held_fetch <= dense >> fetch_shift;
-        held_tile  <= estimate_wgt >> tiles_shift;
+        held_tile <= estimate_wgt >> tiles_shift;
+        held_lead <= dense >> lead_shift;
       end
       DEC_FLOOR: begin
         stay_floor  <= held_floor > held_wgt ? held_floor : held_wgt;
         switch_part <= held_wgt - held_tile;
+        fetch_left  <= held_fetch > held_lead ? held_fetch - held_lead : '0;
+      end
+      DEC_FIRST: begin
+        first_tile <= fetch_left > held_tile ? fetch_left : held_tile;
       end
       DEC_SWITCH: begin
-        switch_floor <= {1'b0, switch_part} + {1'b0, held_fetch};
+        switch_floor <= {1'b0, switch_part} + {1'b0, first_tile};
       end
       DEC_PICK: begin
-        // After mode A the first tile waits for the weights of the super-tile, which are
-        // fetched at one word a cycle, and the other tiles replay them.
-        if (!weights_held) held_compared <= held_floor;
+        // After mode A the weights of the super-tile are fetched at one word a cycle while the
+        // last mode A tile runs, and the first mode W tile waits for what is left.
+        if (!weights_held || order_forced && sliced(wgt_prec)) held_compared <= held_double;
         else if (mode_w) held_compared <= stay_floor;
         else held_compared <= switch_floor[COUNT_W] ? '1 : switch_floor[COUNT_W-1:0];
       end

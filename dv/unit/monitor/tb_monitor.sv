@@ -129,9 +129,10 @@ module tb_monitor;
   endfunction
 
   // Mode W is compared at no less than the cycles its fetches take: twice the dense count
-  // when every tile fetches the weights, and max(E_a, E_w)/32 of it when they are held and
-  // the last super-tile ran in mode W. After mode A the first tile fetches the held
-  // weights, E_a/32 of the dense count, while the other tiles run as estimated.
+  // when every tile fetches the weights, as forced high-first order does, and max(E_a, E_w)/32 of it when they are held and
+  // the last super-tile ran in mode W. After mode A the held weights, E_a/32 of the dense
+  // count, are fetched while the last mode A tile runs (E_w/64 of it), the first mode W tile
+  // waits for the rest, and the other tiles run as estimated.
   function automatic longint compared_w(input layer_t cfg, input bit after_mode_w,
                                         input longint estimate_w, input longint dense);
     int     act_log2;
@@ -139,17 +140,26 @@ module tb_monitor;
     longint weight_words;
     longint floor_w;
     longint switched;
+    longint fetch_left;
+    longint first_tile;
     act_log2 = elems_log2(cfg.act_prec);
     wgt_log2 = elems_log2(cfg.wgt_prec);
     weight_words = (longint'(cfg.in_c) + (1 << wgt_log2) - 1) >> wgt_log2;
-    if (64 * weight_words * longint'(cfg.kernel_h) * longint'(cfg.kernel_w) > 4096) begin
+    if (64 * weight_words * longint'(cfg.kernel_h) * longint'(cfg.kernel_w) > 4096
+        || cfg.slice_order == ORDER_HIGH_FIRST && multi_slice(
+            cfg, 1'b1
+        )) begin
       return 2 * dense > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : 2 * dense;
     end
     if (after_mode_w) begin
       floor_w = dense >> (5 - (act_log2 > wgt_log2 ? act_log2 : wgt_log2));
       return estimate_w > floor_w ? estimate_w : floor_w;
     end
-    switched = estimate_w - (estimate_w >> (6 - act_log2)) + (dense >> (5 - act_log2));
+    fetch_left = (dense >> (5 - act_log2)) > (dense >> (6 - wgt_log2)) ?
+        (dense >> (5 - act_log2)) - (dense >> (6 - wgt_log2)) : 0;
+    first_tile = fetch_left > (estimate_w >> (6 - act_log2)) ? fetch_left
+        : estimate_w >> (6 - act_log2);
+    switched = estimate_w - (estimate_w >> (6 - act_log2)) + first_tile;
     return switched > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : switched;
   endfunction
 
