@@ -1727,14 +1727,19 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
             continue;
 
         /* choice for the next super-tile, with mode W no faster than its weight fetches allow */
-        if (!layer->weights_fit) {
+        if (!layer->weights_fit || (d->slice_order == 2u && d->wgt_prec != 0u)) {
             floor_w = 2u * s->dense;
         } else if (mode_w) {
             floor_w = s->dense * (e_a > e_w ? e_a : e_w) / 32u;
             if (floor_w < estimate_w)
                 floor_w = estimate_w;
         } else {
-            floor_w = estimate_w - estimate_w * e_a / 64u + s->dense * e_a / 32u;
+            uint64_t share = estimate_w * e_a / 64u;
+            uint64_t fetch = s->dense * e_a / 32u;
+            uint64_t hidden = s->dense * e_w / 64u;
+            uint64_t wait = fetch > hidden ? fetch - hidden : 0u;
+
+            floor_w = estimate_w - share + (wait > share ? wait : share);
         }
         if (floor_w > 0xffffffffu)
             floor_w = 0xffffffffu;
