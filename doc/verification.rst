@@ -148,9 +148,10 @@ positions of the streamed operand for forced high-first order. The regions of on
 fences that the test sets only add order. The memory port of each instance draws its latency, readiness and
 interleaving again for every job.
 
-Two in five layers with SPEC_EN 1 also get ReLU and no table. Half the layers that allow speculation
-(SPEC_EN 1, no table, ReLU or max pooling, conv or matrix multiply) get biases 4 to 16 times the spread of
-their sums below zero, so that ReLU can drop whole groups.
+Two in five layers with SPEC_EN 1 also get ReLU, bias and no table, and SLICE_ORDER 2 where merged order was
+drawn. Three in five layers that allow speculation (SPEC_EN 1, no table, ReLU or max pooling, conv or matrix
+multiply) and add a bias get biases 4 to 16 times the spread of their sums below zero, so that ReLU can drop
+whole groups.
 
 After each job every stored beat is compared with the model, and so are the mode counters (see Mode
 counters). A mismatch prints the first output word that differs, with its layer. At the end the test adds up

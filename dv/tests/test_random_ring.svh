@@ -135,6 +135,8 @@ function automatic void draw_options(ref layer_t layer);
   if (layer.spec_en && chance(40)) begin
     layer.relu_en  = 1'b1;
     layer.table_en = 1'b0;
+    layer.bias_en  = 1'b1;
+    if (layer.slice_order == ORDER_MERGED) layer.slice_order = ORDER_HIGH_FIRST;
   end
   layer.fence_load_compute = chance(15);
   layer.fence_load_store = chance(15);
@@ -218,7 +220,7 @@ function automatic void place_ring_layer(int inst, ref layer_t layer, input laye
   place.act_style  = draw_style();
   place.wgt_style  = draw_style();
   place.quant_mode = roll == 0 ? QUANT_WIDE : (roll == 1 ? QUANT_UNIT : QUANT_SCALED);
-  if (ring_may_drop(layer) && chance(50)) place.quant_mode = QUANT_NEGATIVE;
+  if (ring_may_drop(layer) && layer.bias_en && chance(60)) place.quant_mode = QUANT_NEGATIVE;
   place.misalign = chance(70);
   place.load_act = chain == CHAIN_NONE;
 
