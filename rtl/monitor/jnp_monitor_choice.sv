@@ -77,6 +77,7 @@ module jnp_monitor_choice
   logic          [ COUNT_W-1:0] held_wgt;
   logic          [ COUNT_W-1:0] held_half;  // ring-row floor of high-first order
   logic          [ COUNT_W-1:0] held_floor;  // fetch floor of mode W
+  logic          [         7:0] margin_bits;  // MARGIN, shifted a bit per step
   logic          [ COUNT_W-1:0] held_double;  // weights fetched for every tile
   logic          [ COUNT_W-1:0] held_fetch;  // weight fetch of a held super-tile
   logic          [ COUNT_W-1:0] held_tile;  // mode W estimate of one tile
@@ -140,6 +141,7 @@ module jnp_monitor_choice
         held_half <= dense >> 1;
         held_floor <= dense >> floor_shift;
         held_double <= dense[COUNT_W-1] ? '1 : dense << 1;
+        margin_bits <= margin;
         held_fetch <= dense >> fetch_shift;
         held_tile <= estimate_wgt >> tiles_shift;
         held_lead <= dense >> lead_shift;
@@ -190,11 +192,12 @@ module jnp_monitor_choice
       DEC_SCALE: begin
         merged <= next_mode_w ? held_wgt : held_act;
         {scaled_carry, scaled[SCALED_LOW_W-1:0]} <= {1'b0, scaled[SCALED_LOW_W-1:0]}
-            + {1'b0, margin[step] ? margin_term[SCALED_LOW_W-1:0] : '0};
+            + {1'b0, margin_bits[0] ? margin_term[SCALED_LOW_W-1:0] : '0};
         scaled[SCALED_W-1:SCALED_LOW_W] <= scaled[SCALED_W-1:SCALED_LOW_W]
-            + (margin[step] ? margin_term[SCALED_W-1:SCALED_LOW_W] : '0)
+            + (margin_bits[0] ? margin_term[SCALED_W-1:SCALED_LOW_W] : '0)
             + (SCALED_W - SCALED_LOW_W)'(scaled_carry);
         margin_addend <= margin_term << 1;
+        margin_bits <= margin_bits >> 1;
         step <= step + 1'b1;
       end
       DEC_SETTLE: begin
