@@ -186,7 +186,7 @@ mode A and merged order whatever is offered. In ``make test T=feed_perf`` a choi
 of the previous super-tile costs 0.5% on the dense 3x3 layer (41,837 against 41,618 cycles).
 
 In high-first order the sequencer walks a tile once per slice position of its streamed operand, highest
-first, and both operands are fetched again for every pass. The patch buffer and the direct path repack each
+first, and both operands are fetched again for every pass, except held mode W weights (below). The patch buffer and the direct path repack each
 streamed word for the pass at position ``p``: slice ``i`` holds digit ``p`` of element ``i``, and the slices
 past the last element are marked zero, so the word spans the same rows as in merged order. The last row of
 every pass carries ``pass_last``, and the last row of the last pass also ``group_last``. Magnitude sums are
@@ -196,8 +196,11 @@ for a streamed operand of ``k`` slices. A tile whose weights already take more t
 cycles in merged order, for example INT16 activations against INT8 weights, is bound by the port in
 high-first order. Each pass fetches no more than the merged tile and does no more slices of work, so
 high-first order costs at most ``k`` times the merged cycles. The specification states this margin for
-INT16 activations against INT8 weights. The sparser the activations, the closer a port-bound layer comes to it, because merged order
-speeds up and the passes do not. ``make test T=feed_high_first_perf`` measures a 3x3 convolution of
+INT16 activations against INT8 weights. The sparser the activations, the closer a port-bound layer comes to
+it, because merged order speeds up and the passes do not. In mode W a layer that holds its weights fetches
+them once per super-tile in merged order but once per tile in high-first order, which is ``2c`` cycles a
+super-tile at one word a cycle. For INT16 activations the row port keeps merged order at ``c/2`` or more, so
+the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measures a 3x3 convolution of
 8x8x32 to 32 channels, INT16 activations and INT8 weights, as the ratio of high-first to merged cycles
 (4 passes in mode A, 2 in mode W):
 
@@ -210,25 +213,25 @@ speeds up and the passes do not. ``make test T=feed_high_first_perf`` measures a
      - Mode A ratio
      - Mode W ratio
    * - none (dense)
-     - 2,452
-     - 5,125
-     - 2.09
-     - 1.99
+     - 2,448
+     - 5,129
+     - 2.10
+     - 1.94
    * - 50%
-     - 1,335
-     - 5,130
-     - 3.84
-     - 1.99
+     - 1,380
+     - 5,142
+     - 3.73
+     - 2.29
    * - 80%
-     - 1,339
+     - 1,330
      - 5,116
-     - 3.82
-     - 1.99
+     - 3.85
+     - 2.64
    * - 100%
-     - 1,333
-     - 5,113
-     - 3.84
-     - 1.99
+     - 1,327
+     - 5,136
+     - 3.87
+     - 2.64
 
 We have not brought high-first order closer to merged order, which would need the broadcast words of a
 tile kept across its passes instead of fetched again. The monitor's MONITOR_MARGIN rule compares slice
@@ -243,32 +246,25 @@ super-tile in merged order fetches them once, one block after the other, and the
 send no activation words. The read side issues the held half once per tile and releases it after the last. It
 starts on the first tile while the half still fills, one block behind the write side, so the first tile does
 not wait for the patches of all blocks. With 8x8 tiles this covers 1x1 convolution and matrix multiply up to
-128 input channels at INT8, and the 3x3 layer of the budget. The feature is the parameter ``HOLD_PATCH`` of
-``jnp_seq`` and ``jnp_dist``, and it is 1 in ``jnp_top``. The held patch closes its super-tile on the
-activation port at the end of the first tile, and the monitor counts its words once. The figures below were
-printed by ``make test T="feed_perf feed_hold_perf"`` as MAC utilization (24x24 layers, 64 to 64 channels,
-INT8, dense). The second bench also holds the weights of mode W super-tiles (``HOLD_WEIGHTS``, below).
+128 input channels at INT8, and the 3x3 layer of the budget. The held patch closes its super-tile on the
+activation port at the end of the first tile, and the monitor counts its words once. Without it the 1x1
+layer below reached 46.2%. The figures below were printed by ``make test T=feed_perf`` as MAC utilization
+(24x24 layers, 64 to 64 channels, INT8, dense). The bench writes a mode or order that it forces into the
+descriptor, so the monitor paces the choices as it does at the top, and a layer with both fields automatic
+waits for the report of every super-tile.
 
 .. list-table::
    :header-rows: 1
 
    * - Layer
-     - Both parameters 0
-     - Both parameters 1
-   * - 1x1 convolution
-     - 46.2%
-     - 95.6%
-   * - 1x1 convolution, each choice after the previous report
-     - 43.8%
-     - 91.2%
-   * - 3x3 convolution, mode A, merged order
-     - 99.6%
+     - MAC utilization
+   * - 1x1 convolution, automatic choice
+     - 88.6%
+   * - 3x3 convolution, automatic choice (every super-tile stays in mode A)
      - 99.7%
    * - 3x3 convolution, high-first order
-     - 90.5%
-     - 90.5%
+     - 89.0%
    * - 3x3 convolution, mode W
-     - 47.8%
      - 100.9%
 
 The mode W row can pass 100% because these weights have zero digits, which mode W skips.
@@ -281,21 +277,14 @@ they pass the monitor while the ring still holds the tile before them. Without t
 reached 83.0% when each choice waited for the report. In ``jnp_top`` the 1x1 layer of ``make test
 T=top_perf_feed`` reaches 92.1% and the matrix multiply 92.9%.
 
-Mode W is bound by fetch. For every weight block and tap, a mode W tile reads one weight word for each of
-its 64 PEs and one activation word for each of its ``E_a`` pixels. At INT8 that is 64 weight words and up
-to 16 activation words (padded positions need no fetch), against 32 PE cycles when the weights are dense
-and 16 when half their slices are zero. The word port carries the weights at one word a cycle, so a
-group takes 64 cycles whatever the sparsity. The monitor's estimate does not model this limit.
-
-Moving part of the weights to the row port is not enough. The two fetch ports deliver at most two words a
-cycle, so the 80 words of a group take at least 40 cycles. That is about 80% of the MAC rate when
-dense, and about 125% of the dense mode A cycle count at any weight sparsity. To meet both mode W
-targets, each weight word must be fetched less than once per array tile:
-
-* Half-zero weights below the dense mode A count need a group in fewer than 32 cycles, so at most 63 of
-  its 80 words may come from the scratchpad. More than a quarter of the weight words must be reused.
-* The four tiles of a super-tile use the same weights, 2,304 words for the 3x3 layer with 64 input
-  channels. That is more than the whole patch buffer (1,024 words), which is otherwise idle in mode W.
+Mode W would be bound by fetch if every tile fetched its weights. For every weight block and tap, a mode W
+tile reads one weight word for each of its 64 PEs and one activation word for each of its ``E_a`` pixels.
+At INT8 that is 64 weight words and up to 16 activation words (padded positions need no fetch), against 32
+PE cycles when the weights are dense and 16 when half their slices are zero. The two fetch ports deliver at
+most two words a cycle, so the 80 words of a group would take at least 40 cycles, about 80% of the MAC rate
+when dense and about 125% of the dense mode A cycle count at any weight sparsity. The four tiles of a
+super-tile use the same weights, 2,304 words for the 3x3 layer with 64 input channels, which is more than
+the whole patch buffer (1,024 words).
 
 We therefore hold the weights of a mode W super-tile in a weight buffer in the distribution network
 (``jnp_dist_weights``). It has eight banks of 512 rows, one per lane of a queue fill group, and word ``k``
@@ -303,42 +292,71 @@ of a group is placed in bank ``k mod 8``. The first tile of a super-tile in merg
 words once, and the buffer replays them for every tile of the super-tile, one row of eight PEs a cycle. The
 last tile releases the rows as it reads them, so the weights of the next super-tile are fetched while the
 current one is replayed. The buffer issues only while no mode A word is on its way, and the patch waits for
-the buffer to drain, so every queue keeps tile order. High-first super-tiles still stream their weights.
+the buffer to drain, so every queue keeps tile order. It costs 160 register file macros (about 44,000 um2).
 
 A layer holds its weights when a super-tile's weight words fit the buffer (``64 * W * K <= 4096``), which
-covers 3x3 layers up to 112 input channels at INT8. The feature is the parameter ``HOLD_WEIGHTS`` of
-``jnp_seq`` and ``jnp_dist``. It is 0 in ``jnp_top``, because the weight counts of the monitor then hold one
-tile of a mode W super-tile, which the reference model does not yet follow, and because the buffer adds
-160 register file macros (about 44,000 um2). The figures below were printed by ``make test
-T="feed_mode_w_perf feed_hold_mode_w_perf"``. The first is a known failure.
+covers 3x3 layers up to 112 input channels at INT8. When such a layer does not allow speculation, a
+high-first tile sends its weights on the top pass only, and the buffer replays them for each lower pass,
+repacked to the digits of that pass. A flag per set of held weights tells the buffer whether to
+replay the set for the tiles of a super-tile or for the passes of one tile. Where speculation is allowed,
+high-first tiles still stream their weights on every pass, because a dropped tile skips lower-pass words
+that a replay cannot leave out. The figures below were printed by ``make test T=feed_mode_w_perf``.
 
 .. list-table::
    :header-rows: 1
 
-   * - 3x3 convolution, 24x24x64 to 64 INT8
-     - ``HOLD_WEIGHTS`` 0
-     - ``HOLD_WEIGHTS`` 1
+   * - 3x3 convolution, INT8
+     - Cycles
+     - Result
      - Target
-   * - mode A, dense
-     - 41,618 cycles, 99.6% of the MAC rate
-     - 41,614 cycles, 99.7% of the MAC rate
+   * - 24x24x64 to 64, mode A, dense
+     - 41,614
+     - 99.7% of the MAC rate
      - none
-   * - mode W, dense weights
-     - 86,650 cycles, 47.9% of the MAC rate
-     - 42,789 cycles, 96.9% of the MAC rate
+   * - same layer, mode W, dense weights
+     - 42,790
+     - 96.9% of the MAC rate
      - at least 85%
-   * - mode W, half the weight slices zero
-     - 86,870 cycles, 208.7% of mode A dense
-     - 33,602 cycles, 80.7% of mode A dense
+   * - same layer, mode W, half the weight slices zero
+     - 33,607
+     - 80.8% of mode A dense
      - below 100%
+   * - same layer, automatic choice, half the weight slices zero
+     - 39,724
+     - 95.5% of mode A dense
+     - below 100%
+   * - 8x16x128 to 64 (weights not held), half the weight slices zero, mode A
+     - 18,578
+     - reported only
+     - none
+   * - same layer, mode W
+     - 38,580
+     - reported only
+     - none
+   * - same layer, automatic choice
+     - 18,579
+     - every tile in mode A
+     - mode A cycles plus THRESHOLD per super-tile
 
-The first tile of a layer still fetches its weights at one word a cycle, about 1,150 cycles above the
-compute time of this layer, which is why dense mode W stays below mode A.
+The first tile of a layer fetches its weights at one word a cycle, about 1,150 cycles above the compute
+time of the 24x24 layer, which is why dense mode W stays below mode A. ``make test T=top_perf_conv_mode_w``
+runs the 56x56x64 to 64 layer of the budget in forced mode W at 99.3% of the MAC rate.
+
+The monitor's estimates count slices only, so its automatic choice compares mode W at no less than the
+cycles its fetches take (the specification's rule under Sparsity monitor). A layer that does not hold its
+weights fetches them for every tile, at twice the dense cycle count, so it never moves to mode W. In a layer
+that holds them, the row port carries ``max(E_a, E_w)/32`` activation words per dense cycle. A super-tile
+that changes from mode A fetches its weights, ``E_a/32`` of the dense count, while the last mode A tile
+runs, and its first tile waits for the rest, because no earlier mode W super-tile fetched them ahead. The
+overlap is taken as the dense cycles of one mode A tile, which is a guess. The estimates also leave out the
+spread between PEs, and mode W meets more of it than the estimate shows (half-zero weights give 80.8% of
+the mode A cycles, not 50%). On the dense layer of ``feed_perf``, whose random weights have zero digits,
+the automatic choice moves two of its nine super-tiles to mode W and takes 43,586 cycles against 41,614 in
+mode A.
 
 The feed unit bench checks every mode, order and precision pairing against direct convolution, with the
 mode and order drawn per super-tile and flushes in mid-layer (``make test T="feed feed_mode_w
-feed_high_first feed_hold feed_hold_mode_w"``). Mode W and high-first order have not run at the top level,
-where the monitor is built with both disabled.
+feed_high_first"``).
 
 Slice order and speculation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -503,10 +521,9 @@ applied per super-tile, a bit a cycle. The counts and estimates of the last
 super-tile are readable in the MONITOR registers. For the next super-tile it moves to the other mode when
 that saves at least MONITOR_THRESHOLD cycles, and it takes high-first order when speculation is enabled and
 high-first costs at most MONITOR_MARGIN/64 more than merged order. The decision is a short serial datapath
-(two compares, an 8-step multiply by MARGIN and a compare) that runs once per super-tile. The monitor has a
-parameter for each of mode W and high-first order (``MODE_W_BUILT`` and ``HIGH_FIRST_BUILT``), and both are 1
-in ``jnp_top``. With either at 0 the monitor offers only mode A or only merged order, and the descriptor's
-forcing fields run as that choice.
+(two compares, an 8-step multiply by MARGIN and a compare) that runs once per super-tile. Mode W is
+compared at no less than the cycles of its weight and activation fetches, as described under mode W above,
+which takes three more steps.
 
 Residue check
 ~~~~~~~~~~~~~

@@ -63,10 +63,13 @@ tests.
      - initialization from random contents, arbitration and fairness, read-modify-write hazards, SECDED,
        scrubber and poison, reset in mid-traffic
    * - feed
-     - ``recoder``, ``feed``, ``feed_perf``, ``feed_sparse``, ``feed_drop``
+     - ``recoder``, ``feed``, ``feed_perf``, ``feed_sparse``, ``feed_mode_w``, ``feed_high_first``,
+       ``feed_mode_w_perf``, ``feed_high_first_perf``, ``feed_drop``, ``feed_drop_wait``
      - recoding of every INT4 and INT8 value, sequencer and distribution network against direct
-       convolution, monitor counts and estimates, magnitude sums held by a random ready, and the early
-       end of high-first tiles decided as dropped at random times
+       convolution, monitor counts and estimates, magnitude sums held by a random ready, held weights
+       replayed for the tiles of a super-tile and for the passes of a high-first tile, the automatic mode
+       choice on a layer that holds its weights and on one that does not, and the early end of high-first
+       tiles decided as dropped at random times
    * - PE array, accumulators, post-processor
      - ``pe_*``, ``acc_*``, ``vpu``
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
@@ -366,6 +369,10 @@ all     1001 of 1175 (85.2%) 1384 of 1654 (83.7%)
 ======= ==================== ====================
 
 These tests do not run mode W, high-first order, pooling or the accumulator error paths.
+
+The feed bench used to run in two builds, with the held patch and the weight buffer left out (``feed_*``)
+and built (``feed_hold_*``). Only the second is shipped, so the ``feed_*`` tests now run it, and the six
+``feed_hold_*`` tests, which ran the same cases on it, were removed.
 
 The scratchpad bench still has one process of about 300,000 lines, which had not compiled after 18 minutes.
 

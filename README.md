@@ -70,12 +70,12 @@ Each figure is printed by the make target named beside it. The targets are the s
 |---|---|---|---|
 | MAC utilization, dense INT8 3x3 conv 56x56x64 to 64, stride 1, padding 1, data in the scratchpad, SKIP_MODE and SLICE_ORDER auto | at least 85% of 512 a cycle | 99.9% (226,084 cycles) | `make test T=top_perf_conv` |
 | Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 55.6% (125,503 cycles) of the MAC-bound minimum (225,792 cycles), which is stricter | `make test T=top_perf_conv_half_zero` |
-| Same layer, forced mode W | reported only | 48.4% | `make test T=top_perf_conv_mode_w` |
+| Same layer, forced mode W | at least 85% of 512 a cycle, as in auto mode | 99.3% | `make test T=top_perf_conv_mode_w` |
 | 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 91.8% | `make test T=top_perf_feed` |
 | Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 92.2% | `make test T=top_perf_feed` |
 | Depthwise 3x3 56x56x64, INT8 | at least 25% (architecture budget) | 16.1% | `make test T=top_perf_feed` |
-| Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 7,422 against 4,901 dense cycles | `make test T=top_modes_wgt_sparse` |
-| Mode W with the weight buffer (`HOLD_WEIGHTS`, off in `jnp_top`), feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles | `make test T=feed_hold_mode_w_perf` |
+| Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 4,792 against 4,901 dense cycles | `make test T=top_modes_wgt_sparse` |
+| Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.8% of the mode A dense cycles (95.5% in auto mode) | `make test T=feed_mode_w_perf` |
 | High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.23 times | `make test T=top_modes_high_first` |
 | Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole | fewer cycles than without | 17,736 against 20,183 cycles (12.1% fewer) | `make test T=top_spec_cycles` |
 | Same layer, 6 of 8 tiles dropped whole | fewer cycles than without | 16,512 against 20,179 cycles (18.2% fewer) | `make test T=top_spec_cycles` |
@@ -114,7 +114,7 @@ have not been run.
   fetched, and a tile can be cut only while both walkers are still on it. A 16x16x32 to 64 3x3 ReLU layer
   with 10 of its 16 tiles dropped whole took 10,425 cycles against 10,427 without speculation. The
   sequencer can hold a tile predicted to drop at the end of its top pass until its decision (`SPEC_WAIT`
-  of `jnp_seq`, checked by `feed_drop_wait` and `feed_hold_drop_wait`), which took `top_spec_cycles` from
+  of `jnp_seq`, checked by `feed_drop_wait`), which took `top_spec_cycles` from
   18.2% to 22.3% fewer cycles, but it is 0 in `jnp_top`: with it set, a 1x1 INT16 x INT16 mode A layer of
   `top_spec_relu_a` hangs with some PEs short of the top pass of one tile, and on a layer of two blocks a
   pass it made the layer 8 to 18% slower.
@@ -128,19 +128,27 @@ have not been run.
   both from its own parameter, which is 1.
 - The accumulator unit's decision assumes a mode A tile starts at a multiple of 8 channels, which the
   sequencer gives and an assertion checks.
-- Mode W is bound by the fetch ports in `jnp_top`, because every weight word is fetched once per array tile.
-  A dense INT8 3x3 layer runs at 48.4% of the MAC rate in forced mode W, and a layer with half its weight
-  slices zero takes 7,422 cycles in auto mode against 4,901 dense (`top_modes_wgt_sparse`, a known failure;
-  `feed_mode_w_perf` is one too). The weight buffer of the distribution network (`HOLD_WEIGHTS`, 160
-  register-file macros, about 44,000 um2) reaches 96.9% dense and 80.7% of the dense cycles with half-zero
-  weights on the feed bench, but it is 0 in `jnp_top` until the reference model counts held weights once per
-  super-tile.
+- Mode W holds the weights of a super-tile in the weight buffer of the distribution network (160
+  register-file macros, about 44,000 um2) only where they fit (`64 * W * K <= 4096`, 3x3 layers up to 112
+  input channels at INT8). Other layers, and high-first tiles of layers that allow speculation, fetch every
+  weight word once per array tile (or pass) and run at about half the MAC rate in mode W. The automatic
+  choice keeps such layers in mode A (`feed_mode_w_perf`), but SKIP_MODE 2 still forces them.
+- `top_modes_wgt_sparse` fails its monitor check until the reference model counts held weights once per
+  super-tile, as the specification states (the counters SKIP_*, TILES_* and the cycle count are right).
+  Every top-level test that runs a mode W super-tile of a layer that holds its weights meets the same check.
+- The monitor's estimates leave out the spread of work between PEs, which mode W meets more than mode A
+  (half-zero weights give 80.8% of the mode A cycles on the feed bench, not 50%). On the dense 3x3 layer of
+  `feed_perf` with random weights, the automatic choice moves two of nine super-tiles to mode W and takes
+  43,586 cycles against 41,614 in mode A. The overlap of a change to mode W with the last mode A tile is
+  taken as that tile's dense cycles, which is a guess.
 - The specification leaves the tile shape of a layer and the issue order of super-tiles to the design. The
   testbench therefore accepts mode counters that the reference model reproduces for some tile shape of each
   layer, one of four issue orders and either held-patch setting of each job.
 - Depthwise 3x3 reaches 16.1% against its 25% budget, because every 16-channel tile fetches its input patch
-  through one port. Splitting the fetch across both ports needs the monitor to count each operand on each
-  port.
+  (100 words for an 8x8 tile) through the word port, while queue fill allows 72 cycles a tile. Splitting the
+  fetch across both ports has not been built. It needs both walkers to share the row port within a tile,
+  a second write path into the patch buffer (words split by address parity land in different banks), and
+  the monitor to count each operand on each port.
 - INT4 x INT4 layers gain almost nothing from zero activation slices (2,695 against 2,699 dense cycles,
   `make test T=top_modes_int4_sparse`).
 - An elementwise add with INT16 outputs runs at 0.928 beats a cycle (`top_perf_vpu_int16`, a known failure
@@ -177,7 +185,7 @@ have not been run.
   not been run. The accumulator backdoor is now kept in Verilator
   builds and translates there, but the tests that use it (the `acc_*` unit tests and four top-level tests)
   have not run under Verilator yet and stay listed. The speculation benches and tests (`acc_spec_*`,
-  `pe_spec_*`, `feed_drop*`, `top_spec_*`), `monitor_long` and `feed_hold_mode_w_perf` have not been run under
+  `pe_spec_*`, `feed_drop*`, `top_spec_*`), `monitor_long` and `feed_mode_w_perf` have not been run under
   Verilator, and neither have the unit benches changed since the last Verilator run.
 - `make test` takes about 15 minutes on 8 cores, above the ten minutes the flow aims at. The longest tests
   (`top_perf_conv_mode_w`, about 467,000 cycles, the random ring tests and `top_pool_types`) set the tail
