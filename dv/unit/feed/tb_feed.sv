@@ -1706,6 +1706,10 @@ module tb_feed;
       int     mode_a_dense;
       int     mode_w_dense;
       int     mode_w_half;
+      int     auto_half;
+      int     unheld_a;
+      int     unheld_w;
+      int     unheld_auto;
       int     merged;
       int     high_first;
       real    ratio;
@@ -1737,6 +1741,35 @@ module tb_feed;
         if (mode_w_half >= mode_a_dense) begin
           errors++;
           $error("mode W with half the weight slices zero not below mode A dense");
+        end
+
+        // AUTOMATIC CHOICE
+        // The monitor must move the half-zero layer to mode W, and keep a layer whose weights
+        // do not fit the weight buffer in mode A, where mode W is bound by the weight fetch.
+        policy = POLICY_MONITOR;
+        weights_half_zero = 1;
+        run_layer("same layer in auto mode, half the weight slices zero", 0, 1'b1, auto_half);
+        $display("PERF auto_half_zero: %0d cycles, %0.1f%% of mode A dense (target below 100%%)",
+                 auto_half, 100.0 * real'(auto_half) / real'(mode_a_dense));
+        if (auto_half >= mode_a_dense) begin
+          errors++;
+          $error("auto mode with half the weight slices zero not below mode A dense");
+        end
+        cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 16, 128, 64, 3, 1, 1, 1, 1, 1);
+        policy = POLICY_MODE_A;
+        run_layer("conv 3x3 8x16x128 to 64 INT8, half the weight slices zero, mode A", 0, 1'b1,
+                  unheld_a);
+        policy = POLICY_MODE_W;
+        run_layer("same layer in mode W, weights fetched for every tile", 0, 1'b1, unheld_w);
+        policy = POLICY_MONITOR;
+        run_layer("same layer in auto mode", 0, 1'b1, unheld_auto);
+        weights_half_zero = 0;
+        $display(
+            "PERF unheld_auto: %0d cycles against %0d in mode A and %0d in mode W, %0d tiles in mode W",
+            unheld_auto, unheld_a, unheld_w, count_mode_w());
+        if (count_mode_w() != 0 || unheld_auto > unheld_a + 2 * int'(csr_if.monitor_threshold)) begin
+          errors++;
+          $error("auto mode moved a fetch-bound layer to mode W");
         end
       end
 
