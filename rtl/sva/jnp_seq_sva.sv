@@ -303,6 +303,29 @@ module jnp_seq_queue_sva (
 
 endmodule
 
+// A tile whose lower passes come from the weight buffer must walk them all, so no decision
+// may cut it or hold it.
+module jnp_seq_wgt_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic walking,
+    input logic passes_held,
+    input logic cut,
+    input logic hold_lower
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush); replayed_uncut_a :
+  assert property (walking && passes_held |-> !cut && !hold_lower)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a tile with replayed weight passes was cut or held for its decision");
+  end
+
+endmodule
+
 bind jnp_seq jnp_seq_sva u_seq_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -377,4 +400,14 @@ bind jnp_seq_queue jnp_seq_queue_sva u_queue_sva (
     .full (full),
     .pop  (pop),
     .valid(valid)
+);
+
+bind jnp_seq_wgt jnp_seq_wgt_sva u_wgt_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .walking    (state != WGT_IDLE),
+    .passes_held(passes_held),
+    .cut        (cut),
+    .hold_lower (tile.hold_lower)
 );

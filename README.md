@@ -133,9 +133,6 @@ have not been run.
   input channels at INT8). Other layers, and high-first tiles of layers that allow speculation, fetch every
   weight word once per array tile (or pass) and run at about half the MAC rate in mode W. The automatic
   choice keeps such layers in mode A (`feed_mode_w_perf`), but SKIP_MODE 2 still forces them.
-- `top_modes_wgt_sparse` fails its monitor check until the reference model counts held weights once per
-  super-tile, as the specification states (the counters SKIP_*, TILES_* and the cycle count are right).
-  Every top-level test that runs a mode W super-tile of a layer that holds its weights meets the same check.
 - The monitor's estimates leave out the spread of work between PEs, which mode W meets more than mode A
   (half-zero weights give 80.8% of the mode A cycles on the feed bench, not 50%). On the dense 3x3 layer of
   `feed_perf` with random weights, the automatic choice moves two of nine super-tiles to mode W and takes
