@@ -389,7 +389,10 @@ These tests do not run mode W, high-first order, pooling or the accumulator erro
 
 The feed bench used to run in two builds, with the held patch and the weight buffer left out (``feed_*``)
 and built (``feed_hold_*``). Only the second is shipped, so the ``feed_*`` tests now run it, and the six
-``feed_hold_*`` tests, which ran the same cases on it, were removed.
+``feed_hold_*`` tests, which ran the same cases on it, were removed. The bench's scratchpad model is ready
+only while a port requests, as the bank arbiters are. Before that change it was ready at random, and a
+reused mode W tile of the second channel range, which waited for a ready without a request, hung only at
+the top level (``top_modes_types_w``, ``top_modes_switch``).
 
 The scratchpad bench still has one process of about 300,000 lines, which had not compiled after 18 minutes.
 

@@ -218,11 +218,13 @@ module jnp_seq_wgt
 
   // WORD REQUEST
   assign item_valid = state == WGT_WORDS;
-  assign item_fetch = channel < plan.channels && stored_word < plan.wgt_words;
-  assign item_addr  = SPAD_WADDR_W'(addr);
-  assign item_prec  = cfg.wgt_prec;
+  // A reused tile pops with the fetch ready but requests nothing, so the fetch flag must not
+  // keep the channel of the last walk, which would make the pop wait for a scratchpad grant.
+  assign item_fetch = state == WGT_WORDS && channel < plan.channels && stored_word < plan.wgt_words;
+  assign item_addr = SPAD_WADDR_W'(addr);
+  assign item_prec = cfg.wgt_prec;
   assign item_widen = plan.wgt_widen;
-  assign item_part  = part;
+  assign item_part = part;
 
   always_comb begin
     item_meta = '0;

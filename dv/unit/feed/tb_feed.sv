@@ -204,8 +204,12 @@ module tb_feed;
   ) == spad_bank(
       spad_word_if.req_addr
   );
-  assign spad_row_if.req_ready = rst_n && row_lucky && !(conflict && word_wins);
-  assign spad_word_if.req_ready = rst_n && word_lucky && !(conflict && !word_wins);
+  // A port is ready only while it requests, as a bank grant is, so no handshake of the
+  // sequencer may wait for a ready without a request.
+  assign spad_row_if.req_ready = rst_n && spad_row_if.req_valid && row_lucky
+      && !(conflict && word_wins);
+  assign spad_word_if.req_ready = rst_n && spad_word_if.req_valid && word_lucky
+      && !(conflict && !word_wins);
 
   always @(posedge clk) begin
     row_lucky <= $urandom_range(0, 99) >= drop_chance;
