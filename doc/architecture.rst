@@ -260,8 +260,8 @@ waits for the report of every super-tile.
      - MAC utilization
    * - 1x1 convolution, automatic choice
      - 88.6%
-   * - 3x3 convolution, automatic choice (every super-tile stays in mode A)
-     - 99.7%
+   * - 3x3 convolution, automatic choice (two of nine super-tiles move to mode W, see below)
+     - 95.2%
    * - 3x3 convolution, high-first order
      - 89.0%
    * - 3x3 convolution, mode W

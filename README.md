@@ -163,9 +163,12 @@ have not been run.
   alone gives -87 ps, `make synth TOP=jnp_vpu`) and the accumulator unit's speculation bound
   `R = 2048 S + 128 S + 8 S` (77 endpoints, -87 ps, although `make synth TOP=jnp_acc_spec` alone meets
   timing by 77 ps). The held patch, the word fetch, the monitor, the PE's occupancy flags and the
-  post-processor's reset path, which failed in the previous run, now meet timing. `make synth
-  TOP=jnp_monitor` builds the monitor with `MODE_W_BUILT` and `HIGH_FIRST_BUILT` at 0, so it does not time
-  the choice datapath that `jnp_top` builds. The reset term stays in the ready of `jnp_fifo` and
+  post-processor's reset path, which failed in the previous run, now meet timing. The monitor
+  alone, with its choice datapath and the mode W floor, meets timing by +368.7 ps (`make synth
+  TOP=jnp_monitor`, 8,609 cells). The distribution network alone (`make synth TOP=jnp_dist`, with the
+  weight buffer) gives -337.7 ps unbuffered and +6.0 ps with the layout estimate, on paths from the layer
+  fields at its input ports to the patch's pixel flags (58 endpoints) and from the lane count to the
+  magnitude sums of the rows unit (1,722 endpoints, -227.2 ps). No path of the weight buffer fails. The reset term stays in the ready of `jnp_fifo` and
   `jnp_skid`, because the checkers require every ready low in the first cycle that rst_n is low, which a
   registered ready cannot give. The design is about ten times the planned size, mostly PE pipeline and
   accumulator flops, and synthesis needs up to 7.5 GB.
