@@ -794,22 +794,21 @@ A mode W super-tile therefore counts ``64 * W * K * max(1, E_w/E_a)`` activation
 both operands are sent once per slice position, and only the words of the first pass are counted. ``c``
 below depends only on the layer and the super-tile's channels, so it is the same in every mode and order.
 
-The sequencer and the distribution network hold the patch of a super-tile across its array tiles. A held
-patch is used by a mode A super-tile in merged order of a layer other than depthwise when ``B * P <= 512``, where ``P`` is the patch size in words. With ``R`` rows and ``Q`` columns in the
-patch given above, ``P = R * p`` for STRIDE 1 and ``P = 2 * R * p`` for STRIDE 2, and the pitch ``p`` is
-``ceil(Q/STRIDE)``, raised for tiles narrower than 8 columns by ``(TW - ceil(Q/STRIDE)) mod 8``. The first
-tile of such a super-tile sends the activation words of all blocks once and the other tiles send none, so
-MONITOR_ZEROS_ACT and the activation counts hold the words of one array tile instead of ``T``. The weight
-counts and ``c`` do not change. Every tile of a mode A super-tile streams the same activation words, so
-MONITOR_ESTIMATE_A equals that of a fetched patch when ``T`` is a power of two, and otherwise differs only by
-the truncation of ``q``.
+The sequencer and the distribution network hold the patch of a super-tile across its array tiles. A held patch
+is used by a mode A super-tile in merged order of a layer other than depthwise when ``B * P <= 512``, where
+``P`` is the patch size in words. With ``R`` rows and ``Q`` columns in the patch given above, ``P = R * p``
+for STRIDE 1 and ``P = 2 * R * p`` for STRIDE 2, and the pitch ``p`` is ``ceil(Q/STRIDE)``, raised for tiles
+narrower than 8 columns by ``(TW - ceil(Q/STRIDE)) mod 8``. The first tile of such a super-tile sends the
+activation words of all blocks once and the other tiles send none, so MONITOR_ZEROS_ACT and the activation
+counts hold the words of one array tile instead of ``T``. The weight counts and ``c`` do not change. Every
+tile of a mode A super-tile streams the same activation words, so MONITOR_ESTIMATE_A equals that of a fetched
+patch when ``T`` is a power of two, and otherwise differs only by the truncation of ``q``.
 
-They also hold the weights of a mode W super-tile. Held weights are used by a mode W super-tile in
-merged order of a layer other than depthwise when ``64 * W * K <= 4096``, and such a layer is said to hold
-its weights. The first tile of such a
-super-tile sends its weight words once and the other tiles send none, so MONITOR_ZEROS_WGT and the weight
-counts hold the words of one array tile instead of ``64/E_a``. That factor is a power of two, so
-MONITOR_ESTIMATE_W does not change. The activation counts and ``c`` do not change.
+They also hold the weights of a mode W super-tile. Held weights are used by a mode W super-tile in merged
+order of a layer other than depthwise when ``64 * W * K <= 4096``, and such a layer is said to hold its
+weights. The first tile of such a super-tile sends its weight words once and the other tiles send none, so
+MONITOR_ZEROS_WGT and the weight counts hold the words of one array tile instead of ``64/E_a``. That factor is
+a power of two, so MONITOR_ESTIMATE_W does not change. The activation counts and ``c`` do not change.
 
 For an operand with ``n`` words and ``z`` zero slices, let ``d = 32n`` and ``s = max(0, L - 16)``, where
 ``L`` is the bit length of ``d``. The nonzero fraction is ``q = floor(256 * floor((d - z) / 2^s) /
