@@ -276,9 +276,10 @@ We ran the five tests with and without speculation built (``make test T="top_spe
 top_spec_bias_wrap top_spec_pool_tie top_spec_cycles top_spec_errors"``, and once more with
 ``SIM_OPTS=-GSPEC_BUILT=0``), and all five pass both ways. With speculation built the first layer of
 ``top_spec_cycles`` takes 17,736 cycles with SPEC_EN 1 against 20,183 (12.1% fewer), and the second 16,512
-against 20,179 (18.2% fewer). A 16x16x32 layer of the same kind, whose passes hold two blocks, saved no
-cycles (10,425 against 10,427 with 10 of its 16 tiles dropped whole), because every decision came after
-the sequencer had left the tile.
+against 20,179 (18.2% fewer). The third layer, whose passes hold two blocks, took 10,428 cycles against
+10,436, although the lower passes of its 10 dropped tiles take 2,880 cycles on dense operands, because
+every decision came after the sequencer had left the tile. We measured the third layer before the
+sequencer's hold of predicted tiles was built into the top.
 
 Simulators and coverage
 -----------------------
