@@ -159,7 +159,8 @@ whole groups.
 After each job every stored beat is compared with the model, and so are the mode counters (see Mode
 counters). A mismatch prints the first output word that differs, with its layer. At the end the test adds up
 TILES_MODE_W, TILES_HIGH_FIRST and GROUPS_DROPPED of every finished job and counts the layers that force
-mode W in merged order with weights that fit the weight buffer, and it fails when any of the four is 0.
+mode W and run in merged order (SLICE_ORDER 1, SLICE_ORDER 0 with SPEC_EN 0, or INT4 weights) with weights
+that fit the weight buffer, and it fails when any of the four is 0.
 
 A seed simulates 104,000 to 117,000 cycles and runs 50 to 65 layers. Seed 101 took 176 s of wall time while
 the machine was loaded about six times over its 8 cores (``make test T=top_random_ring_s1``). Its time on an

@@ -193,12 +193,15 @@ function automatic bit ring_may_drop(layer_t layer);
       !layer.table_en && (layer.relu_en || layer.pool_mode == POOL_MAX);
 endfunction
 
-// Mode W forced in merged order on a layer whose weights fit the weight buffer
+// Mode W forced in merged order on a layer whose weights fit the weight buffer. SLICE_ORDER 0 without
+// speculation and INT4 weights give merged order too.
 function automatic bit ring_holds_weights(layer_t layer);
   int words = channel_words(layer.in_c, layer.wgt_prec);
+  bit merged = layer.slice_order == ORDER_MERGED || (layer.slice_order == ORDER_AUTO && !layer.spec_en) ||
+      layer.wgt_prec == PREC_INT4;
 
   return layer.layer_type != TYPE_DEPTHWISE && layer.layer_type != TYPE_ADD &&
-      layer.skip_mode == SKIP_MODE_W && layer.slice_order == ORDER_MERGED &&
+      layer.skip_mode == SKIP_MODE_W && merged &&
       64 * words * int'(layer.kernel_h) * int'(layer.kernel_w) <= 4096;
 endfunction
 
