@@ -275,7 +275,7 @@ the next super-tile (256 words at one word a cycle for the 1x1 layer) is fetched
 have passed the monitor. Broadcast words therefore wait in a 32-word buffer ahead of the transposer, so
 they pass the monitor while the ring still holds the tile before them. Without the buffer the 1x1 layer
 reached 83.0% when each choice waited for the report. In ``jnp_top`` the 1x1 layer of ``make test
-T=top_perf_feed`` reaches 92.1% and the matrix multiply 92.9%.
+T=top_perf_feed`` reaches 91.0% and the matrix multiply 91.6%.
 
 Mode W would be bound by fetch if every tile fetched its weights. For every weight block and tap, a mode W
 tile reads one weight word for each of its 64 PEs and one activation word for each of its ``E_a`` pixels.

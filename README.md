@@ -71,8 +71,8 @@ Each figure is printed by the make target named beside it. The targets are the s
 | MAC utilization, dense INT8 3x3 conv 56x56x64 to 64, stride 1, padding 1, data in the scratchpad, SKIP_MODE and SLICE_ORDER auto | at least 85% of 512 a cycle | 99.9% (226,084 cycles) | `make test T=top_perf_conv` |
 | Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 55.6% (125,503 cycles) of the MAC-bound minimum (225,792 cycles), which is stricter | `make test T=top_perf_conv_half_zero` |
 | Same layer, forced mode W | at least 85% of 512 a cycle, as in auto mode | 99.3% | `make test T=top_perf_conv_mode_w` |
-| 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 91.8% | `make test T=top_perf_feed` |
-| Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 92.2% | `make test T=top_perf_feed` |
+| 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 91.0% | `make test T=top_perf_feed` |
+| Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 91.6% | `make test T=top_perf_feed` |
 | Depthwise 3x3 56x56x64, INT8 | at least 25% (architecture budget) | 16.1% | `make test T=top_perf_feed` |
 | Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 4,792 against 4,901 dense cycles | `make test T=top_modes_wgt_sparse` |
 | Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.8% of the mode A dense cycles (95.5% in auto mode) | `make test T=feed_mode_w_perf` |
