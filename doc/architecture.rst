@@ -259,13 +259,13 @@ waits for the report of every super-tile.
    * - Layer
      - MAC utilization
    * - 1x1 convolution, automatic choice
-     - 88.6%
+     - 88.4%
    * - 3x3 convolution, automatic choice (two of nine super-tiles move to mode W, see below)
      - 95.2%
    * - 3x3 convolution, high-first order
-     - 89.0%
+     - 88.9%
    * - 3x3 convolution, mode W
-     - 100.9%
+     - 100.8%
 
 The mode W row can pass 100% because these weights have zero digits, which mode W skips.
 
