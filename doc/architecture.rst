@@ -259,13 +259,13 @@ waits for the report of every super-tile.
    * - Layer
      - MAC utilization
    * - 1x1 convolution, automatic choice
-     - 88.6%
+     - 88.4%
    * - 3x3 convolution, automatic choice (two of nine super-tiles move to mode W, see below)
      - 95.2%
    * - 3x3 convolution, high-first order
-     - 89.0%
+     - 88.9%
    * - 3x3 convolution, mode W
-     - 100.9%
+     - 100.8%
 
 The mode W row can pass 100% because these weights have zero digits, which mode W skips.
 
@@ -275,7 +275,7 @@ the next super-tile (256 words at one word a cycle for the 1x1 layer) is fetched
 have passed the monitor. Broadcast words therefore wait in a 32-word buffer ahead of the transposer, so
 they pass the monitor while the ring still holds the tile before them. Without the buffer the 1x1 layer
 reached 83.0% when each choice waited for the report. In ``jnp_top`` the 1x1 layer of ``make test
-T=top_perf_feed`` reaches 92.1% and the matrix multiply 92.9%.
+T=top_perf_feed`` reaches 91.0% and the matrix multiply 91.6%.
 
 Mode W would be bound by fetch if every tile fetched its weights. For every weight block and tap, a mode W
 tile reads one weight word for each of its 64 PEs and one activation word for each of its ``E_a`` pixels.
