@@ -648,6 +648,8 @@ Skip mode, slice order and speculation
 
 SKIP_MODE, SLICE_ORDER and SPEC_EN change only the cycle count and the counters, never an output bit.
 Every array tile counts once in TILES_MODE_A or TILES_MODE_W and once in TILES_MERGED or TILES_HIGH_FIRST.
+An elementwise add layer runs on the post-processor alone and has no array tiles, so it adds nothing to the
+TILES registers, SKIP_ACT, SKIP_WGT or GROUPS_DROPPED.
 A super-tile of ``C`` channels has ``ceil(C/E_w)`` array tiles of 64 pixels in mode A, and ``64/E_a`` array
 tiles of ``E_a`` pixels and all ``C`` channels in mode W, whether or not their pixels lie inside the output.
 Speculation may drop the low-slice work of an output only when ReLU or max pooling provably makes it
@@ -800,23 +802,21 @@ A mode W super-tile therefore counts ``64 * W * K * max(1, E_w/E_a)`` activation
 both operands are sent once per slice position, and only the words of the first pass are counted. ``c``
 below depends only on the layer and the super-tile's channels, so it is the same in every mode and order.
 
-The sequencer and the distribution network can hold a patch (the parameter ``HOLD_PATCH``, which is 1 in
-this release). A held patch is used by a mode A super-tile in merged order of a layer other than depthwise
-when ``B * P <= 512``, where ``P`` is the patch size in words. With ``R`` rows and ``Q`` columns in the
-patch given above, ``P = R * p`` for STRIDE 1 and ``P = 2 * R * p`` for STRIDE 2, and the pitch ``p`` is
-``ceil(Q/STRIDE)``, raised for tiles narrower than 8 columns by ``(TW - ceil(Q/STRIDE)) mod 8``. The first
-tile of such a super-tile sends the activation words of all blocks once and the other tiles send none, so
-MONITOR_ZEROS_ACT and the activation counts hold the words of one array tile instead of ``T``. The weight
-counts and ``c`` do not change. Every tile of a mode A super-tile streams the same activation words, so
-MONITOR_ESTIMATE_A equals that of a fetched patch when ``T`` is a power of two, and otherwise differs only by
-the truncation of ``q``.
+The sequencer and the distribution network hold the patch of a super-tile across its array tiles. A held patch
+is used by a mode A super-tile in merged order of a layer other than depthwise when ``B * P <= 512``, where
+``P`` is the patch size in words. With ``R`` rows and ``Q`` columns in the patch given above, ``P = R * p``
+for STRIDE 1 and ``P = 2 * R * p`` for STRIDE 2, and the pitch ``p`` is ``ceil(Q/STRIDE)``, raised for tiles
+narrower than 8 columns by ``(TW - ceil(Q/STRIDE)) mod 8``. The first tile of such a super-tile sends the
+activation words of all blocks once and the other tiles send none, so MONITOR_ZEROS_ACT and the activation
+counts hold the words of one array tile instead of ``T``. The weight counts and ``c`` do not change. Every
+tile of a mode A super-tile streams the same activation words, so MONITOR_ESTIMATE_A equals that of a fetched
+patch when ``T`` is a power of two, and otherwise differs only by the truncation of ``q``.
 
-The sequencer and the distribution network can also hold the weights of a mode W super-tile (the
-parameter ``HOLD_WEIGHTS``, which is 0 in this release). Held weights are used by a mode W super-tile in
-merged order of a layer other than depthwise when ``64 * W * K <= 4096``. The first tile of such a
-super-tile sends its weight words once and the other tiles send none, so MONITOR_ZEROS_WGT and the weight
-counts hold the words of one array tile instead of ``64/E_a``. That factor is a power of two, so
-MONITOR_ESTIMATE_W does not change. The activation counts and ``c`` do not change.
+They also hold the weights of a mode W super-tile. Held weights are used by a mode W super-tile in merged
+order of a layer other than depthwise when ``64 * W * K <= 4096``, and such a layer is said to hold its
+weights. The first tile of such a super-tile sends its weight words once and the other tiles send none, so
+MONITOR_ZEROS_WGT and the weight counts hold the words of one array tile instead of ``64/E_a``. That factor is
+a power of two, so MONITOR_ESTIMATE_W does not change. The activation counts and ``c`` do not change.
 
 For an operand with ``n`` words and ``z`` zero slices, let ``d = 32n`` and ``s = max(0, L - 16)``, where
 ``L`` is the bit length of ``d``. The nonzero fraction is ``q = floor(256 * floor((d - z) / 2^s) /
@@ -843,15 +843,24 @@ merged order where SLICE_ORDER is 0. Super-tile ``t+1`` is then chosen from the 
 with ``E_A`` and ``E_W`` its two estimates (MONITOR_ESTIMATE_A and _W), ``c`` its dense cycle count and
 MARGIN and THRESHOLD the MONITOR_MARGIN and MONITOR_THRESHOLD registers:
 
-* Skip mode, when SKIP_MODE is 0. If super-tile ``t`` ran in mode A, mode W is taken when ``E_W < E_A``
-  and ``E_A - E_W >= THRESHOLD``. If it ran in mode W, mode A is taken when ``E_A < E_W`` and ``E_W - E_A
-  >= THRESHOLD``. Otherwise the mode of super-tile ``t`` is kept.
+* Skip mode, when SKIP_MODE is 0. Mode W is compared at ``F_W``, its estimate raised to the cycles that
+  its fetches take. In a layer that does not hold its weights, and where SLICE_ORDER 2 would run mode W in
+  high-first order, ``F_W = 2c`` (saturating at 2^32-1), because every array tile fetches the weight
+  words of 64 channels at one word a cycle. In a layer that
+  holds its weights ``F_W = max(E_W, floor(c * max(E_a, E_w) / 32))`` when super-tile ``t`` ran in mode
+  W, which covers the activation words on the row port. When it ran in mode A, ``F_W = E_W - floor(E_W *
+  E_a / 64) + max(floor(E_W * E_a / 64), floor(c * E_a / 32) - floor(c * E_w / 64))`` (saturating at
+  2^32-1, and with a negative difference taken as 0). A super-tile that changes to mode W fetches its
+  weights (``c * E_a / 32`` cycles at one word a cycle) while the last mode A tile runs (``c * E_w / 64``
+  cycles), and its first tile waits for the rest. If super-tile ``t`` ran in mode A, mode W
+  is taken when ``F_W < E_A`` and ``E_A - F_W >= THRESHOLD``. If it ran in mode W, mode A is taken when
+  ``E_A < F_W`` and ``F_W - E_A >= THRESHOLD``. Otherwise the mode of super-tile ``t`` is kept.
 * Slice order, when SLICE_ORDER is 0 and SPEC_EN is 1. With ``E`` the estimate of the mode just chosen,
   high-first order is taken when the streamed operand of that mode is INT8 or INT16 and ``floor(c/2) <= E +
   floor(E * MARGIN / 64)``. Otherwise the order is merged. The term ``floor(c/2)`` is the cost of passing
   every ring row once per slice position at two rows a cycle, which bounds high-first order from below.
 
-When a field is automatic, the choice for super-tile ``t+1`` is offered about 15 cycles after super-tile
+When a field is automatic, the choice for super-tile ``t+1`` is offered about 20 cycles after super-tile
 ``t`` is reported, and the sequencer waits for it at the super-tile edge. Otherwise it is offered when the
 sequencer ends super-tile ``t``. MARGIN and THRESHOLD are read when the decision is made.
 

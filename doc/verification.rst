@@ -62,10 +62,13 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - initialization from random contents, arbitration and fairness, read-modify-write hazards, SECDED,
        scrubber and poison, reset in mid-traffic
    * - feed
-     - ``recoder``, ``feed``, ``feed_perf``, ``feed_sparse``, ``feed_drop``
+     - ``recoder``, ``feed``, ``feed_perf``, ``feed_sparse``, ``feed_mode_w``, ``feed_high_first``,
+       ``feed_mode_w_perf``, ``feed_high_first_perf``, ``feed_drop``, ``feed_drop_wait``
      - recoding of every INT4 and INT8 value, sequencer and distribution network against direct
-       convolution, monitor counts and estimates, magnitude sums held by a random ready, and the early
-       end of high-first tiles decided as dropped at random times
+       convolution, monitor counts and estimates, magnitude sums held by a random ready, held weights
+       replayed for the tiles of a super-tile and for the passes of a high-first tile, the automatic mode
+       choice on a layer that holds its weights and on one that does not, and the early end of high-first
+       tiles decided as dropped at random times
    * - PE array, accumulators, post-processor
      - ``pe_*``, ``acc_*``, ``vpu``
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
@@ -141,12 +144,22 @@ accepts:
 
 A layer reads fresh operands, the output region of the previous layer, or the previous layer's stored output
 loaded back from memory behind FENCE_LOAD_AFTER_STORE. A layer is drawn again until its estimated compute is
-below 24,000 cycles and its regions take less than 112 KiB. The regions of one job never overlap, so the
+below 24,000 cycles and its regions take less than 112 KiB. The estimate is the dense cycle count, doubled for
+forced mode W (the fetch bound of a layer that does not hold its weights) and multiplied by the slice
+positions of the streamed operand for forced high-first order. The regions of one job never overlap, so the
 fences that the test sets only add order. The memory port of each instance draws its latency, readiness and
 interleaving again for every job.
 
-After each job every stored beat is compared with the model, and so is SKIP_ACT when every layer of the job
-is a convolution or matrix multiply. A mismatch prints the first output word that differs, with its layer.
+Two in five layers with SPEC_EN 1 also get ReLU, bias and no table, and SLICE_ORDER 2 where merged order was
+drawn. Three in five layers that allow speculation (SPEC_EN 1, no table, ReLU or max pooling, conv or matrix
+multiply) and add a bias get biases 4 to 16 times the spread of their sums below zero, so that ReLU can drop
+whole groups.
+
+After each job every stored beat is compared with the model, and so are the mode counters (see Mode
+counters). A mismatch prints the first output word that differs, with its layer. At the end the test adds up
+TILES_MODE_W, TILES_HIGH_FIRST and GROUPS_DROPPED of every finished job and counts the layers that force
+mode W and run in merged order (SLICE_ORDER 1, SLICE_ORDER 0 with SPEC_EN 0, or INT4 weights) with weights
+that fit the weight buffer, and it fails when any of the four is 0.
 
 With the earlier budget of 100,000 cycles a seed simulated 104,000 to 117,000 cycles and ran 50 to 65
 layers. With 40,000 a seed runs past the budget by up to the length of the jobs in flight. Seed 202
@@ -175,18 +188,23 @@ Mode counters
 
 Every finished job has its TILES, SKIP and MONITOR registers compared with the reference model, which
 applies the monitor's choice rule of the specification to its own zero-slice counts for each super-tile.
-The specification leaves the tile shape of a layer and the issue order of super-tiles to the design, so the
-model tries every tile shape of each layer, four issue orders and the held patch on and off for each job,
-and the registers must match one of these combinations exactly. On a mismatch the testbench prints the
-nearest one. Depthwise layers must run in mode A and merged order, and an INT4 streamed operand in merged
-order. The ``top_modes_*`` tests force each mode and order, run auto on layers whose sparsity changes
+The model counts the held patch and the held weights where the specification says they are used, so a
+mode A super-tile in merged order counts the activation words of one array tile when its patch fits, and a
+mode W super-tile in merged order the weight words of one array tile when ``64 * W * K <= 4096``. The
+specification leaves only the tile shape of a layer and the issue order of super-tiles to the design, so
+the model tries every tile shape of each layer and four issue orders for each job, and the registers must
+match one of these combinations exactly. On a mismatch the testbench prints the nearest one. Depthwise
+layers must run in mode A and merged order, and an INT4 streamed operand in merged order. An elementwise
+add layer must add nothing to the TILES registers, SKIP_ACT, SKIP_WGT or GROUPS_DROPPED, which the model
+checks on every job and ``check_mode_counts`` once more on the add layers of the ``top_modes_types_*``
+tests. The ``top_modes_*`` tests force each mode and order, run auto on layers whose sparsity changes
 between super-tiles, and check the high-first cycle bound of the specification.
 
 What is not checked yet:
 
-- SKIP_ACT is modelled for convolution and matrix multiply only.
-- The specification does not say whether elementwise add tiles count in the TILES registers, so an add
-  layer may add the same count to TILES_MODE_A and TILES_MERGED.
+- SKIP_ACT is not modelled for depthwise layers, so it is not compared for a job that holds one.
+- The MONITOR registers are compared only when the last layer of the job runs on the array, because the
+  specification does not say what an elementwise add layer leaves in them.
 - GROUPS_DROPPED is compared with the model's count for every job. Where the model drops a group,
   SKIP_ACT and SKIP_WGT are only checked to lie in the range the specification gives, because they depend
   on when the decision reaches the PEs.
@@ -204,7 +222,7 @@ These tests give their operands element by element, so that the bounds of the sp
 round numbers. Each test works the bounds out with its own recoding and asserts them before the run. Every
 layer runs in forced high-first order and is compared bit for bit with the model. GROUPS_DROPPED is compared
 with the model's count (``jnp_spec_groups_dropped``), and the model's count with a count by hand where the
-case has one. In a build without speculation (``SPEC_BUILT`` 0) GROUPS_DROPPED must read 0.
+case has one.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +253,10 @@ case has one. In a build without speculation (``SPEC_BUILT`` 0) GROUPS_DROPPED m
      - An 8x16x128 input, 3x3 kernel to 64 channels, ReLU, mode A, every bias -R of its channel, so a pass
        holds eight input-channel blocks. Inputs of rows and columns 0 to 8 lie in [-8, 7], so their top digit
        is 0 and the four tiles of the left block drop whole. A second layer gives channels 32 to 63 a bias of
-       -30,000,000, so 6 of the 8 tiles drop whole. Each layer runs with SPEC_EN 1 and 0.
-     - the model's count, at least 256 and 384
+       -30,000,000, so 6 of the 8 tiles drop whole. A third layer has a 16x16x32 input, so a pass holds two
+       blocks, and the biases of the second, so 10 of its 16 tiles drop whole. Each layer runs with SPEC_EN 1
+       and 0.
+     - the model's count, at least 256, 384 and 640
    * - ``top_spec_errors``
      - A 16x16x32 input, 3x3 kernel to 32 channels, with inputs of rows 0 to 4 small, so output rows 0 to 3
        drop and every tile of the upper blocks drops a part of its groups. After a clean run an abort lands
@@ -244,19 +264,22 @@ case has one. In a build without speculation (``SPEC_BUILT`` 0) GROUPS_DROPPED m
        after it, and accumulator bit flips start a quarter of a tile after it. A clean run follows each.
      - the model's count, at least 128
 
-``top_spec_cycles`` prints both JOB_CYCLES figures of each layer in a ``PERF`` line. With speculation built
-it fails unless each layer is faster with SPEC_EN 1, and unless the second layer, which drops two more tiles
-whole, saves more cycles than the first. The specification lets a tile whose groups all drop end before its
-lower passes are complete, so the test asks for no figure beyond these. The cycle checks are skipped
-without speculation built.
+``top_spec_cycles`` prints both JOB_CYCLES figures of each layer in a ``PERF`` line, beside the cycles that
+the lower passes of its dropped tiles take on dense operands. The testbench works these out from the dense
+count of the specification, 32 * B * K cycles a mode A tile, of which the lower passes take (N - 1) / N for
+a streamed operand of N slice positions (1,152 cycles a tile of the 8x16x128 layers and 288 of the 16x16x32
+layer). The test fails unless each layer is faster with SPEC_EN 1, and unless the second layer, which drops
+two more tiles whole, saves more cycles than the first. The specification lets a tile whose groups all drop
+end before its lower passes are complete, so the test asks for no figure beyond these.
 
 We ran the five tests with and without speculation built (``make test T="top_spec_review
 top_spec_bias_wrap top_spec_pool_tie top_spec_cycles top_spec_errors"``, and once more with
 ``SIM_OPTS=-GSPEC_BUILT=0``), and all five pass both ways. With speculation built the first layer of
 ``top_spec_cycles`` takes 17,736 cycles with SPEC_EN 1 against 20,183 (12.1% fewer), and the second 16,512
-against 20,179 (18.2% fewer). A 16x16x32 layer of the same kind, whose passes hold two blocks, saved no
-cycles (10,425 against 10,427 with 10 of its 16 tiles dropped whole), because every decision came after
-the sequencer had left the tile.
+against 20,179 (18.2% fewer). The third layer, whose passes hold two blocks, took 10,428 cycles against
+10,436, although the lower passes of its 10 dropped tiles take 2,880 cycles on dense operands, because
+every decision came after the sequencer had left the tile. We measured the third layer before the
+sequencer's hold of predicted tiles was built into the top.
 
 Run time
 --------
@@ -437,6 +460,13 @@ all     1001 of 1175 (85.2%) 1384 of 1654 (83.7%)
 ======= ==================== ====================
 
 These tests do not run mode W, high-first order, pooling or the accumulator error paths.
+
+The feed bench used to run in two builds, with the held patch and the weight buffer left out (``feed_*``)
+and built (``feed_hold_*``). Only the second is shipped, so the ``feed_*`` tests now run it, and the six
+``feed_hold_*`` tests, which ran the same cases on it, were removed. The bench's scratchpad model is ready
+only while a port requests, as the bank arbiters are. Before that change it was ready at random, and a
+reused mode W tile of the second channel range, which waited for a ready without a request, hung only at
+the top level (``top_modes_types_w``, ``top_modes_switch``).
 
 The scratchpad bench still has one process of about 300,000 lines, which had not compiled after 18 minutes.
 

@@ -1,10 +1,6 @@
 // Feed testbench: sequencer, recoders, monitor and distribution network against direct convolution.
-module tb_feed
+module tb_feed;
   import jnp_pkg::*;
-#(
-    parameter bit HOLD_PATCH   = 1'b0,
-    parameter bit HOLD_WEIGHTS = 1'b0
-);
 
   localparam int SPAD_DEPTH = 1 << SPAD_WADDR_W;
   localparam int LAYER_WATCHDOG = 400000;
@@ -73,9 +69,7 @@ module tb_feed
   jnp_spec_if spec_if ();
 
   jnp_seq #(
-      .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS),
-      .SPEC_WAIT   (1'b1)
+      .SPEC_WAIT(1'b1)
   ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -115,10 +109,7 @@ module tb_feed
       .stats   (stats_if.monitor)
   );
 
-  jnp_dist #(
-      .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS)
-  ) u_dist (
+  jnp_dist u_dist (
       .clk    (clk),
       .rst_n  (rst_n),
       .ctl    (ctl_if.net),
@@ -213,8 +204,12 @@ module tb_feed
   ) == spad_bank(
       spad_word_if.req_addr
   );
-  assign spad_row_if.req_ready = rst_n && row_lucky && !(conflict && word_wins);
-  assign spad_word_if.req_ready = rst_n && word_lucky && !(conflict && !word_wins);
+  // A port is ready only while it requests, as a bank grant is, so no handshake of the
+  // sequencer may wait for a ready without a request.
+  assign spad_row_if.req_ready = rst_n && spad_row_if.req_valid && row_lucky
+      && !(conflict && word_wins);
+  assign spad_word_if.req_ready = rst_n && spad_word_if.req_valid && word_lucky
+      && !(conflict && !word_wins);
 
   always @(posedge clk) begin
     row_lucky <= $urandom_range(0, 99) >= drop_chance;
@@ -995,7 +990,7 @@ module tb_feed
     int cols;
     int pitch;
     int words;
-    if (!HOLD_PATCH || cfg.layer_type == LAYER_DWCONV || tile.mode_w || tile.high_first) return 0;
+    if (cfg.layer_type == LAYER_DWCONV || tile.mode_w || tile.high_first) return 0;
     stride = int'(cfg.stride);
     tile_w = 1 << int'(tile.width_log2);
     rows   = (NUM_PE / tile_w - 1) * stride + int'(cfg.kernel_h);
@@ -1491,6 +1486,13 @@ module tb_feed
     super_ends = '{0, 0};
     cuts_before = cuts_seen;
     clear_array();
+
+    // A mode or order that the testbench forces goes into the descriptor as well, so the
+    // monitor offers it at the super-tile edge, as it does at the top level.
+    cfg.skip_mode = policy == POLICY_MODE_A ? SKIP_ACT : policy == POLICY_MODE_W ? SKIP_WGT
+        : SKIP_AUTO;
+    cfg.slice_order = order_policy == ORDER_POLICY_MERGED ? ORDER_MERGED
+        : order_policy == ORDER_POLICY_HIGH_FIRST ? ORDER_HIGH_FIRST : ORDER_AUTO;
     @(posedge clk);
     ctl_if.cfg   <= cfg;
     ctl_if.start <= 1'b1;
@@ -1617,12 +1619,10 @@ module tb_feed
   endtask
 
   function automatic string run_name();
-    string name;
-    name = mode_w_perf ? "feed_mode_w_perf" : high_first_perf ? "feed_high_first_perf"
+    return mode_w_perf ? "feed_mode_w_perf" : high_first_perf ? "feed_high_first_perf"
         : sparse_mode ? "feed_sparse" : perf_mode ? "feed_perf"
         : mode_w_run ? "feed_mode_w" : drop_wait_run ? "feed_drop_wait" : drop_run ? "feed_drop"
         : high_first_run ? "feed_high_first" : "feed";
-    return HOLD_PATCH ? {"feed_hold", name.substr(4, name.len() - 1)} : name;
   endfunction
 
   // LAYER LIST
@@ -1710,6 +1710,10 @@ module tb_feed
       int     mode_a_dense;
       int     mode_w_dense;
       int     mode_w_half;
+      int     auto_half;
+      int     unheld_a;
+      int     unheld_w;
+      int     unheld_auto;
       int     merged;
       int     high_first;
       real    ratio;
@@ -1741,6 +1745,35 @@ module tb_feed
         if (mode_w_half >= mode_a_dense) begin
           errors++;
           $error("mode W with half the weight slices zero not below mode A dense");
+        end
+
+        // AUTOMATIC CHOICE
+        // The monitor must move the half-zero layer to mode W, and keep a layer whose weights
+        // do not fit the weight buffer in mode A, where mode W is bound by the weight fetch.
+        policy = POLICY_MONITOR;
+        weights_half_zero = 1;
+        run_layer("same layer in auto mode, half the weight slices zero", 0, 1'b1, auto_half);
+        $display("PERF auto_half_zero: %0d cycles, %0.1f%% of mode A dense (target below 100%%)",
+                 auto_half, 100.0 * real'(auto_half) / real'(mode_a_dense));
+        if (auto_half >= mode_a_dense) begin
+          errors++;
+          $error("auto mode with half the weight slices zero not below mode A dense");
+        end
+        cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 16, 128, 64, 3, 1, 1, 1, 1, 1);
+        policy = POLICY_MODE_A;
+        run_layer("conv 3x3 8x16x128 to 64 INT8, half the weight slices zero, mode A", 0, 1'b1,
+                  unheld_a);
+        policy = POLICY_MODE_W;
+        run_layer("same layer in mode W, weights fetched for every tile", 0, 1'b1, unheld_w);
+        policy = POLICY_MONITOR;
+        run_layer("same layer in auto mode", 0, 1'b1, unheld_auto);
+        weights_half_zero = 0;
+        $display(
+            "PERF unheld_auto: %0d cycles against %0d in mode A and %0d in mode W, %0d tiles in mode W",
+            unheld_auto, unheld_a, unheld_w, count_mode_w());
+        if (count_mode_w() != 0 || unheld_auto > unheld_a + 2 * int'(csr_if.monitor_threshold)) begin
+          errors++;
+          $error("auto mode moved a fetch-bound layer to mode W");
         end
       end
 
