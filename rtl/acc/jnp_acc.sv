@@ -2,9 +2,7 @@
 module jnp_acc
   import jnp_pkg::*;
   import jnp_acc_pkg::*;
-#(
-    parameter bit SPEC_BUILT = 1'b0
-) (
+(
     input logic            clk,
     input logic            rst_n,
           jnp_ctl_if.acc   ctl,
@@ -696,47 +694,36 @@ module jnp_acc
   assign stats.acc_ce = ce_count;
 
   // SPECULATION
-  if (SPEC_BUILT) begin : gen_spec
-    jnp_acc_spec u_spec (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .flush            (flush),
-        .start            (ctl.start),
-        .cfg              (ctl.cfg),
-        .mag_valid        (mag.valid),
-        .mag_value        (mag.mag),
-        .mag_last         (mag.last),
-        .mag_ready        (mag.ready),
-        .tile_push        (tile.valid && tile.ready),
-        .push_tile        (tile.tile),
-        .req_valid        (bias.req_valid),
-        .req_ready        (bias.req_ready),
-        .req_window       (bias.req_window),
-        .fwd_valid        (bias.valid),
-        .fwd_channel      (bias.fwd.channel),
-        .fwd_bias         (bias.fwd.bias),
-        .fwd_mult_positive(bias.fwd.mult_positive),
-        .fwd_last         (bias.last),
-        .beat_take        (beat_pop),
-        .beat             (beat),
-        .tile             (rec.tile),
-        .pixel_mask       (rec.pixel_mask),
-        .beat_hold        (spec_hold),
-        .drop_valid       (spec.drop_valid),
-        .drop             (spec.drop),
-        .tile_dropped     (spec.tile_dropped),
-        .dropped          (stats.groups_dropped)
-    );
-  end else begin : gen_no_spec
-    assign spec.tile_dropped = 1'b0;
-    assign bias.req_valid = 1'b0;
-    assign bias.req_window = '0;
-    assign spec_hold = 1'b0;
-    assign mag.ready = 1'b1;
-    assign spec.drop_valid = 1'b0;
-    assign spec.drop = '0;
-    assign stats.groups_dropped = '0;
-  end
+  jnp_acc_spec u_spec (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .start            (ctl.start),
+      .cfg              (ctl.cfg),
+      .mag_valid        (mag.valid),
+      .mag_value        (mag.mag),
+      .mag_last         (mag.last),
+      .mag_ready        (mag.ready),
+      .tile_push        (tile.valid && tile.ready),
+      .push_tile        (tile.tile),
+      .req_valid        (bias.req_valid),
+      .req_ready        (bias.req_ready),
+      .req_window       (bias.req_window),
+      .fwd_valid        (bias.valid),
+      .fwd_channel      (bias.fwd.channel),
+      .fwd_bias         (bias.fwd.bias),
+      .fwd_mult_positive(bias.fwd.mult_positive),
+      .fwd_last         (bias.last),
+      .beat_take        (beat_pop),
+      .beat             (beat),
+      .tile             (rec.tile),
+      .pixel_mask       (rec.pixel_mask),
+      .beat_hold        (spec_hold),
+      .drop_valid       (spec.drop_valid),
+      .drop             (spec.drop),
+      .tile_dropped     (spec.tile_dropped),
+      .dropped          (stats.groups_dropped)
+  );
 
   // IDLE
   assign ctl.acc_idle = !intake_busy && beat_count == '0 && !tile_started && !p1_valid &&

@@ -22,7 +22,5 @@ lint_off -rule SYMRSVDWORD -file "*rtl/common/jnp_job_if.sv" -match "*'abort'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_csr_if.sv" -match "*'monitor_margin'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_csr_if.sv" -match "*'monitor_threshold'*"
 
-// Magnitude sums, drop decisions and forwarded biases serve speculation, which is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_mag_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_spec_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_bias_if.sv"
+// The magnitude sums arrive in index order and are counted, so the index is kept for the testbenches.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_mag_if.sv" -match "*'index'*"

@@ -1,9 +1,7 @@
 // Processing element: queue, ring and the zero-slice scheduler in front of the multipliers.
 module jnp_pe
   import jnp_pkg::*;
-#(
-    parameter bit SPEC_BUILT = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -347,39 +345,31 @@ module jnp_pe
   // The sequencer may cut the lower passes of a dropped tile short, so words and rows are
   // discarded apart, each up to the one that carries group_last, and the last word waits for the
   // last row. Their counts need not match.
-  if (SPEC_BUILT) begin : gen_spec
-    logic [RING_DEPTH-1:0] group_ends;  // group_last of every row in the ring
+  logic [RING_DEPTH-1:0] group_ends;  // group_last of every row in the ring
 
-    always_ff @(posedge clk) begin
-      if (rst_n && !flush && row_valid[0]) begin
-        group_ends[ring_wptr] <= row[0].group_last;
-        if (row_valid[1]) group_ends[ring_wptr+1'b1] <= row[1].group_last;
-      end
+  always_ff @(posedge clk) begin
+    if (rst_n && !flush && row_valid[0]) begin
+      group_ends[ring_wptr] <= row[0].group_last;
+      if (row_valid[1]) group_ends[ring_wptr+1'b1] <= row[1].group_last;
     end
+  end
 
-    assign skip_first  = skip && !rows_ended && ring_count >= COUNT_W'(1);
-    assign skip_second = skip_first && !group_ends[ring_rptr] && ring_count >= COUNT_W'(2);
+  assign skip_first  = skip && !rows_ended && ring_count >= COUNT_W'(1);
+  assign skip_second = skip_first && !group_ends[ring_rptr] && ring_count >= COUNT_W'(2);
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
-        skip       <= 1'b0;
-        rows_ended <= 1'b0;
-        undecided  <= '0;
-      end else begin
-        if (close) skip <= 1'b0;
-        else if (decision && drop && !top_pass && undecided == 2'd1) skip <= 1'b1;
-        if (close) rows_ended <= 1'b0;
-        else if (skip_second) rows_ended <= group_ends[ring_rptr+1'b1];
-        else if (skip_first) rows_ended <= group_ends[ring_rptr];
-        undecided <= undecided + 2'(close_top) - 2'(decision);
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      skip       <= 1'b0;
+      rows_ended <= 1'b0;
+      undecided  <= '0;
+    end else begin
+      if (close) skip <= 1'b0;
+      else if (decision && drop && !top_pass && undecided == 2'd1) skip <= 1'b1;
+      if (close) rows_ended <= 1'b0;
+      else if (skip_second) rows_ended <= group_ends[ring_rptr+1'b1];
+      else if (skip_first) rows_ended <= group_ends[ring_rptr];
+      undecided <= undecided + 2'(close_top) - 2'(decision);
     end
-  end else begin : gen_no_spec
-    assign skip        = 1'b0;
-    assign rows_ended  = 1'b0;
-    assign undecided   = '0;
-    assign skip_first  = 1'b0;
-    assign skip_second = 1'b0;
   end
 
   always_ff @(posedge clk) begin

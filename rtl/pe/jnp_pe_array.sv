@@ -1,9 +1,7 @@
 // Array of 64 processing elements with ring flow control and the drain arbiter.
 module jnp_pe_array
   import jnp_pkg::*;
-#(
-    parameter bit SPEC_BUILT = 1'b0
-) (
+(
     input logic           clk,
     input logic           rst_n,
           jnp_ctl_if.pe   ctl,
@@ -75,9 +73,7 @@ module jnp_pe_array
 
   // PROCESSING ELEMENTS
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
-    jnp_pe #(
-        .SPEC_BUILT(SPEC_BUILT)
-    ) u_pe (
+    jnp_pe u_pe (
         .clk            (clk),
         .rst_n          (rst_n),
         .flush          (flush),
@@ -202,34 +198,25 @@ module jnp_pe_array
   // A tile whose groups all drop is cut short by the sequencer, so a group that holds no output
   // and keeps its lower passes would see a broken stream. Every group of such a tile is dropped
   // here. Its zeros leave the combine and the residue sums consistent.
-  if (SPEC_BUILT) begin : gen_spec
-    assign spec_decision = spec.drop_valid;
-    assign pe_drop = spec.drop | {NUM_PE{spec.tile_dropped}};
+  assign spec_decision = spec.drop_valid;
+  assign pe_drop = spec.drop | {NUM_PE{spec.tile_dropped}};
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
-        decision_wait <= 1'b0;
-        lower_round   <= 1'b0;
-        lower_drop    <= '0;
-      end else if (spec.drop_valid) begin
-        decision_wait <= 1'b0;
-        lower_round   <= 1'b1;
-        lower_drop    <= pe_drop;
-      end else if (grant && grant_tile_last) begin
-        decision_wait <= pe_top[pick];
-        lower_round   <= 1'b0;
-        lower_drop    <= '0;
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      decision_wait <= 1'b0;
+      lower_round   <= 1'b0;
+      lower_drop    <= '0;
+    end else if (spec.drop_valid) begin
+      decision_wait <= 1'b0;
+      lower_round   <= 1'b1;
+      lower_drop    <= pe_drop;
+    end else if (grant && grant_tile_last) begin
+      decision_wait <= pe_top[pick];
+      lower_round   <= 1'b0;
+      lower_drop    <= '0;
     end
-  end else begin : gen_no_spec
-    assign spec_decision = 1'b0;
-    assign pe_drop       = '0;
-    assign decision_wait = 1'b0;
-    assign lower_round   = 1'b0;
-    assign lower_drop    = '0;
   end
 
-  assign spec.top_pass_done = decision_wait;
 
   // IDLE
   assign ctl.pe_idle = &pe_idle && !take_valid && out_count == '0;

@@ -4,11 +4,7 @@ module jnp_seq
   import jnp_feed_pkg::*;
 #(
     parameter bit HOLD_PATCH   = 1'b0,  // must match the distribution network
-    parameter bit HOLD_WEIGHTS = 1'b0,  // must match the distribution network
-    // Tiles predicted to drop hold their lower passes until their decision. It stays off at
-    // the top, because with it a 1x1 INT16 layer hangs there, and the wait idles the fetch
-    // ports for the whole decision latency, which a pass of few blocks does not win back.
-    parameter bit SPEC_WAIT    = 1'b0
+    parameter bit HOLD_WEIGHTS = 1'b0   // must match the distribution network
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -219,7 +215,7 @@ module jnp_seq
     record.super_last = last_in_chunk;
     record.order = order;
     record.spec_id = spec_issued;
-    record.hold_lower = SPEC_WAIT && spec_allowed && high_first && predict_drop;
+    record.hold_lower = spec_allowed && high_first && predict_drop;
   end
 
   jnp_seq_queue u_act_queue (

@@ -2,8 +2,7 @@
 module jnp_top
   import jnp_pkg::*;
 #(
-    parameter logic [7:0] INSTANCE_ID = 8'd0,
-    parameter bit         SPEC_BUILT  = 1'b1
+    parameter logic [7:0] INSTANCE_ID = 8'd0
 ) (
     input logic clk,
     input logic rst_n,
@@ -275,9 +274,7 @@ module jnp_top
   );
 
   // PE ARRAY
-  jnp_pe_array #(
-      .SPEC_BUILT(SPEC_BUILT)
-  ) u_pe_array (
+  jnp_pe_array u_pe_array (
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl_if.pe),
@@ -287,9 +284,7 @@ module jnp_top
   );
 
   // SPECULATION AND ACCUMULATORS
-  jnp_acc #(
-      .SPEC_BUILT(SPEC_BUILT)
-  ) u_acc (
+  jnp_acc u_acc (
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl_if.acc),

@@ -1,7 +1,5 @@
 // Accumulator unit testbench: output beats, tile order, residue check and SRAM errors.
-module tb_acc #(
-    parameter bit SPEC_BUILT = 1'b0
-);
+module tb_acc;
   import jnp_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 200000;
@@ -23,9 +21,7 @@ module tb_acc #(
   jnp_bias_if bias_if ();
   jnp_out_if out_if ();
 
-  jnp_acc #(
-      .SPEC_BUILT(SPEC_BUILT)
-  ) u_acc (
+  jnp_acc u_acc (
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl_if.acc),
@@ -486,11 +482,11 @@ module tb_acc #(
   end
 
   // MAGNITUDE SUMS
-  // With speculation built, every tile sends 16 sums after its descriptor, and the unit may hold
+  // Every tile sends 16 sums after its descriptor, and the unit may hold
   // them while four tiles wait.
   always @(posedge clk) begin
     #1;
-    if (rst_n && SPEC_BUILT) begin
+    if (rst_n) begin
       if (mag_if.valid && mag_ready_q) begin
         if (mag_if.last) mag_sets++;
         mag_count = mag_if.last ? 0 : mag_count + 1;
@@ -554,46 +550,45 @@ module tb_acc #(
   initial begin
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "bypass";
     if (!$value$plusargs("name=%s", test_name)) test_name = {"acc_", scenario};
-    out_ready_pct         = 100;
-    drain_pct             = 100;
-    hold_out              = 1'b0;
-    all_tiles             = $test$plusargs("all_tiles");
-    skip_values_tile      = -1;
-    skip_values_pe        = -1;
-    tile_sent             = 0;
-    tile_ready_q          = 1'b0;
-    drain_ready_q         = 1'b0;
-    beat_sent             = 0;
-    out_tile              = 0;
-    out_in_tile           = 0;
-    errors_seen           = 0;
-    extra_error           = -1;
-    beat_limit            = -1;
-    ce_total              = 0;
-    sram_tiles            = 0;
-    bypass_tiles          = 0;
-    ctl_if.cfg            = '0;
-    ctl_if.start          = 1'b0;
-    ctl_if.flush          = 1'b0;
-    tile_if.valid         = 1'b0;
-    tile_if.tile          = '0;
-    drain_if.valid        = 1'b0;
-    drain_if.beat         = '0;
-    out_if.ready          = 1'b0;
-    spec_if.top_pass_done = 1'b0;
-    mag_ready_q           = 1'b0;
-    mag_sets              = 0;
-    mag_count             = 0;
-    decisions             = 0;
-    dropped_total         = 0;
-    mag_if.valid          = 1'b0;
-    mag_if.index          = '0;
-    mag_if.mag            = '0;
-    mag_if.last           = 1'b0;
-    bias_if.valid         = 1'b0;
-    bias_if.fwd           = '0;
-    bias_if.last          = 1'b0;
-    bias_if.req_ready     = 1'b1;
+    out_ready_pct     = 100;
+    drain_pct         = 100;
+    hold_out          = 1'b0;
+    all_tiles         = $test$plusargs("all_tiles");
+    skip_values_tile  = -1;
+    skip_values_pe    = -1;
+    tile_sent         = 0;
+    tile_ready_q      = 1'b0;
+    drain_ready_q     = 1'b0;
+    beat_sent         = 0;
+    out_tile          = 0;
+    out_in_tile       = 0;
+    errors_seen       = 0;
+    extra_error       = -1;
+    beat_limit        = -1;
+    ce_total          = 0;
+    sram_tiles        = 0;
+    bypass_tiles      = 0;
+    ctl_if.cfg        = '0;
+    ctl_if.start      = 1'b0;
+    ctl_if.flush      = 1'b0;
+    tile_if.valid     = 1'b0;
+    tile_if.tile      = '0;
+    drain_if.valid    = 1'b0;
+    drain_if.beat     = '0;
+    out_if.ready      = 1'b0;
+    mag_ready_q       = 1'b0;
+    mag_sets          = 0;
+    mag_count         = 0;
+    decisions         = 0;
+    dropped_total     = 0;
+    mag_if.valid      = 1'b0;
+    mag_if.index      = '0;
+    mag_if.mag        = '0;
+    mag_if.last       = 1'b0;
+    bias_if.valid     = 1'b0;
+    bias_if.fwd       = '0;
+    bias_if.last      = 1'b0;
+    bias_if.req_ready = 1'b1;
 
     case (scenario)
       "bypass": add_layer(12, 10, 40, 1, 1, 1'b0, 1'b1, -1, -1);
@@ -785,7 +780,7 @@ module tb_acc #(
     end
     // Without forwarded biases no output qualifies, but every high-first tile since the last flush
     // gets its decision.
-    if (SPEC_BUILT) begin
+    begin
       int high_first_tiles;
       high_first_tiles = 0;
       foreach (tiles[i]) high_first_tiles += int'(tiles[i].high_first);

@@ -74,8 +74,7 @@ module tb_feed
 
   jnp_seq #(
       .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS),
-      .SPEC_WAIT   (1'b1)
+      .HOLD_WEIGHTS(HOLD_WEIGHTS)
   ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -4,4 +4,3 @@
 rtl/sva/jnp_common_sva.sv
 rtl/sva/jnp_pe_sva.sv
 dv/unit/pe/tb_pe_array.sv
-dv/unit/pe/tb_pe_spec.sv

@@ -1,9 +1,6 @@
 // PE array testbench with sums computed here from the elements.
-module tb_pe_array
+module tb_pe_array;
   import jnp_pkg::*;
-#(
-    parameter bit SPEC_BUILT = 1'b0
-);
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int OUTPUTS = LANES;
@@ -18,9 +15,7 @@ module tb_pe_array
   jnp_drain_if drain_if ();
   jnp_spec_if spec_if ();
 
-  jnp_pe_array #(
-      .SPEC_BUILT(SPEC_BUILT)
-  ) u_dut (
+  jnp_pe_array u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl_if.pe),
@@ -630,7 +625,7 @@ module tb_pe_array
       tiles_checked++;
       beats_seen = 0;
       for (int q = 0; q < NUM_PE; q++) pe_seen[q] = 1'b0;
-      if (SPEC_BUILT && beat.top_pass) plan_decision();
+      if (beat.top_pass) plan_decision();
     end
   endtask
 
@@ -793,10 +788,7 @@ module tb_pe_array
     if (!$value$plusargs("drop_pct=%d", drop_pct)) drop_pct = 0;
     if (!$value$plusargs("all_drop_pct=%d", all_drop_pct)) all_drop_pct = drop_pct >= 100 ? 100 : 0;
     truncate = $test$plusargs("truncate");
-    phases   = $test$plusargs("phases");
-    if ((drop_pct > 0 || all_drop_pct > 0) && !SPEC_BUILT) begin
-      $fatal(1, "+drop_pct needs the array built with SPEC_BUILT");
-    end
+    phases = $test$plusargs("phases");
     decision_at = -1;
     decision_tile = -1;
     settle_at = -1;
@@ -955,7 +947,7 @@ module tb_pe_array
     endcase
 
     expect_idle();
-    if (SPEC_BUILT) begin
+    begin
       $display("speculation: %0d decisions, %0d groups dropped, %0d PE cycles skipping", decisions,
                groups_dropped, skip_cycles);
       $display(
