@@ -587,10 +587,52 @@ task automatic test_spec_errors();
   case_clean_run(layer, "clean speculative layer after an accumulator double-bit error");
 endtask
 
+// HOLD OF LOWER PASSES
+// A 1x1 INT16 x INT16 layer in mode A whose channel groups 8 to 15 and 24 to 31 carry a bias far below -(P + R),
+// so their tiles drop whole and the others keep their groups. Decisions then alternate, and a tile predicted to
+// drop reaches the end of its top pass while the tile before it, which did not hold, is still undecided.
+localparam int HOLD_BIAS = -600_000_000;  // below -(P + R) for weights of at most 300 over 24 channels
+localparam int HOLD_WEIGHT = 300;
+
+task automatic test_spec_hold();
+  layer_t   layer = case_spec_layer(layout::conv_layer(5, 12, 24, 40, 1, 1, 0), SKIP_MODE_A);
+  layer_t   off;
+  outcome_t outcome;
+
+  port(0).random_mode();
+  layer.act_prec = PREC_INT16;
+  layer.wgt_prec = PREC_INT16;
+  layer.out_prec = PREC_INT16;
+  layer.relu_en  = 1'b1;
+  layer.bias_en  = 1'b1;
+  hand_clear();
+  for (int pixel = 0; pixel < 5 * 12; pixel++)
+    for (int c = 0; c < 24; c++)
+      hand_act.push_back(pixel == 0 ? (c % 2 ? 32767 : -32768) : int'($urandom_range(65535
+                         )) - 32768);
+  for (int o = 0; o < 40; o++) begin
+    for (int c = 0; c < 24; c++)
+    hand_wgt.push_back(int'($urandom_range(2 * HOLD_WEIGHT)) - HOLD_WEIGHT);
+    hand_quant(o / 8 % 2 ? HOLD_BIAS : int'($urandom_range(20000)) - 10000, 1, 12);
+  end
+  case_load(0, layer);
+
+  case_compute(0, layer, "held tiles between kept ones, SPEC_EN 1", outcome);
+  check_case_dropped(0, layer, -1, 1'b0, 3, "held tiles between kept ones, SPEC_EN 1");
+  if (jnp_dpi_spec_groups_dropped(0, layout::desc_pack(layer), 1'b0, 3) < 2 * 60)
+    fail(
+        "held tiles between kept ones: the model drops fewer groups than the two biased groups hold");
+  off = layer;
+  off.spec_en = 1'b0;
+  case_compute(0, off, "held tiles between kept ones, SPEC_EN 0", outcome);
+  check_case_dropped(0, off, 0, 1'b0, 3, "held tiles between kept ones, SPEC_EN 0");
+endtask
+
 // TEST DISPATCH
 function automatic bit spec_case_test(string name);
   case (name)
-    "top_spec_review", "top_spec_bias_wrap", "top_spec_pool_tie", "top_spec_cycles", "top_spec_errors":
+    "top_spec_review", "top_spec_bias_wrap", "top_spec_pool_tie", "top_spec_cycles", "top_spec_errors",
+        "top_spec_hold":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -604,6 +646,7 @@ task automatic run_spec_case_test(string name);
     "top_spec_bias_wrap": test_spec_bias_wrap();
     "top_spec_pool_tie": test_spec_pool_tie();
     "top_spec_cycles": test_spec_cycles();
+    "top_spec_hold": test_spec_hold();
     default: test_spec_errors();
   endcase
 endtask

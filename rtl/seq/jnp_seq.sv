@@ -272,10 +272,11 @@ module jnp_seq
       && !act_pop && !wgt_pop && !act_tile.hold_lower;
 
   // A tile that holds its lower passes is ended by the walkers themselves at its top pass
-  // end. Its decision is the latest one while they wait, because no later tile can finish
-  // its top pass before then.
-  assign act_decided = act_tile.spec_id != spec_decided;
-  assign wgt_decided = wgt_tile.spec_id != spec_decided;
+  // end. An earlier tile that did not hold may still be undecided when a walker gets there,
+  // so the walker waits until the count has passed exactly its own tile. No later tile can
+  // finish its top pass while either walker waits, so the latest decision is then its own.
+  assign act_decided = spec_decided == act_tile.spec_id + 1'b1;
+  assign wgt_decided = spec_decided == wgt_tile.spec_id + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
