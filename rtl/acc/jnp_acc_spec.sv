@@ -57,7 +57,7 @@ module jnp_acc_spec
   localparam int SUM_PTR_W = $clog2(SUM_TILES);
   localparam int SUMS = 2 * DRAIN_LANES;  // outputs of a PE group at most
   localparam int SUM_IDX_W = $clog2(SUMS);
-  localparam int BOUND_W = 48;  // P + b + R and M + |b| without overflow
+  localparam int BOUND_W = 48;  // R and M + |b| without overflow
   localparam int EDGE_W = 34;  // P - R and P + R of a qualified output
   localparam int COORD_W = DIM_W + 2;
   localparam logic [BOUND_W-1:0] WRAP_LIMIT = BOUND_W'(64'h8000_0000);
@@ -337,6 +337,7 @@ module jnp_acc_spec
   logic [    SUMS-1:0][31:0] s1_partial;
   logic [    SUMS-1:0][31:0] s1_bias;
   logic [    SUMS-1:0][31:0] s1_sum;
+  logic [    SUMS-1:0][35:0] s1_sum17;  // 17 S, the middle terms of R for INT16
   logic [    SUMS-1:0][ 8:0] s1_open;  // window (a, b) at bit 3a + b
   logic [    SUMS-1:0][ 8:0] s1_inside;
 
@@ -355,6 +356,7 @@ module jnp_acc_spec
       s1_tile_last <= s0_tile_last;
       s1_width_log2 <= s0_width_log2;
       s1_sum <= s0_sum;
+      for (int k = 0; k < SUMS; k++) s1_sum17[k] <= 36'(s0_sum[k]) + (36'(s0_sum[k]) << 4);
       for (int k = 0; k < SUMS; k++) begin
         logic [3:0] j;
         j = 4'(k);
@@ -376,7 +378,9 @@ module jnp_acc_spec
 
   // STAGE 2: BOUNDS
   // R = 8 * (16^m - 1) / 15 * S is 8 S for one remaining position and 2184 S for three, and
-  // M = 2^(B-1) * S bounds every partial sum of the output.
+  // M = 2^(B-1) * S bounds every partial sum of the output. The INT16 bound is formed as
+  // 2048 S + 8 * 17 S from the 17 S of the stage before, to keep each stage to one add. For the
+  // same reason a negative bias adds its complement |b| - 1, and its limit is one lower.
   logic                             s2_valid;
   logic                             s2_spec;
   logic [PE_IDX_W-1:0]              s2_pe;
@@ -387,9 +391,10 @@ module jnp_acc_spec
   logic [    SUMS-1:0]              s2_lane_valid;
   logic [    SUMS-1:0]              s2_usable;
   logic [    SUMS-1:0][       31:0] s2_partial;
-  logic [    SUMS-1:0][BOUND_W-1:0] s2_shifted;  // P + b
+  logic [    SUMS-1:0][ EDGE_W-1:0] s2_shifted;  // P + b
   logic [    SUMS-1:0][BOUND_W-1:0] s2_remaining;  // R
-  logic [    SUMS-1:0][BOUND_W-1:0] s2_worst;  // M + |b|
+  logic [    SUMS-1:0][BOUND_W-1:0] s2_worst;  // M + |b|, less 1 for a negative bias
+  logic [    SUMS-1:0]              s2_bias_negative;
   logic [    SUMS-1:0][        8:0] s2_open;
   logic [    SUMS-1:0][        8:0] s2_inside;
 
@@ -415,10 +420,11 @@ module jnp_acc_spec
         logic [BOUND_W-1:0] sum;
         logic [BOUND_W-1:0] bias_size;
         sum = BOUND_W'(s1_sum[k]);
-        bias_size = s1_bias[k][31] ? BOUND_W'(-$signed({1'b1, s1_bias[k]})) : BOUND_W'(s1_bias[k]);
-        s2_shifted[k] <= BOUND_W'($signed(s1_partial[k])) + BOUND_W'($signed(s1_bias[k]));
+        bias_size = BOUND_W'(s1_bias[k] ^ {32{s1_bias[k][31]}});
+        s2_bias_negative[k] <= s1_bias[k][31];
+        s2_shifted[k] <= EDGE_W'($signed(s1_partial[k])) + EDGE_W'($signed(s1_bias[k]));
         if (s1_int16) begin
-          s2_remaining[k] <= (sum << 11) + (sum << 7) + (sum << 3);
+          s2_remaining[k] <= (sum << 11) + (BOUND_W'(s1_sum17[k]) << 3);
           s2_worst[k] <= (sum << 15) + bias_size;
         end else begin
           s2_remaining[k] <= sum << 3;
@@ -429,8 +435,8 @@ module jnp_acc_spec
   end
 
   // STAGE 3: LANE BOUNDS
-  // A qualified output has |P| and R below 2^31, so P - R and P + R fit in 34 bits. The window
-  // compares use only qualified outputs.
+  // A qualified output has |P|, |b| and R below 2^31, so P + b + R, P - R and P + R fit in 34
+  // bits. The ReLU test and the window compares use only qualified outputs.
   logic                            s3_valid;
   logic                            s3_spec;
   logic [PE_IDX_W-1:0]             s3_pe;
@@ -464,10 +470,10 @@ module jnp_acc_spec
       s3_inside <= s2_inside;
       for (int k = 0; k < SUMS; k++) begin
         logic qualified;
-        logic signed [BOUND_W-1:0] upper;
+        logic signed [EDGE_W-1:0] upper;
         logic [BOUND_W-1:0] partial;
-        qualified = s2_usable[k] && s2_worst[k] < WRAP_LIMIT;
-        upper = $signed(s2_shifted[k]) + $signed(s2_remaining[k]);
+        qualified = s2_usable[k] && s2_worst[k] < WRAP_LIMIT - BOUND_W'(s2_bias_negative[k]);
+        upper = $signed(s2_shifted[k]) + $signed(EDGE_W'(s2_remaining[k]));
         partial = BOUND_W'($signed(s2_partial[k]));
         s3_qualified[k] <= qualified;
         s3_relu[k] <= cfg.relu_en && qualified && upper <= 0;
