@@ -2,10 +2,7 @@
 module jnp_seq
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-#(
-    parameter bit HOLD_PATCH   = 1'b0,  // must match the distribution network
-    parameter bit HOLD_WEIGHTS = 1'b0   // must match the distribution network
-) (
+(
     input logic              clk,
     input logic              rst_n,
           jnp_ctl_if.seq     ctl,
@@ -35,10 +32,7 @@ module jnp_seq
 
   assign flush = ctl.flush;
 
-  jnp_seq_plan #(
-      .HOLD_PATCH  (HOLD_PATCH),
-      .HOLD_WEIGHTS(HOLD_WEIGHTS)
-  ) u_plan (
+  jnp_seq_plan u_plan (
       .clk  (clk),
       .rst_n(rst_n),
       .start(ctl.start),
