@@ -336,6 +336,8 @@ module jnp_acc_spec
   logic [    SUMS-1:0]       s1_usable;
   logic [    SUMS-1:0][31:0] s1_partial;
   logic [    SUMS-1:0][31:0] s1_bias;
+  logic [    SUMS-1:0][30:0] s1_bias_size;  // |b|, less 1 for a negative bias
+  logic [    SUMS-1:0]       s1_bias_negative;
   logic [    SUMS-1:0][31:0] s1_sum;
   logic [    SUMS-1:0][35:0] s1_sum17;  // 17 S, the middle terms of R for INT16
   logic [    SUMS-1:0][ 8:0] s1_open;  // window (a, b) at bit 3a + b
@@ -363,6 +365,8 @@ module jnp_acc_spec
         if (k >= DRAIN_LANES) s1_partial[k] <= s0_values[j];
         else s1_partial[k] <= s0_split ? half_values[j] : s0_values[j];
         s1_bias[k] <= cfg.bias_en ? read_bias[j] : '0;
+        s1_bias_size[k] <= cfg.bias_en ? 31'(read_bias[j] ^ {32{read_bias[j][31]}}) : '0;
+        s1_bias_negative[k] <= cfg.bias_en && read_bias[j][31];
         s1_usable[k] <= read_usable[j];
         s1_lane_valid[k] <= s0_lane_valid[k] &&
             s0_c0 + (s0_mode_w ? DIM_W'(s0_pe) : DIM_W'(k)) < cfg.out_c;
@@ -380,7 +384,8 @@ module jnp_acc_spec
   // R = 8 * (16^m - 1) / 15 * S is 8 S for one remaining position and 2184 S for three, and
   // M = 2^(B-1) * S bounds every partial sum of the output. The INT16 bound is formed as
   // 2048 S + 8 * 17 S from the 17 S of the stage before, to keep each stage to one add. For the
-  // same reason a negative bias adds its complement |b| - 1, and its limit is one lower.
+  // same reason a negative bias adds |b| - 1, its complement taken a stage early, and its limit
+  // is one lower.
   logic                             s2_valid;
   logic                             s2_spec;
   logic [PE_IDX_W-1:0]              s2_pe;
@@ -420,8 +425,8 @@ module jnp_acc_spec
         logic [BOUND_W-1:0] sum;
         logic [BOUND_W-1:0] bias_size;
         sum = BOUND_W'(s1_sum[k]);
-        bias_size = BOUND_W'(s1_bias[k] ^ {32{s1_bias[k][31]}});
-        s2_bias_negative[k] <= s1_bias[k][31];
+        bias_size = BOUND_W'(s1_bias_size[k]);
+        s2_bias_negative[k] <= s1_bias_negative[k];
         s2_shifted[k] <= EDGE_W'($signed(s1_partial[k])) + EDGE_W'($signed(s1_bias[k]));
         if (s1_int16) begin
           s2_remaining[k] <= (sum << 11) + (BOUND_W'(s1_sum17[k]) << 3);
