@@ -340,6 +340,7 @@ module jnp_acc_spec
   logic [    SUMS-1:0]       s1_bias_negative;
   logic [    SUMS-1:0][31:0] s1_sum;
   logic [    SUMS-1:0][35:0] s1_sum17;  // 17 S, the middle terms of R for INT16
+  logic [    SUMS-1:0][39:0] s1_scaled;  // M / 128
   logic [    SUMS-1:0][ 8:0] s1_open;  // window (a, b) at bit 3a + b
   logic [    SUMS-1:0][ 8:0] s1_inside;
 
@@ -358,7 +359,10 @@ module jnp_acc_spec
       s1_tile_last <= s0_tile_last;
       s1_width_log2 <= s0_width_log2;
       s1_sum <= s0_sum;
-      for (int k = 0; k < SUMS; k++) s1_sum17[k] <= 36'(s0_sum[k]) + (36'(s0_sum[k]) << 4);
+      for (int k = 0; k < SUMS; k++) begin
+        s1_sum17[k]  <= 36'(s0_sum[k]) + (36'(s0_sum[k]) << 4);
+        s1_scaled[k] <= s0_int16 ? 40'(s0_sum[k]) << 8 : 40'(s0_sum[k]);
+      end
       for (int k = 0; k < SUMS; k++) begin
         logic [3:0] j;
         j = 4'(k);
@@ -384,8 +388,8 @@ module jnp_acc_spec
   // R = 8 * (16^m - 1) / 15 * S is 8 S for one remaining position and 2184 S for three, and
   // M = 2^(B-1) * S bounds every partial sum of the output. The INT16 bound is formed as
   // 2048 S + 8 * 17 S from the 17 S of the stage before, to keep each stage to one add. For the
-  // same reason a negative bias adds |b| - 1, its complement taken a stage early, and its limit
-  // is one lower.
+  // same reason M is scaled and the complement of a negative bias is taken a stage early, so a
+  // negative bias adds |b| - 1 and its limit is one lower.
   logic                             s2_valid;
   logic                             s2_spec;
   logic [PE_IDX_W-1:0]              s2_pe;
@@ -422,19 +426,17 @@ module jnp_acc_spec
       s2_open <= s1_open;
       s2_inside <= s1_inside;
       for (int k = 0; k < SUMS; k++) begin
+        logic [BOUND_W-1:0] magnitude;
         logic [BOUND_W-1:0] sum;
         logic [BOUND_W-1:0] bias_size;
-        sum = BOUND_W'(s1_sum[k]);
+        magnitude = BOUND_W'(s1_sum[k]);
+        sum = BOUND_W'(s1_scaled[k]);
         bias_size = BOUND_W'(s1_bias_size[k]);
         s2_bias_negative[k] <= s1_bias_negative[k];
         s2_shifted[k] <= EDGE_W'($signed(s1_partial[k])) + EDGE_W'($signed(s1_bias[k]));
-        if (s1_int16) begin
-          s2_remaining[k] <= (sum << 11) + (BOUND_W'(s1_sum17[k]) << 3);
-          s2_worst[k] <= (sum << 15) + bias_size;
-        end else begin
-          s2_remaining[k] <= sum << 3;
-          s2_worst[k] <= (sum << 7) + bias_size;
-        end
+        if (s1_int16) s2_remaining[k] <= (magnitude << 11) + (BOUND_W'(s1_sum17[k]) << 3);
+        else s2_remaining[k] <= magnitude << 3;
+        s2_worst[k] <= (sum << 7) + bias_size;
       end
     end
   end
