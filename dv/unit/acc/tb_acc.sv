@@ -73,6 +73,9 @@ module tb_acc;
   end
   int mag_sets;  // tiles whose sums have all left
   int mag_count;
+  int mag_late;  // cycles between the end of one set and the next
+  int mag_pause;
+  int owed_waits;  // cycles a high-first beat waited for sets owed to ended tiles
   int decisions;
   int dropped_total;
   int tile_sent;
@@ -489,10 +492,12 @@ module tb_acc;
     if (rst_n) begin
       if (mag_if.valid && mag_ready_q) begin
         if (mag_if.last) mag_sets++;
+        if (mag_if.last) mag_pause = mag_late;
         mag_count = mag_if.last ? 0 : mag_count + 1;
       end
+      if (mag_pause > 0) mag_pause--;
       if (!(mag_if.valid && !mag_ready_q)) begin
-        mag_if.valid = mag_sets < tile_sent && $urandom_range(3, 0) != 0;
+        mag_if.valid = mag_sets < tile_sent && mag_pause == 0 && $urandom_range(3, 0) != 0;
         mag_if.index = 6'(mag_count);
         mag_if.mag   = $urandom_range(1000, 0);
         mag_if.last  = mag_count == 15;
@@ -514,6 +519,8 @@ module tb_acc;
       if (ctl_if.flush) decisions = 0;
       if (spec_if.drop_valid) decisions++;
       dropped_total += int'(stats_if.groups_dropped);
+      if (u_acc.u_spec.beat_hold && u_acc.u_spec.tile.high_first && u_acc.u_spec.sums_owed != '0)
+        owed_waits++;
       drain_ready_q = drain_if.ready;
       if (out_if.valid && out_if.ready) check_out(out_if.beat);
       ce_total += int'(stats_if.acc_ce);
@@ -550,34 +557,37 @@ module tb_acc;
   initial begin
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "bypass";
     if (!$value$plusargs("name=%s", test_name)) test_name = {"acc_", scenario};
-    out_ready_pct     = 100;
-    drain_pct         = 100;
-    hold_out          = 1'b0;
-    all_tiles         = $test$plusargs("all_tiles");
-    skip_values_tile  = -1;
-    skip_values_pe    = -1;
-    tile_sent         = 0;
-    tile_ready_q      = 1'b0;
-    drain_ready_q     = 1'b0;
-    beat_sent         = 0;
-    out_tile          = 0;
-    out_in_tile       = 0;
-    errors_seen       = 0;
-    extra_error       = -1;
-    beat_limit        = -1;
-    ce_total          = 0;
-    sram_tiles        = 0;
-    bypass_tiles      = 0;
-    ctl_if.cfg        = '0;
-    ctl_if.start      = 1'b0;
-    ctl_if.flush      = 1'b0;
-    tile_if.valid     = 1'b0;
-    tile_if.tile      = '0;
-    drain_if.valid    = 1'b0;
-    drain_if.beat     = '0;
-    out_if.ready      = 1'b0;
-    mag_ready_q       = 1'b0;
-    mag_sets          = 0;
+    out_ready_pct    = 100;
+    drain_pct        = 100;
+    hold_out         = 1'b0;
+    all_tiles        = $test$plusargs("all_tiles");
+    skip_values_tile = -1;
+    skip_values_pe   = -1;
+    tile_sent        = 0;
+    tile_ready_q     = 1'b0;
+    drain_ready_q    = 1'b0;
+    beat_sent        = 0;
+    out_tile         = 0;
+    out_in_tile      = 0;
+    errors_seen      = 0;
+    extra_error      = -1;
+    beat_limit       = -1;
+    ce_total         = 0;
+    sram_tiles       = 0;
+    bypass_tiles     = 0;
+    ctl_if.cfg       = '0;
+    ctl_if.start     = 1'b0;
+    ctl_if.flush     = 1'b0;
+    tile_if.valid    = 1'b0;
+    tile_if.tile     = '0;
+    drain_if.valid   = 1'b0;
+    drain_if.beat    = '0;
+    out_if.ready     = 1'b0;
+    mag_ready_q      = 1'b0;
+    mag_sets         = 0;
+    mag_pause        = 0;
+    owed_waits       = 0;
+    if (!$value$plusargs("mag_late=%d", mag_late)) mag_late = 0;
     mag_count         = 0;
     decisions         = 0;
     dropped_total     = 0;
@@ -773,6 +783,11 @@ module tb_acc;
     end
     $display("tiles %0d: %0d through the SRAM, %0d bypassed, %0d cycles", tiles.size(), sram_tiles,
              bypass_tiles, cycle);
+    $display("%0d cycles of high-first beats held for sets owed to ended tiles", owed_waits);
+    if ($test$plusargs("expect_owed") && owed_waits == 0) begin
+      $error("no high-first beat met a set owed to an ended tile");
+      errors++;
+    end
     // No layer of this bench enables speculation, so no bias window is ever requested.
     if (bias_requests != 0) begin
       $error("%0d bias window requests without speculation", bias_requests);
