@@ -607,14 +607,17 @@ endtask
 
 // HOLD OF LOWER PASSES
 // A 1x1 INT16 x INT16 layer in mode A whose channel groups 8 to 15 and 24 to 31 carry a bias far below -(P + R),
-// so their tiles drop whole and the others keep their groups. Decisions then alternate, and a tile predicted to
-// drop reaches the end of its top pass while the tile before it, which did not hold, is still undecided.
-localparam int HOLD_BIAS = -600_000_000;  // below -(P + R) for weights of at most 300 over 24 channels
-localparam int HOLD_WEIGHT = 300;
+// so their tiles drop whole and the others keep their groups. Decisions then alternate, so tiles that hold follow
+// tiles that do not. The 192 input channels give lower passes of 576 dense cycles a tile, so predicted tiles hold.
+localparam int HOLD_CHANNELS = 192;
+localparam int HOLD_BIAS = -300_000_000;  // below -(P + R), and M + |b| below 2^31
+localparam int HOLD_WEIGHT = 40;
 
 task automatic test_spec_hold();
-  layer_t   layer = case_spec_layer(layout::conv_layer(5, 12, 24, 40, 1, 1, 0), SKIP_MODE_A);
-  layer_t   off;
+  layer_t layer = case_spec_layer(
+      layout::conv_layer(5, 12, HOLD_CHANNELS, 40, 1, 1, 0), SKIP_MODE_A
+  );
+  layer_t off;
   outcome_t outcome;
 
   port(0).random_mode();
@@ -625,13 +628,13 @@ task automatic test_spec_hold();
   layer.bias_en  = 1'b1;
   hand_clear();
   for (int pixel = 0; pixel < 5 * 12; pixel++)
-    for (int c = 0; c < 24; c++)
+    for (int c = 0; c < HOLD_CHANNELS; c++)
       hand_act.push_back(pixel == 0 ? (c % 2 ? 32767 : -32768) : int'($urandom_range(65535
                          )) - 32768);
   for (int o = 0; o < 40; o++) begin
-    for (int c = 0; c < 24; c++)
+    for (int c = 0; c < HOLD_CHANNELS; c++)
     hand_wgt.push_back(int'($urandom_range(2 * HOLD_WEIGHT)) - HOLD_WEIGHT);
-    hand_quant(o / 8 % 2 ? HOLD_BIAS : int'($urandom_range(20000)) - 10000, 1, 12);
+    hand_quant(o / 8 % 2 ? HOLD_BIAS : int'($urandom_range(20000)) - 10000, 1, 16);
   end
   case_load(0, layer);
 

@@ -188,6 +188,30 @@ module jnp_seq
     else if (spec.drop_valid) predict_drop <= spec.tile_dropped;
   end
 
+  // A held tile idles the array for the drain of its top round and the decision, so only
+  // tiles whose lower passes take at least HOLD_MIN_CYCLES dense cycles hold. These cycles are
+  // 32 (N - 1) / N a block (mode A) or weight word (mode W) and tap. The plan fields settle in
+  // its first state, and the two stages here are done well before it is ready.
+  localparam int HOLD_MIN_CYCLES = 512;
+  localparam int WORK_W = 24;
+
+  logic [WORK_W-1:0] units_taps_a;
+  logic [WORK_W-1:0] units_taps_w;
+  logic              worth_a;
+  logic              worth_w;
+
+  function automatic logic [WORK_W-1:0] lower_cycles(input logic [WORK_W-1:0] units_taps,
+                                                     input logic [2:0] streamed_elems_log2);
+    return top_position(streamed_elems_log2) == 2'd3 ? 24 * units_taps : 16 * units_taps;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    units_taps_a <= WORK_W'(plan.blocks) * WORK_W'(plan.taps);
+    units_taps_w <= WORK_W'(plan.wgt_words) * WORK_W'(plan.taps);
+    worth_a <= lower_cycles(units_taps_a, plan.act_elems_log2) >= WORK_W'(HOLD_MIN_CYCLES);
+    worth_w <= lower_cycles(units_taps_w, plan.wgt_elems_log2) >= WORK_W'(HOLD_MIN_CYCLES);
+  end
+
   // TILE RECORDS
   tile_rec_t record;
   logic      act_valid;
@@ -209,7 +233,7 @@ module jnp_seq
     record.super_last = last_in_chunk;
     record.order = order;
     record.spec_id = spec_issued;
-    record.hold_lower = spec_allowed && high_first && predict_drop;
+    record.hold_lower = spec_allowed && high_first && predict_drop && (mode_w ? worth_w : worth_a);
   end
 
   jnp_seq_queue u_act_queue (
