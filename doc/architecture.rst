@@ -381,8 +381,10 @@ Each top-pass beat then passes a seven-stage pipeline over the 32 outputs a grou
 * the beat is registered with the sums of its group;
 * the bias of each lane is read from the claimed bank (mode A lanes read an eight-aligned run of channels,
   mode W lanes share the PE's channel), and the lane's pixel is placed against the pooling windows;
-* ``R`` is formed by shifts and adds (``8 S``, or ``2048 S + 128 S + 8 S`` for an INT16 streamed operand),
-  next to ``M + |b|`` and ``P + b``, all in 48 bits;
+* ``R`` is formed by shifts and adds (``8 S``, or ``2048 S + 8 * 17 S`` for an INT16 streamed operand,
+  with ``17 S`` taken in the stage before), next to ``M + |b|`` in 48 bits and ``P + b`` in 34 bits. The
+  scaled ``M`` and the complement of a negative bias are also taken in the stage before, so a negative
+  bias adds ``|b| - 1`` against a limit one lower, and no stage holds more than one add;
 * each lane is qualified and checked against the ReLU rule, and ``P - R`` and ``P + R`` are kept in 34
   bits, which holds them for every qualified output;
 * every pair of lanes that can share a window in some group shape is compared (646 compares);
@@ -407,8 +409,7 @@ carries all 32 lanes. The first beat carries none.
 ``drop_valid`` pulses once for every high-first tile, in issue order, in every layer, with ``drop`` 0 where
 the layer does not allow speculation. ``tile_dropped`` is set with it when every group that holds an
 output is dropped and at least one is. The count goes to GROUPS_DROPPED and the vector to the PE array.
-The accumulator unit and the PE array have the parameter ``SPEC_BUILT``, which ``jnp_top`` sets for both
-from its own parameter of that name (1). With it, the array holds the lower drain round of a high-first tile until the decision,
+The PE array holds the lower drain round of a high-first tile until the decision,
 stops the lower passes of dropped groups, frees their queue words and ring rows, and drains them as zeros,
 which makes the stored top-pass partial the committed value with no change to the combine (``pe_spec_*``).
 
@@ -420,8 +421,10 @@ groups whose two beats lie a whole round apart. The bias test
 pushes tiles four ahead of their drain with windows that change between tiles and responses up to 300
 cycles late, and a layer without speculation must request nothing and hold no beat once its sums are in.
 Synthesized alone (``make synth TOP=jnp_acc_spec``), the decision logic and its bias table have a worst
-slack of +77 ps at 2,500 ps (+43 ps with the layout estimate) with 22,758 flops, 19,422 um2 and the eight
-register-file macros of the first halves.
+slack of +186 ps at 2,500 ps (+107 ps with the layout estimate) with 25,942 flops, 20,647 um2 and the eight
+register-file macros of the first halves. The worst paths are the ``M + |b|`` adds. Before the bound was
+split over two stages the unit alone gave +77 ps, and the bound failed by 87 ps in the whole ``jnp_top``,
+which has not been synthesized again.
 
 When every group of a tile that holds an output is dropped, the decision carries ``tile_dropped`` and the
 sequencer ends the tile early. We match decisions to tiles by counting. The sequencer numbers its
@@ -437,7 +440,7 @@ the broadcast side.
 
 Both streams skip the same units, so every queue word still spans the ring rows it is paired with. Dropped
 PEs free what they receive. A PE whose group holds no output is not dropped, and it computes on the
-shortened stream a value that is never written. ``make test T="feed_drop feed_hold_drop"`` drops 60% of the
+shortened stream a value that is never written. ``make test T=feed_drop`` drops 60% of the
 high-first tiles at random times and checks the closing flags, the row count of every word and every tile
 that follows.
 
@@ -448,15 +451,24 @@ round, so only tiles whose passes hold several blocks are shortened. The 3x3 lay
 20,179 without speculation when 6 of its 8 tiles drop whole (18.2% fewer), and 17,736 against 20,183 when
 4 drop (12.1% fewer).
 
-The walkers can instead wait for the decision (the parameter ``SPEC_WAIT`` of ``jnp_seq``, which is 0 in
-``jnp_top``). A high-first tile of a layer that allows speculation is predicted at issue, and the
-prediction travels in the tile record. It is predicted to drop when the latest decision of the layer
-dropped its tile, and the first such tile of a layer always is. Both walkers stop after the last unit of a
-predicted tile's top pass. When the decision arrives, a dropped tile skips straight to the last block of
-pass 0, and any other tile walks its lower passes. Because both walkers read the same record, they wait on
-the same tiles and resume at the same unit, and the late cut above is never applied to a predicted tile.
-While a walker waits, the decision that arrives is its own tile's, because no later tile can finish its
-top pass.
+The walkers also wait for the decision on some tiles. A high-first tile of a layer that allows speculation
+is predicted at issue, and the prediction travels in the tile record. It is predicted to drop when the
+latest decision of the layer dropped its tile, and the first such tile of a layer always is. A predicted
+tile waits only when its lower passes take at least 512 dense cycles (``HOLD_MIN_CYCLES`` of ``jnp_seq``),
+by the rule of the interface specification (section Speculation), because a wait idles the array for the
+drain of the top round and the decision pipeline. The sequencer forms the two products of that rule, one
+for each mode, from the plan fields, which settle in the plan's first state, two cycles later. Both
+walkers stop after the last unit of a waiting tile's top pass. When the decision arrives, a dropped tile
+skips straight to the last block of pass 0, and any other tile walks its lower passes. Because both
+walkers read the same record, they wait on the same tiles and resume at the same unit, and the late cut
+above is never applied to a waiting tile.
+
+A walker leaves the wait when the count of decisions has passed exactly its own tile. An earlier tile that
+did not wait may still be undecided when the first walker gets there, and the two walkers reach the wait at
+different times. A walker that left the wait as soon as the count differed from its tile would take that
+earlier decision for its own, and the two walkers could then act on different decisions, so that their
+streams no longer pair up. Once the earlier tiles are decided, the next decision is the waiting tile's
+own, because no later tile can finish its top pass while either walker waits.
 
 Nothing the decision needs waits for the held passes:
 
@@ -466,23 +478,23 @@ Nothing the decision needs waits for the held passes:
 * the bias window is requested when the accumulator unit accepts the tile descriptor, which is issued
   ahead of the walkers, and earlier tiles have left the unit by the time the tile's top round drains.
 
-A flush returns both walkers to idle. ``make test T="feed_drop_wait feed_hold_drop_wait"`` runs the wait in
-the feed benches with every decision 100 to 300 cycles after the top passes. Where every tile drops, no
+A flush returns both walkers to idle. ``make test T=feed_drop_wait`` runs the wait in
+the feed bench with every decision 100 to 300 cycles after the top passes. Where every tile drops, no
 dropped group may receive a word of its middle passes (INT16 streamed operands, in both modes). Where 60%
 drop, every other tile must get every word. A layer without speculation must not wait, and a flush is
-issued while both walkers wait.
+issued while both walkers wait. ``make test T=top_spec_hold`` runs a 1x1 INT16 x INT16 layer in mode A
+whose tiles drop and stay in turn, so that waiting tiles follow undecided ones (see the verification notes).
 
-The fetch ports are idle while the walkers wait, so a predicted tile costs the latency of the top round's
-drain and of the decision pipeline, and the wait pays off only when the skipped blocks take longer. With
-``SPEC_WAIT`` set to 1 in ``jnp_top``, the layer above takes 15,681 cycles against 20,181 (22.3% fewer)
-with 6 tiles dropped and 16,906 against 20,181 (16.2% fewer) with 4 (``make test T=top_spec_cycles``).
-In a layer of two blocks a pass the wait cost more than it saved.
-
-The wait stays off because, with the parameter set in ``jnp_top``, ``make test T=top_spec_relu_a`` hangs
-in its 1x1 layer of INT16 activations and weights in mode A. The decision
-on a tile that did not wait never arrives, while the activation walker is in the tile's pass 1 with the
-word port stalled and the weight walker has finished that tile and the next. The feed benches pass the
-same layer, so the cause lies past the distribution network and has not been found.
+The fetch ports are idle while the walkers wait, so a waiting tile costs the latency of the top round's
+drain and of the decision pipeline, and the wait pays off only when the skipped blocks take longer. In the
+8x16x128 layers of ``make test T=top_spec_cycles`` (eight blocks a pass, 1,152 dense lower-pass cycles a
+tile) every predicted tile waits, and the layer takes 15,681 cycles against 20,181 without speculation
+(22.3% fewer) with 6 tiles dropped and 16,906 against 20,181 (16.2% fewer) with 4. The wait costs about 300
+cycles a tile there. In the 16x16x32 layer (two blocks a pass, 288 cycles a tile) a wait of every
+predicted tile took 12,351 cycles against 10,430, so no tile of it waits. Its dropped tiles then save
+nearly nothing, because the decision comes after the sequencer has left the tile. A tile order that runs
+the next tile's top pass while a tile waits for its decision would keep the array busy, and has not been
+built.
 
 In high-first order a queue word holds the slices of one position for up to 32 entries, one slice per ring
 row, and the PE shifts every product by the word's position instead of by the slice index. The PE keeps the

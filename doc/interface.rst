@@ -745,9 +745,16 @@ after the decision may then be missing, except those of the last input-channel b
 word (mode W) of the final pass, which are always sent. The monitor counts only the top pass, so its
 counts are not affected.
 
-The sequencer can also hold a tile at the end of its top pass until the tile's own decision has arrived
-(the parameter ``SPEC_WAIT``, which is 0 in this release). A tile waits when its layer allows speculation,
-it runs in high-first order and it is predicted to drop. A tile is predicted to drop when the latest
+The sequencer also holds some tiles at the end of their top pass until the tile's own decision has
+arrived. A tile waits when all of the following hold:
+
+* its layer allows speculation and it runs in high-first order;
+* it is predicted to drop;
+* its lower passes take at least 512 cycles on dense operands, which is ``32 * U * K * (N - 1) / N`` for
+  ``U = B`` input-channel blocks in mode A or ``U = W`` weight words in mode W (see Sparsity monitor),
+  ``K`` taps and ``N`` slice positions of the streamed operand.
+
+A tile is predicted to drop when the latest
 decision of its layer at the time the tile is issued dropped its tile, and the first high-first tile of a
 layer is always predicted to drop. A waiting tile that is dropped ends right after its top pass, and of its
 lower passes only the last block of the final pass is sent. A waiting tile that is not dropped sends every

@@ -259,6 +259,14 @@ case has one.
        half a tile after the first high-first tile is counted, a watchdog expiry three quarters of a tile
        after it, and accumulator bit flips start a quarter of a tile after it. A clean run follows each.
      - the model's count, at least 128
+   * - ``top_spec_hold``
+     - A 5x12x192 input of INT16 activations, 1x1 kernel of INT16 weights to 40 channels, INT16 outputs,
+       ReLU, mode A, with the extremes -32768 and 32767 in pixel 0. Weights lie in [-40, 40]. Channels 8 to
+       15 and 24 to 31 have bias -300,000,000, below ``-(P + R)`` with ``M + |b|`` under 2^31, so their
+       tiles drop whole while the others stay, and the lower passes of 576 dense cycles a tile make
+       predicted tiles wait, and waiting tiles alternate with tiles that do not wait. The layer runs with
+       SPEC_EN 1 and 0.
+     - the model's count, at least 120
 
 ``top_spec_cycles`` prints both JOB_CYCLES figures of each layer in a ``PERF`` line, beside the cycles that
 the lower passes of its dropped tiles take on dense operands. The testbench works these out from the dense
@@ -268,13 +276,23 @@ layer). The test fails unless each layer is faster with SPEC_EN 1, and unless th
 two more tiles whole, saves more cycles than the first. The specification lets a tile whose groups all drop
 end before its lower passes are complete, so the test asks for no figure beyond these.
 
-We ran the five tests with and without speculation built (``make test T="top_spec_review
-top_spec_bias_wrap top_spec_pool_tie top_spec_cycles top_spec_errors"``, and once more with
-``SIM_OPTS=-GSPEC_BUILT=0``), and all five pass both ways. With speculation built the first layer of
-``top_spec_cycles`` takes 17,736 cycles with SPEC_EN 1 against 20,183 (12.1% fewer), and the second 16,512
-against 20,179 (18.2% fewer). A 16x16x32 layer of the same kind, whose passes hold two blocks, saved no
-cycles (10,425 against 10,427 with 10 of its 16 tiles dropped whole), because every decision came after
-the sequencer had left the tile.
+Speculation is always built. The unit benches ``tb_acc`` and ``tb_pe_array`` run every test with it,
+so the tests that only repeated a scenario on a bench with speculation built were folded into the tests of
+the same scenario: ``acc_spec_built_hf``, ``_w``, ``_hf_w`` and ``_abort`` into ``acc_high_first``,
+``acc_mixed_w``, ``acc_high_first_w`` and ``acc_abort_hf``, and ``pe_spec_high_first`` and
+``pe_spec_pairings`` into ``pe_high_first`` and ``pe_pairings``.
+
+``acc_owed_hf`` runs the high-first scenario of ``tb_acc`` with every magnitude sum set 400 cycles after
+the one before, so merged tiles end before their sets arrive, and it fails unless a high-first beat is
+held while sets are owed to ended tiles. The bench forwards no biases, so it checks the wait and the
+outputs but not the bound that the tile reads.
+
+``top_spec_hold`` took its shape from the 1x1 INT16 layer of ``top_spec_relu_a`` that hung while the
+sequencer let a waiting tile go on an earlier tile's decision. With 24 input channels, as in that layer,
+the test failed with wrong outputs on that form of the sequencer and passes on the fixed one. Tiles of 24
+channels no longer wait (72 lower-pass cycles), so the test now has 192 channels, and there every earlier
+tile is decided before the next one ends its top pass. It runs the wait, but it no longer reaches the case
+that hung, and passes on the earlier form too. No test is known to reach that case now.
 
 Simulators and coverage
 -----------------------

@@ -109,23 +109,24 @@ have not been run.
 - Max pooling drops an output only when every window that holds it lies inside its own PE group, as the
   specification states. A mode A group is one pixel, so mode A tiles drop only outputs that lie in no
   window. Judging a window across groups would need the top-pass partials of the whole tile at once.
-- Speculation saves cycles only in layers whose passes hold several input-channel blocks. The sequencer
-  runs far ahead of the PEs, so a decision usually arrives after the tile's lower passes have been
-  fetched, and a tile can be cut only while both walkers are still on it. A 16x16x32 to 64 3x3 ReLU layer
-  with 10 of its 16 tiles dropped whole took 10,425 cycles against 10,427 without speculation. The
-  sequencer can hold a tile predicted to drop at the end of its top pass until its decision (`SPEC_WAIT`
-  of `jnp_seq`, checked by `feed_drop_wait` and `feed_hold_drop_wait`), which took `top_spec_cycles` from
-  18.2% to 22.3% fewer cycles, but it is 0 in `jnp_top`: with it set, a 1x1 INT16 x INT16 mode A layer of
-  `top_spec_relu_a` hangs with some PEs short of the top pass of one tile, and on a layer of two blocks a
-  pass it made the layer 8 to 18% slower.
+- Speculation saves cycles only in layers whose tiles have long lower passes. The sequencer holds a tile
+  predicted to drop at the end of its top pass until its decision only when its lower passes take at
+  least 512 dense cycles, because the wait idles the array for about 300 cycles. The 8x16x128 to 64 3x3
+  ReLU layer of `make test T=top_spec_cycles` takes 15,681 cycles against 20,181 without speculation with 6
+  of 8 tiles dropped whole (6,912 lower-pass cycles). The 16x16x32 to 64 layer (two blocks a pass, 2,880
+  lower-pass cycles in its 10 dropped tiles) does not wait and saves almost nothing, because its decisions
+  arrive after the sequencer has left the tile. Holding its tiles made it 18.4% slower. Running the next
+  tile's top pass while a tile waits for its decision has not been built.
+- A waiting tile once took an earlier, still undecided tile's decision for its own, which hung a 1x1 INT16
+  layer of `top_spec_relu_a` and gave wrong outputs in a 24-channel form of `top_spec_hold`. Since tiles
+  with short lower passes no longer wait, no test is known to reach a waiting tile behind an undecided
+  one. `top_spec_hold` (192 channels) runs the wait but passes on the earlier form too.
 - A high-first tile of a layer that allows speculation waits for the bias entries of its 64-channel window
   unless a table bank of the accumulator unit holds them, and bias reads go ahead of the post-processor's
   parameter fetches on its read port 0. Neither cost has been measured at the top level.
-- With speculation built, the PE array holds the lower drain round of every high-first tile until the
-  decision, which costs a drain-bound layer the decision latency once a tile (`pe_high_first_stall`: 18,855
-  against 19,622 cycles). A PE that has finished a dropped group before the decision has done its full
-  work. `SPEC_BUILT` of the PE array and of the accumulator unit must be set together, and `jnp_top` sets
-  both from its own parameter, which is 1.
+- The PE array holds the lower drain round of every high-first tile until the decision, which costs a
+  drain-bound layer the decision latency once a tile (`pe_high_first_stall`: 18,855 against 19,622
+  cycles). A PE that has finished a dropped group before the decision has done its full work.
 - The accumulator unit's decision assumes a mode A tile starts at a multiple of 8 channels, which the
   sequencer gives and an assertion checks.
 - Mode W is bound by the fetch ports in `jnp_top`, because every weight word is fetched once per array tile.
@@ -156,18 +157,22 @@ have not been run.
 - `make synth` misses 400 MHz (table above). Only two groups of paths fail: the post-processor's lane
   multipliers and activation-table slope products (171 endpoints, -120 ps unbuffered; the post-processor
   alone gives -87 ps, `make synth TOP=jnp_vpu`) and the accumulator unit's speculation bound
-  `R = 2048 S + 128 S + 8 S` (77 endpoints, -87 ps, although `make synth TOP=jnp_acc_spec` alone meets
-  timing by 77 ps). The held patch, the word fetch, the monitor, the PE's occupancy flags and the
+  `R = 2048 S + 128 S + 8 S` (77 endpoints, -87 ps). The bound now takes two stages, and `make synth
+  TOP=jnp_acc_spec` alone meets timing by 186 ps (107 ps with the layout estimate), but the whole design
+  has not been synthesized again. The held patch, the word fetch, the monitor, the PE's occupancy flags and the
   post-processor's reset path, which failed in the previous run, now meet timing. `make synth
   TOP=jnp_monitor` builds the monitor with `MODE_W_BUILT` and `HIGH_FIRST_BUILT` at 0, so it does not time
   the choice datapath that `jnp_top` builds. The reset term stays in the ready of `jnp_fifo` and
   `jnp_skid`, because the checkers require every ready low in the first cycle that rst_n is low, which a
   registered ready cannot give. The design is about ten times the planned size, mostly PE pipeline and
   accumulator flops, and synthesis needs up to 7.5 GB.
-- No test is known to reach the case where a high-first tile meets magnitude sum sets still owed to
-  tiles that have ended, where it must wait. On an earlier form of that hold, which read past the owed
-  sets, a mutant that ignored the owed count survived `acc_spec_*`, `top_spec_relu_auto`,
-  `top_spec_pool_auto` and `top_random_ring_s1`.
+- A high-first tile that meets magnitude sum sets still owed to tiles that have ended must wait. `make test
+  T=acc_owed_hf` delays every set by 400 cycles and requires such waits (714 cycles of them), and
+  `acc_high_first` reaches the case for 14 cycles. The accumulator bench forwards no biases, so no output
+  qualifies there, and a tile that read another tile's sums would still drop nothing. The tests therefore
+  show the wait but not which set the tile reads. On an earlier form of that hold, a mutant that ignored
+  the owed count survived `acc_spec_*`, `top_spec_relu_auto`, `top_spec_pool_auto` and
+  `top_random_ring_s1`, and it has not been run against `acc_owed_hf`.
 - The bound checkers take about a quarter of the simulator's CPU time (measured on `top_layer_precision`).
 - The specification has no idle flag per unit, so after every failed job the top-level tests read the idle
   outputs of the top's internal interfaces. It does not say whether elementwise add layers count in the
