@@ -1860,9 +1860,10 @@ module tb_feed;
       cfg =
           with_spec(make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1));
       run_layer("conv 3x3 s1 INT16 x INT8, every tile dropped late", 20, 1'b0, cycles);
+      // 192 input channels give the lower passes 576 dense cycles, enough for a tile to wait
       cfg = with_spec(
-          make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 5, 12, 24, 40, 1, 1, 0, 0, 0, 0));
-      run_layer("conv 1x1 5x12 INT16 x INT16, every tile dropped late", 20, 1'b0, cycles);
+          make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 5, 12, 192, 40, 1, 1, 0, 0, 0, 0));
+      run_layer("conv 1x1 5x12x192 INT16 x INT16, every tile dropped late", 20, 1'b0, cycles);
       policy = POLICY_MODE_W;
       cfg =
           with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 9, 9, 24, 40, 3, 1, 1, 1, 1, 1));
