@@ -18,7 +18,5 @@ lint_off -rule PINCONNECTEMPTY
 // The job interface's abort request keeps the register's name; it is a C++ keyword only to Verilator's output.
 lint_off -rule SYMRSVDWORD -file "*rtl/common/jnp_job_if.sv" -match "*'abort'*"
 
-// Magnitude sums, drop decisions and forwarded biases serve speculation, which is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_mag_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_spec_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_bias_if.sv"
+// The magnitude sums arrive in index order and are counted, so the index is kept for the testbenches.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jnp_mag_if.sv" -match "*'index'*"

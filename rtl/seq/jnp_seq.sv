@@ -2,12 +2,7 @@
 module jnp_seq
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-#(
-    // Tiles predicted to drop hold their lower passes until their decision. It stays off at
-    // the top, because with it a 1x1 INT16 layer hangs there, and the wait idles the fetch
-    // ports for the whole decision latency, which a pass of few blocks does not win back.
-    parameter bit SPEC_WAIT = 1'b0
-) (
+(
     input logic              clk,
     input logic              rst_n,
           jnp_ctl_if.seq     ctl,
@@ -193,6 +188,30 @@ module jnp_seq
     else if (spec.drop_valid) predict_drop <= spec.tile_dropped;
   end
 
+  // A held tile idles the array for the drain of its top round and the decision, so only
+  // tiles whose lower passes take at least HOLD_MIN_CYCLES dense cycles hold. These cycles are
+  // 32 (N - 1) / N a block (mode A) or weight word (mode W) and tap. The plan fields settle in
+  // its first state, and the two stages here are done well before it is ready.
+  localparam int HOLD_MIN_CYCLES = 512;
+  localparam int WORK_W = 24;
+
+  logic [WORK_W-1:0] units_taps_a;
+  logic [WORK_W-1:0] units_taps_w;
+  logic              worth_a;
+  logic              worth_w;
+
+  function automatic logic [WORK_W-1:0] lower_cycles(input logic [WORK_W-1:0] units_taps,
+                                                     input logic [2:0] streamed_elems_log2);
+    return top_position(streamed_elems_log2) == 2'd3 ? 24 * units_taps : 16 * units_taps;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    units_taps_a <= WORK_W'(plan.blocks) * WORK_W'(plan.taps);
+    units_taps_w <= WORK_W'(plan.wgt_words) * WORK_W'(plan.taps);
+    worth_a <= lower_cycles(units_taps_a, plan.act_elems_log2) >= WORK_W'(HOLD_MIN_CYCLES);
+    worth_w <= lower_cycles(units_taps_w, plan.wgt_elems_log2) >= WORK_W'(HOLD_MIN_CYCLES);
+  end
+
   // TILE RECORDS
   tile_rec_t record;
   logic      act_valid;
@@ -214,7 +233,7 @@ module jnp_seq
     record.super_last = last_in_chunk;
     record.order = order;
     record.spec_id = spec_issued;
-    record.hold_lower = SPEC_WAIT && spec_allowed && high_first && predict_drop;
+    record.hold_lower = spec_allowed && high_first && predict_drop && (mode_w ? worth_w : worth_a);
   end
 
   jnp_seq_queue u_act_queue (
@@ -271,10 +290,11 @@ module jnp_seq
       && !act_pop && !wgt_pop && !act_tile.hold_lower;
 
   // A tile that holds its lower passes is ended by the walkers themselves at its top pass
-  // end. Its decision is the latest one while they wait, because no later tile can finish
-  // its top pass before then.
-  assign act_decided = act_tile.spec_id != spec_decided;
-  assign wgt_decided = wgt_tile.spec_id != spec_decided;
+  // end. An earlier tile that did not hold may still be undecided when a walker gets there,
+  // so the walker waits until the count has passed exactly its own tile. No later tile can
+  // finish its top pass while either walker waits, so the latest decision is then its own.
+  assign act_decided = spec_decided == act_tile.spec_id + 1'b1;
+  assign wgt_decided = spec_decided == wgt_tile.spec_id + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -2,8 +2,7 @@
 module jnp_top
   import jnp_pkg::*;
 #(
-    parameter logic [7:0] INSTANCE_ID = 8'd0,
-    parameter bit         SPEC_BUILT  = 1'b1
+    parameter logic [7:0] INSTANCE_ID = 8'd0
 ) (
     input logic clk,
     input logic rst_n,
@@ -342,9 +341,7 @@ module jnp_top
   );
 
   // PE ARRAY
-  jnp_pe_array #(
-      .SPEC_BUILT(SPEC_BUILT)
-  ) u_pe_array (
+  jnp_pe_array u_pe_array (
       .clk  (clk),
       .rst_n(pe_array_rst_n),
       .ctl  (ctl_if.pe),
@@ -354,9 +351,7 @@ module jnp_top
   );
 
   // SPECULATION AND ACCUMULATORS
-  jnp_acc #(
-      .SPEC_BUILT(SPEC_BUILT)
-  ) u_acc (
+  jnp_acc u_acc (
       .clk  (clk),
       .rst_n(acc_rst_n),
       .ctl  (ctl_if.acc),
