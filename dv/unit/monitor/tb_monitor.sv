@@ -184,9 +184,17 @@ module tb_monitor;
       row_if.meta <= meta;
     end
     @(posedge clk);
+    if ($urandom_range(3) == 0) begin
+      idle_port(on_word_port);
+      @(posedge clk);
+    end
+  endtask
+
+  // Valid falls only where no word follows in the same cycle, because Verilator 5.052 keeps the
+  // first of two nonblocking writes to one variable in a time step.
+  task automatic idle_port(input bit on_word_port);
     if (on_word_port) word_if.valid <= 1'b0;
     else row_if.valid <= 1'b0;
-    if ($urandom_range(3) == 0) @(posedge clk);
   endtask
 
   task automatic stream(input bit weights, input choice_t mode, input int passes, input int tiles,
@@ -208,6 +216,7 @@ module tb_monitor;
         end
       end
     end
+    idle_port(on_word_port);
   endtask
 
   // LAYER
