@@ -10,3 +10,4 @@ rtl/sva/jnp_dist_sva.sv
 rtl/sva/jnp_pe_sva.sv
 rtl/sva/jnp_acc_sva.sv
 rtl/sva/jnp_vpu_sva.sv
+rtl/sva/jnp_cover_sva.sv
