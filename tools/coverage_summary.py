@@ -24,6 +24,15 @@ def parse_keys(text):
     return keys
 
 
+def cover_name(keys):
+    """Name of a cover point below the checker instance that holds it."""
+    parts = keys.get("h", "").split(".")
+    checkers = [i for i, part in enumerate(parts) if part.startswith("u_")]
+    if checkers:
+        parts = parts[checkers[-1] + 1 :]
+    return ".".join(parts) or keys.get("o", "")
+
+
 def read_points(path):
     """Map (file, line, column, type, kind) to its largest count over all instances."""
     points = {}
@@ -37,7 +46,10 @@ def read_points(path):
         for key in ("f", "l", "t"):
             if key not in keys:
                 raise ValueError(f"{path}:{number}: point without '{key}'")
-        point = (keys["f"], keys["l"], keys.get("n", ""), keys["t"], keys.get("o", ""))
+        if keys["t"] in ("user", "covergroup"):
+            point = (keys["f"], keys["l"], "", keys["t"], cover_name(keys))
+        else:
+            point = (keys["f"], keys["l"], keys.get("n", ""), keys["t"], keys.get("o", ""))
         points[point] = max(points.get(point, 0), int(match["count"]))
     return points
 
@@ -53,6 +65,33 @@ def unit_of(source):
     return parts[parts.index("rtl") + 1]
 
 
+def read_exclusions(path):
+    """Rows of file, text and reason, and the cover points known not to be hit."""
+    rows = []
+    unhit = {}
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split(" | ")]
+        if len(fields) != 3 or not all(fields):
+            raise ValueError(f"{path}:{number}: expected 'file | text | reason'")
+        if fields[0] == "cover":
+            unhit[fields[1]] = fields[2]
+        else:
+            rows.append((fields[0], fields[1], number))
+    return rows, unhit
+
+
+def source_line(root, source, line, cache):
+    """Text of one line of an RTL file, read relative to the repository."""
+    parts = pathlib.PurePosixPath(source).parts
+    relative = pathlib.Path(*parts[parts.index("rtl") :])
+    if relative not in cache:
+        cache[relative] = (root / relative).read_text().splitlines()
+    lines = cache[relative]
+    return lines[line - 1] if 0 < line <= len(lines) else ""
+
+
 def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
@@ -62,6 +101,8 @@ def main():
     parser.add_argument("--merged", required=True)
     parser.add_argument("--dir", required=True)
     parser.add_argument("--xfail", action="append", default=[])
+    parser.add_argument("--exclusions")
+    parser.add_argument("--minimum", type=float, default=0.0)
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
 
@@ -91,16 +132,55 @@ def main():
         print(f"error: {error}")
         return 1
 
+    rows, unhit = [], {}
+    if args.exclusions:
+        try:
+            rows, unhit = read_exclusions(args.exclusions)
+        except (OSError, ValueError) as error:
+            print(f"error: {error}")
+            return 1
+    used = set()
+    cache = {}
+    root = pathlib.Path(__file__).resolve().parent.parent
+
     totals = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
-    for (source, _, _, kind, _), count in points.items():
+    covers = {}
+    excluded = 0
+    for (source, line, _, kind, name), count in points.items():
         unit = unit_of(source)
+        if kind in ("user", "covergroup") and "rtl/sva/" in source:
+            label = f"{pathlib.PurePosixPath(source).stem}.{name}"
+            covers[label] = max(covers.get(label, 0), count)
+            continue
         if unit is None:
             continue
         if kind not in ("line", "branch"):
             continue
+        matched = False
+        for path, fragment, number in rows:
+            if not source.endswith(path):
+                continue
+            try:
+                text = source_line(root, source, int(line), cache)
+            except OSError as error:
+                print(f"error: {error}")
+                return 1
+            if fragment in text:
+                used.add(number)
+                matched = True
+                break
+        if matched:
+            excluded += 1
+            continue
         totals[unit][kind][1] += 1
         if count > 0:
             totals[unit][kind][0] += 1
+
+    status = 0
+    for path, fragment, number in rows:
+        if number not in used:
+            print(f"error: exclusion on line {number} ({path}: {fragment}) matches no point")
+            status = 1
 
     if not totals:
         print("error: the coverage data holds no RTL points")
@@ -123,7 +203,31 @@ def main():
     branch_hit, branch_all = overall["branch"]
     print(f"{'all':10} {line_hit:6}/{line_all:<6} {percent(line_hit, line_all)} "
           f"{branch_hit:6}/{branch_all:<6} {percent(branch_hit, branch_all)}")
-    return 1 if missing else 0
+    print(f"{excluded} points excluded by {len(rows)} exclusions")
+    for kind, (hit, total) in overall.items():
+        if total and 100.0 * hit / total < args.minimum:
+            print(f"error: {kind} coverage {100.0 * hit / total:.1f}% is below {args.minimum:g}%")
+            status = 1
+
+    # Every cover point must be hit. One known to be missed is reported with its reason, and
+    # fails the run once it is hit, until its line is removed.
+    if not covers:
+        print("error: the coverage data holds no cover points")
+        status = 1
+    print(f"cover points hit: {sum(1 for count in covers.values() if count)} of {len(covers)}")
+    for label in sorted(covers):
+        if covers[label] == 0 and label in unhit:
+            print(f"not hit (known): {label}: {unhit[label]}")
+        elif covers[label] == 0:
+            print(f"error: cover point {label} not hit")
+            status = 1
+        elif label in unhit:
+            print(f"error: cover point {label} is hit but listed as not hit")
+            status = 1
+    for label in sorted(set(unhit) - set(covers)):
+        print(f"error: cover point {label} is listed but not in the coverage data")
+        status = 1
+    return 1 if missing or status else 0
 
 
 if __name__ == "__main__":

@@ -35,14 +35,22 @@ include tools/synth.mk
 # initializer, the testbench included.
 VERILATOR          := verilator
 # The testbench library marks its most used tasks no_inline_task, and those read testbench state, which
-# Verilator reports as IMPURE.
-VERILATOR_OPTS     := --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
+# Verilator reports as IMPURE. Split output keeps the model's functions short, so that they compile fast
+# with optimization and in parallel.
+VERILATOR_OPTS     := --cc --exe --main --timing --assert --x-initial unique --timescale 1ns/1ps \
+                      --output-split 20000 --output-split-cfuncs 2000 \
                       -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE $(VERILATOR_INCLUDES)
-VERILATOR_JOBS     := 3
-VERILATOR_CFLAGS   := -O1
-# tb_top holds 128 PE models as separate C++ (about 280 MB in all), and -O1 compiles it about 40% slower.
-VERILATOR_CFLAGS_tb_top := -O0
+VERILATOR_JOBS     := 2
+VERILATOR_JOBS_tb_top := 4
+# Model code is compiled with VERILATOR_OPT and the code that runs once at start with
+# VERILATOR_OPT_SLOW. Testbench processes with timing controls become C++ coroutines, whose
+# largest function in tb_top is about 170,000 lines. They run rarely and take longest to compile,
+# so every file that holds one is compiled with VERILATOR_OPT_PROCESS.
+VERILATOR_OPT      := -O1
+VERILATOR_OPT_SLOW := -O0
+VERILATOR_OPT_PROCESS := -O0
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
+VERILATOR_ONE_INSTANCE := -GINSTANCES=1
 VERILATOR_COVERAGE_OPTS := --coverage-line --coverage-user
 VERILATOR_COVERAGE := verilator_coverage
 
