@@ -133,11 +133,13 @@ else
 # VERILATOR
 # Each top is built once into VERILATOR_DIR and every test of that top runs on its binary. A
 # failed build is written into the log of each of its tests. Verilator's known failures add to
-# the common ones. A +one_instance line runs on the two-instance build of its top.
+# the common ones. The +one_instance lines of a top share a second build, in <top>.one, with
+# VERILATOR_ONE_INSTANCE.
 VERILATOR_DIR ?= build/verilator/sim
 VERILATOR_XFAIL := dv/xfail_verilator.list
 TEST_XFAIL := $(TEST_DIR)/xfail.list
-TEST_TOPS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 ":" $$3 }' $(TESTS_LIST))
+TEST_TOPS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 ":" $$3 (/[[:space:]]\+one_instance([[:space:]]|$$)/ ? ".one" : "") }' \
+               $(TESTS_LIST))
 
 $(foreach pair,$(TEST_TOPS),$(eval \
   $(TEST_DIR)/$(word 1,$(subst :, ,$(pair))).log: $(VERILATOR_DIR)/$(word 2,$(subst :, ,$(pair)))/build.rc))
@@ -147,16 +149,33 @@ test-run: $(TEST_XFAIL)
 $(TEST_XFAIL): FORCE
 	@cat $(XFAIL_LIST) $(VERILATOR_XFAIL) > $@
 
+# The model is translated first and then compiled by its own makefile, through build.mk, which
+# sets the optimization of each file. The coroutine files compile without the precompiled header,
+# which holds the flags of the other files.
 $(VERILATOR_DIR)/%/build.rc: FORCE
 	@mkdir -p $(@D)
-	@lists=$$(awk -v top='$*' '!/^[[:space:]]*#/ && $$3 == top { print $$2 }' $(TESTS_LIST) | sort -u); \
+	@top=$(basename $*); \
+	lists=$$(awk -v top=$$top '!/^[[:space:]]*#/ && $$3 == top { print $$2 }' $(TESTS_LIST) | sort -u); \
 	echo "build $*"; \
 	if [ $$(wc -w <<< "$$lists") -ne 1 ]; then \
-	  echo "error: top $* must have exactly one file list in $(TESTS_LIST)" > $(@D)/build.log; \
+	  echo "error: top $$top must have exactly one file list in $(TESTS_LIST)" > $(@D)/build.log; \
 	  echo 1 > $@; \
 	else \
-	  $(VERILATOR) $(VERILATOR_OPTS) $(if $(COVERAGE),$(VERILATOR_COVERAGE_OPTS)) -j $(VERILATOR_JOBS) \
-	    -CFLAGS $(or $(VERILATOR_CFLAGS_$*),$(VERILATOR_CFLAGS)) -f $$lists --top-module $* -Mdir $(@D) > $(@D)/build.log 2>&1; \
+	  rm -f $(@D)/V$$top; \
+	  $(VERILATOR) $(VERILATOR_OPTS) $(if $(COVERAGE),$(VERILATOR_COVERAGE_OPTS)) \
+	    $(if $(filter .one,$(suffix $*)),$(VERILATOR_ONE_INSTANCE)) \
+	    -f $$lists --top-module $$top -Mdir $(@D) > $(@D)/build.log 2>&1 && \
+	  { echo "include V$$top.mk"; \
+	    echo "OPT_FAST = $(VERILATOR_OPT)"; \
+	    echo "OPT_GLOBAL = $(VERILATOR_OPT)"; \
+	    echo "OPT_SLOW = $(VERILATOR_OPT_SLOW)"; \
+	    for file in $$(grep -l co_await $(@D)/*.cpp | grep -v __Slow); do \
+	      object=$$(basename $$file .cpp).o; \
+	      echo "$$object: OPT_FAST = $(VERILATOR_OPT_PROCESS)"; \
+	      echo "$$object: VK_PCH_I_FAST = -include V$${top}__pch.h"; \
+	    done; } > $(@D)/build.mk && \
+	  MAKEFLAGS= $(MAKE) -C $(@D) -f build.mk -j $(or $(VERILATOR_JOBS_$(basename $*)),$(VERILATOR_JOBS)) V$$top \
+	    >> $(@D)/build.log 2>&1; \
 	  echo $$? > $@; \
 	fi
 
@@ -166,12 +185,13 @@ $(TEST_DIR)/%.log: FORCE
 	echo "run $*"; \
 	start=$$(date +%s%N); \
 	extra=; case " $$* " in *" +random_init "*) extra="$(VERILATOR_RANDOM_INIT)";; esac; \
-	if [ "$$(cat $(VERILATOR_DIR)/$$top/build.rc)" = 0 ]; then \
-	  timeout $(TEST_TIMEOUT) $(VERILATOR_DIR)/$$top/V$$top +verilator+seed+$(TEST_SEED) $$extra \
+	build=$$top; case " $$* " in *" +one_instance "*) build=$$top.one;; esac; \
+	if [ "$$(cat $(VERILATOR_DIR)/$$build/build.rc)" = 0 ]; then \
+	  timeout $(TEST_TIMEOUT) $(VERILATOR_DIR)/$$build/V$$top +verilator+seed+$(TEST_SEED) $$extra \
 	    $(if $(COVERAGE),+verilator+coverage+file+$(TEST_DIR)/$*.dat) "$$@" > $@ 2>&1; \
 	  echo $$? > $(TEST_DIR)/$*.rc; \
 	else \
-	  echo "error: the build of $$top failed, see $(VERILATOR_DIR)/$$top/build.log" > $@; \
+	  echo "error: the build of $$build failed, see $(VERILATOR_DIR)/$$build/build.log" > $@; \
 	  echo 1 > $(TEST_DIR)/$*.rc; \
 	fi; \
 	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms; \
