@@ -203,23 +203,34 @@ endif
 FORCE:
 
 # COVERAGE
-# Line and branch coverage of the selected tests under Verilator, not run in CI. A test that
-# fails is named in the test summary, and a test that wrote no coverage data fails the target.
+# Line and branch coverage under Verilator, of COVERAGE_TESTS or of the tests in T. The unit
+# benches fit the CI budget and the top-level tests do not, so coverage-full adds them outside CI.
+# The target fails below COVERAGE_MINIMUM percent of the lines or branches left after the
+# exclusions, on a cover point that no test hit, and on an exclusion that matches nothing. A test
+# that fails is named in the test summary, and a test that wrote no coverage data fails the target.
 COVERAGE_DIR := build/verilator/coverage
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.list
+COVERAGE_MINIMUM := 90
+COVERAGE_TESTS ?= $(filter-out top_%,$(ALL_TESTS))
+COVERAGE_SELECTED := $(if $(T),$(T),$(COVERAGE_TESTS))
 
-.PHONY: coverage
+.PHONY: coverage coverage-full
 
 coverage: tools
 	@command -v $(VERILATOR_COVERAGE) > /dev/null || { echo "error: $(VERILATOR_COVERAGE) is not on PATH"; exit 1; }
 	@rm -f $(COVERAGE_DIR)/test/*.dat $(COVERAGE_DIR)/merged.dat
-	@$(MAKE) --no-print-directory test SIM=$(VERILATOR) COVERAGE=1 T="$(SELECTED)" \
+	@$(MAKE) --no-print-directory test SIM=$(VERILATOR) COVERAGE=1 T="$(COVERAGE_SELECTED)" \
 	  TEST_DIR=$(COVERAGE_DIR)/test VERILATOR_DIR=$(COVERAGE_DIR); \
 	status=$$?; \
 	dats=$$(ls $(COVERAGE_DIR)/test/*.dat 2> /dev/null); \
 	if [ -n "$$dats" ]; then $(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$dats; fi; \
 	python3 tools/coverage_summary.py --merged $(COVERAGE_DIR)/merged.dat --dir $(COVERAGE_DIR)/test \
-	  --xfail $(XFAIL_LIST) --xfail dv/xfail_verilator.list $(SELECTED) || exit 1; \
+	  --xfail $(XFAIL_LIST) --xfail dv/xfail_verilator.list --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --minimum $(COVERAGE_MINIMUM) $(COVERAGE_SELECTED) || exit 1; \
 	exit $$status
+
+coverage-full:
+	@$(MAKE) --no-print-directory coverage COVERAGE_TESTS="$(ALL_TESTS)"
 
 clean:
 	rm -rf build/test build/lint build/elab build/verilator

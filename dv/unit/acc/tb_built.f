@@ -3,5 +3,6 @@
 -f rtl/acc/acc.f
 rtl/sva/jnp_common_sva.sv
 rtl/sva/jnp_acc_sva.sv
+rtl/sva/jnp_cover_sva.sv
 dv/unit/acc/tb_acc.sv
 dv/unit/acc/tb_acc_built.sv

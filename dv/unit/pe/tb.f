@@ -3,5 +3,6 @@
 -f rtl/pe/pe.f
 rtl/sva/jnp_common_sva.sv
 rtl/sva/jnp_pe_sva.sv
+rtl/sva/jnp_cover_sva.sv
 dv/unit/pe/tb_pe_array.sv
 dv/unit/pe/tb_pe_spec.sv
