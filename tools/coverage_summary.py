@@ -82,14 +82,26 @@ def read_exclusions(path):
     return rows, unhit
 
 
-def source_line(root, source, line, cache):
-    """Text of one line of an RTL file, read relative to the repository."""
-    parts = pathlib.PurePosixPath(source).parts
-    relative = pathlib.Path(*parts[parts.index("rtl") :])
-    if relative not in cache:
-        cache[relative] = (root / relative).read_text().splitlines()
-    lines = cache[relative]
-    return lines[line - 1] if 0 < line <= len(lines) else ""
+def excluded_lines(root, path, fragment):
+    """Lines of each RTL file under the path that hold the text, or the body of a named function."""
+    if path.endswith("/"):
+        files = sorted((root / path).rglob("*.sv"))
+        return {str(file.relative_to(root)): lines_in(file, fragment) for file in files}
+    return {path: lines_in(root / path, fragment)}
+
+
+def lines_in(file, fragment):
+    lines = file.read_text().splitlines()
+    covered = set()
+    inside = False
+    for number, text in enumerate(lines, 1):
+        if fragment.startswith("function ") and fragment in text:
+            inside = True
+        if inside or fragment in text:
+            covered.add(number)
+        if inside and "endfunction" in text:
+            inside = False
+    return covered
 
 
 def percent(hit, total):
@@ -140,8 +152,14 @@ def main():
             print(f"error: {error}")
             return 1
     used = set()
-    cache = {}
     root = pathlib.Path(__file__).resolve().parent.parent
+    row_lines = {}
+    for path, fragment, number in rows:
+        try:
+            row_lines[number] = excluded_lines(root, path, fragment)
+        except OSError as error:
+            print(f"error: exclusion on line {number}: {error}")
+            return 1
 
     totals = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     covers = {}
@@ -157,15 +175,10 @@ def main():
         if kind not in ("line", "branch"):
             continue
         matched = False
-        for path, fragment, number in rows:
-            if not source.endswith(path):
-                continue
-            try:
-                text = source_line(root, source, int(line), cache)
-            except OSError as error:
-                print(f"error: {error}")
-                return 1
-            if fragment in text:
+        parts = pathlib.PurePosixPath(source).parts
+        relative = "/".join(parts[parts.index("rtl") :])
+        for _, _, number in rows:
+            if int(line) in row_lines[number].get(relative, ()):
                 used.add(number)
                 matched = True
                 break
