@@ -53,12 +53,24 @@ module jnp_cmd_cover
   cover property (ctl_start && spec_en);
 
   // PRECISION PAIRINGS
-  for (genvar act = 0; act < 3; act++) begin : g_act
-    for (genvar wgt = 0; wgt < 3; wgt++) begin : g_wgt
-      c_pairing :
-      cover property (ctl_start && act_prec == prec_e'(act) && wgt_prec == prec_e'(wgt));
-    end
-  end
+  c_int4_x_int4 :
+  cover property (ctl_start && act_prec == PREC_INT4 && wgt_prec == PREC_INT4);
+  c_int4_x_int8 :
+  cover property (ctl_start && act_prec == PREC_INT4 && wgt_prec == PREC_INT8);
+  c_int4_x_int16 :
+  cover property (ctl_start && act_prec == PREC_INT4 && wgt_prec == PREC_INT16);
+  c_int8_x_int4 :
+  cover property (ctl_start && act_prec == PREC_INT8 && wgt_prec == PREC_INT4);
+  c_int8_x_int8 :
+  cover property (ctl_start && act_prec == PREC_INT8 && wgt_prec == PREC_INT8);
+  c_int8_x_int16 :
+  cover property (ctl_start && act_prec == PREC_INT8 && wgt_prec == PREC_INT16);
+  c_int16_x_int4 :
+  cover property (ctl_start && act_prec == PREC_INT16 && wgt_prec == PREC_INT4);
+  c_int16_x_int8 :
+  cover property (ctl_start && act_prec == PREC_INT16 && wgt_prec == PREC_INT8);
+  c_int16_x_int16 :
+  cover property (ctl_start && act_prec == PREC_INT16 && wgt_prec == PREC_INT16);
 
   // JOB ENDINGS
   c_job_success :
