@@ -330,6 +330,7 @@ module tb_feed
   // Builds the tensors and writes them in the scratchpad layouts, with random values in
   // the padding elements of activation words.
   task automatic load_layer(input int zero_percent, input bit dense);
+    /*verilator no_inline_task*/
     int ea;
     int ew;
     int act_base;
@@ -485,6 +486,7 @@ module tb_feed
   endfunction
 
   task automatic check_passes(input int p, input queue_word_t word);
+    /*verilator no_inline_task*/
     int top;
     int rows;
     top  = word.mode.high_first ? k_of(word.mode.queue_prec) - 1 : 0;
@@ -559,6 +561,7 @@ module tb_feed
   endtask
 
   task automatic apply_word(input int p, input queue_word_t word);
+    /*verilator no_inline_task*/
     int ka;
     int kw;
     int groups;
@@ -638,6 +641,7 @@ module tb_feed
   endtask
 
   task automatic clear_array();
+    /*verilator no_inline_task*/
     for (int p = 0; p < NUM_PE; p++) begin
       rings[p].delete();
       queues[p].delete();
@@ -1026,6 +1030,7 @@ module tb_feed
 
   // Every super-tile is reported once, in issue order.
   task automatic check_monitor(input string name);
+    /*verilator no_inline_task*/
     super_tile_t supers[$];
     for (int t = 0; t < tiles.size(); t++) begin
       if (tiles[t].c0 % 64 == 0 || supers.size() == 0) supers.push_back('{default: 0});
@@ -1121,6 +1126,7 @@ module tb_feed
 
   // Walks the super-tiles in issue order and takes the mode of each from its first tile.
   task automatic check_tile_list(input string name);
+    /*verilator no_inline_task*/
     tile_t want[$];
     int    w;
     int    h;
@@ -1302,6 +1308,7 @@ module tb_feed
   endfunction
 
   task automatic check_layer(input string name);
+    /*verilator no_inline_task*/
     longint skip_expected;
     longint skip_wgt_expected;
     int     errors_before;
@@ -1478,6 +1485,7 @@ module tb_feed
 
   task automatic run_layer(input string name, input int zero_percent, input bit dense,
                            output int cycles);
+    /*verilator no_inline_task*/
     load_layer(zero_percent, dense);
     tiles.delete();
     mag_index.delete();
@@ -1550,6 +1558,7 @@ module tb_feed
   policy_e margin_policy[2] = '{POLICY_MODE_A, POLICY_MODE_W};
 
   task automatic flush_layer(input int after);
+    /*verilator no_inline_task*/
     int cycles;
     load_layer(20, 1'b0);
     @(posedge clk);
@@ -1584,6 +1593,7 @@ module tb_feed
   end
 
   task automatic flush_in_wait();
+    /*verilator no_inline_task*/
     int cycles;
     load_layer(20, 1'b0);
     @(posedge clk);
@@ -1627,6 +1637,7 @@ module tb_feed
 
   // LAYER LIST
   task automatic run_layer_list(input string suffix);
+    /*verilator no_inline_task*/
     int cycles;
     cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 20, 3, 1, 1, 1, 1, 1);
     run_layer({"conv 3x3 s1 INT8 x INT8", suffix}, 20, 1'b0, cycles);
