@@ -36,16 +36,18 @@ include tools/synth.mk
 VERILATOR          := verilator
 # The testbench library marks its most used tasks no_inline_task, and those read testbench state, which
 # Verilator reports as IMPURE. Split output keeps the model's functions short, so that they compile fast
-# with optimization and in parallel.
+# with optimization and in parallel. The top-level testbench serves backdoor calls from a process, and
+# a test that flips every accumulator word in one cycle takes some 33,000 active-region passes in that
+# time step, above the default convergence limit of 10,000.
 VERILATOR_OPTS     := --cc --exe --main --timing --assert --x-initial unique --timescale 1ns/1ps \
-                      --output-split 20000 --output-split-cfuncs 2000 \
+                      --output-split 20000 --output-split-cfuncs 2000 --converge-limit 200000 \
                       -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE $(VERILATOR_INCLUDES)
 VERILATOR_JOBS     := 2
 VERILATOR_JOBS_tb_top := 4
 # Model code is compiled with VERILATOR_OPT and the code that runs once at start with
 # VERILATOR_OPT_SLOW. Testbench processes with timing controls become C++ coroutines, whose
-# largest function in tb_top is about 170,000 lines. They run rarely and take longest to compile,
-# so every file that holds one is compiled with VERILATOR_OPT_PROCESS.
+# largest function in tb_top is about 170,000 lines. They take little of the run time and longest
+# to compile, so every file that holds one is compiled with VERILATOR_OPT_PROCESS.
 VERILATOR_OPT      := -O1
 VERILATOR_OPT_SLOW := -O0
 VERILATOR_OPT_PROCESS := -O0
