@@ -124,6 +124,7 @@ module tb_acc #(
                            input int oprec, input bit rows_of_64, input bit clip_channels,
                            input int lane_fail_tile, input int fault_tile, input int aprec = -1,
                            input int w_pct = 0, input int hf_pct = 0);
+    /*verilator no_inline_task*/
     int group;
     int tile_w;
     int tile_h;
@@ -263,6 +264,7 @@ module tb_acc #(
   task automatic add_tile_w(input int y0, input int x0, input int width_log2, input int pixels,
                             input int c0, input bit clip_channels, input int lane_fail_tile,
                             input int fault_tile, input int hf_pct);
+    /*verilator no_inline_task*/
     tile_t                  t;
     tile_info_t             ti;
     int                     order      [NUM_PE];
@@ -360,6 +362,7 @@ module tb_acc #(
   // A high-first tile drains twice in the same PE order: random top-pass partial sums, then the
   // lower passes that complete them to the final values. Each round has residue lanes of its own.
   task automatic split_high_first(input int first, input bit corrupt_lane);
+    /*verilator no_inline_task*/
     drain_beat_t final_beats[$];
     logic [DRAIN_LANES-1:0][ACC_W-1:0] top[$];
     while (beats.size() > first) final_beats.push_front(beats.pop_back());
@@ -396,6 +399,7 @@ module tb_acc #(
 
   // OUTPUT CHECK
   task automatic check_out(input out_beat_t o);
+    /*verilator no_inline_task*/
     int found;
     int first;
     while (out_tile < info.size() && info[out_tile].count == 0 && !tiles[out_tile].layer_last)
@@ -546,6 +550,7 @@ module tb_acc #(
 
   // Beats of inactive PEs may still drain after the last output beat.
   task automatic wait_done();
+    /*verilator no_inline_task*/
     while (out_tile < info.size() || beat_sent < beats.size()) @(posedge clk);
     for (int n = 0; n < 100 && !ctl_if.acc_idle; n++) @(posedge clk);
     repeat (5) @(posedge clk);
