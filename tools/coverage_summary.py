@@ -198,6 +198,12 @@ def main():
     if not totals:
         print("error: the coverage data holds no RTL points")
         return 1
+    # Every unit folder must be measured. The top folder holds only instances and wiring, which
+    # Verilator gives no points.
+    for folder in sorted((root / "rtl").iterdir()):
+        if folder.is_dir() and folder.name not in ("sva", "lint", "top") and folder.name not in totals:
+            print(f"error: no coverage data for unit {folder.name}")
+            status = 1
     if not any(unit["branch"][1] for unit in totals.values()):
         print("error: the coverage data holds no branch points")
         return 1
