@@ -262,11 +262,21 @@ the sequencer had left the tile.
 Simulators and coverage
 -----------------------
 
-CI runs every test in the simulator. The testbenches are also kept building under Verilator 5.052,
-because the simulator counts no line or branch coverage. ``make test SIM=verilator`` builds each test top
-once, with timing, assertions and the bound checkers, the macro models and the C reference model through
-DPI-C, and runs all selected tests of that top on the one binary, selected by their plusargs. The pass rule is the
-same. A ``+random_init`` line adds ``+verilator+rand+reset+2``, which draws every variable without an
+CI runs every test in the simulator. The testbenches also run under Verilator 5.052, because the
+simulator counts no line or branch coverage. ``make test SIM=verilator`` builds each test top once, with
+timing, assertions and the bound checkers, the macro models and the C reference model through DPI-C, and
+runs all selected tests of that top on the one binary, selected by their plusargs. The ``+one_instance``
+lines of ``tb_top`` share a second build with ``INSTANCES`` set to 1, because every clocked process of the
+idle second instance is evaluated in every cycle as well. The pass rule is the same.
+
+Verilator translates a top with split output (``--output-split 20000 --output-split-cfuncs 2000``), and
+the makefile it writes then compiles the model through a ``build.mk`` beside it, which sets the
+optimization of each file. Model code is compiled at ``-O1`` and the code that runs once at start at
+``-O0``. Testbench processes with timing controls become C++ coroutines, which no split can cut (the main
+test process of ``tb_top`` is one function of about 170,000 lines, and that of the scratchpad bench one of
+about 33 MB of C++), so every file that holds one is compiled at ``-O0`` and without the precompiled
+header, whose flags are those of the other files. ``tb_top`` compiles with four jobs and the unit benches
+with two (``VERILATOR_JOBS``). A ``+random_init`` line adds ``+verilator+rand+reset+2``, which draws every variable without an
 initializer at random, the testbench's included, where the simulator draws only the state of ``jnp_top``.
 
 A test that fails under Verilator alone is listed in ``dv/xfail_verilator.list`` with its reason. Verilator
@@ -286,88 +296,156 @@ The Verilator build differs from the simulator's in a few points:
 - The RAM wrappers' backdoor (``rtl/common/jnp_ram_backdoor.svh``) runs in both. Its tile chain names every
   path from ``g_map`` down, because Verilator 5.052 crashes on a shorter path from a function in a
   generate block.
+- Verilator 5.052 keeps the first of two nonblocking writes to one variable in one time step when the
+  process has waited on a clock edge in between (the IEEE 1800 rule keeps the last). A bench that drops a
+  valid after each word and raises it again for the next one in the same time step therefore lost most
+  words, which is why ``monitor_choice`` reached the watchdog under Verilator alone. The monitor bench now
+  drops valid only in a cycle that carries no word. Other benches may hold the same pattern, where it
+  thins the stimulus without failing a test.
 
-``make coverage`` builds the tests with ``--coverage-line --coverage-user`` (no toggle coverage), runs them,
-merges the data with ``verilator_coverage`` and prints line and branch coverage per unit of ``rtl/``. A line
-point is one of Verilator's blocks or case items, and a branch point is one arm of an ``if``. A point is hit
-when any instance hit it. The checkers (``rtl/sva``) and the macro models are left out. A test that fails
-is named in the test summary above the table. A known failure stops before it writes coverage data and is
-named as such, and any other test without coverage data fails the target. ``T`` selects a part of the suite
-as for ``make test``.
+``make coverage`` builds the tests with ``--coverage-line --coverage-user`` (no toggle coverage) in
+``build/verilator/coverage/``, runs them, merges the data with ``verilator_coverage`` and prints line and
+branch coverage per unit of ``rtl/``. A line point is one of Verilator's blocks or case items, and a branch
+point is one arm of an ``if``. A point is hit when any instance hit it. The checkers (``rtl/sva``) and the
+macro models are left out. The target fails when the lines or the branches left after the exclusions fall
+below 90% (``COVERAGE_MINIMUM``), when a cover point is not hit, when an exclusion matches no point, when a
+test fails that is not a known failure, and when any other test wrote no coverage data. ``T`` selects a
+part of the suite as for ``make test``.
 
-Under Verilator we have run a part of the suite so far. ``make test SIM=verilator T="common_secded
-common_queue regs cmd recoder"`` passed ``common_secded``, ``common_queue`` and ``regs``, and ``cmd`` and
-``recoder`` failed as listed in ``dv/xfail_verilator.list``. ``make coverage`` on the tests below (cmd and
-recoder failed and wrote no data) printed:
+Without ``T`` the target runs ``COVERAGE_TESTS``, the 91 unit tests of ``dv/tests.list``, and CI runs it.
+The top-level tests are left out of CI because of their cost under Verilator (see CI time below).
+``make coverage-full`` runs the whole suite and is not part of CI.
 
-====== ================= ==================
-Unit   Lines hit         Branches hit
-====== ================= ==================
-common 36 of 60 (60.0%)  48 of 60 (80.0%)
-dma    102 of 102 (100%) 173 of 174 (99.4%)
-regs   70 of 70 (100%)   56 of 56 (100%)
-====== ================= ==================
+Exclusions
+~~~~~~~~~~
 
-The command was ``make coverage T="common_secded common_queue regs cmd recoder dma_errors dma_flush
-dma_random"``. The other units were not measured.
+Every exclusion is a line of ``dv/coverage_exclusions.list`` with its reason. A line names a file or a
+folder of ``rtl/`` and either a text, which excludes every point on a line that holds it, or a function,
+which excludes its whole body. The list holds two kinds:
 
-Since that run, the RAM wrapper benches and the recoder bench pass under Verilator, with
-``make test SIM=verilator T="common_ram_sp common_ram_1r1w recoder"``. The RAM benches read their shape
-table through a function and draw random words into a padded variable. The recoder bench drives on the
-falling edge and takes handshakes on the rising edge. ``tb_feed`` and ``tb_jnp_cmd`` now pass the Verilator
-front end, and their C++ had not compiled when these notes were written, so their lines in
-``dv/xfail_verilator.list`` stay. The accumulator backdoor is now kept in Verilator builds as well,
-and ``tb_acc`` translates, but its tests had not finished under Verilator when these notes were written, so
-their lines stay.
+- Points on a line with ``return``. Verilator 5.052 counts no case arm or ``if`` arm that returns from a
+  function. In a small test a function called 12 times counted its body 12 times and each of its three
+  case arms 0 times.
+- The functions of the RAM wrappers that pick the macro shape. They are constant functions and run only
+  at elaboration.
 
-The top-level testbench builds and runs under Verilator now. Its C++ is about 280 MB in 380 files, because
-each of the 128 PEs of the two instances gets its own copy of the PE's code. With the testbench tasks kept
-out of line, the largest function is the main test process of about 83,000 lines. We measured on a machine
-loaded 50 to 70 processes deep:
+Cover points
+~~~~~~~~~~~~
 
-- translation took 4.6 minutes, and the C++ compiled in 16 minutes with three jobs at ``-O0``, one file at
-  a time;
-- the coverage build of ``tb_top`` took 49 minutes, 15 of them in translation, because the coverage points
-  make the C++ larger and Verilator grouped it into six files for its three jobs;
-- one PE file compiles in 4.7 s at ``-O0`` and 6.6 s at ``-O1``, and the 229,000-line process of the
-  previous build alone took 12 minutes at ``-O0``;
-- the binary runs about 85 cycles a second, so a top-level test of 4,000 to 21,000 cycles takes 1 to
-  4 minutes of CPU time.
+The cover points of the test plan are cover properties in ``rtl/sva/jnp_cover_sva.sv``, bound into the
+command processor, the monitor, the PE array, the speculation logic of the accumulator unit and the
+scratchpad. They are compiled into ``tb_top`` and into the unit benches of those units, so the CI run of
+``make coverage`` checks them. The checkers of the command processor and the register file hold four
+more (``c_flush``, ``c_success``, ``c_doorbell`` and ``c_abort``).
 
-On that binary ``top_regs_reset``, ``top_regs_first_cycle``, ``top_job_doorbell``, ``top_conv_int8``,
-``top_err_abort``, ``top_err_load_slverr``, ``top_err_watchdog``, ``top_layer_add``, ``top_layer_matmul``,
-``top_err_spad_ded``, ``top_err_residue``, ``top_reset_mid_traffic``, ``top_dual_instance`` and
-``top_random_init`` passed.
-The tests that flip accumulator bits (``top_err_acc_ded``, ``top_err_watchdog_acc``, ``top_ecc_correct`` and
-``top_modes_high_first_errors``) have not been run since the accumulator backdoor was added to Verilator
-builds. The other top-level tests have not been run under Verilator either, and all are listed in
-``dv/xfail_verilator.list``.
+.. list-table::
+   :header-rows: 1
 
-``make coverage T="top_regs_reset top_regs_first_cycle top_job_doorbell top_conv_int8 top_err_abort
-top_err_load_slverr top_err_watchdog top_layer_add top_layer_matmul top_err_spad_ded"`` ran ten tests, which
-all passed, and printed the coverage below. The top-level tests reach every unit.
+   * - Cover points
+     - Hit when
+   * - ``c_layer_conv``, ``c_layer_dwconv``, ``c_layer_matmul``, ``c_layer_eltwise``
+     - a layer of that type starts
+   * - ``c_skip_auto``, ``c_skip_act``, ``c_skip_wgt``, ``c_order_auto``, ``c_order_merged``,
+       ``c_order_high_first``, ``c_pool_none``, ``c_pool_max``, ``c_pool_avg``, ``c_spec_on``
+     - a layer starts with that SKIP_MODE, SLICE_ORDER or POOL_MODE, or with SPEC_EN set
+   * - ``c_int4_x_int4`` to ``c_int16_x_int16`` (nine)
+     - a layer starts with that pairing of activation and weight precision
+   * - ``c_job_success``, ``c_err_desc_invalid``, ``c_err_axi_read``, ``c_err_axi_write``,
+       ``c_err_spad_ded``, ``c_err_acc_ded``, ``c_err_residue``, ``c_err_watchdog``, ``c_err_aborted``
+     - a job ends without an error or with that ERR_CODE.CODE
+   * - ``c_err_later``
+     - a failed job reports ERR_CODE.LATER above 0
+   * - ``c_choice_mode_a``, ``c_choice_mode_w``, ``c_choice_high_first``, ``c_choice_switch``
+     - the monitor's choice for a super-tile is taken in mode A, in mode W, in high-first order, and in
+       a mode other than the one before it in the same layer
+   * - ``c_decision_wait``, ``c_zero_beat``
+     - the PE array waits for a speculation decision, and drains a dropped group as zeros
+   * - ``c_group_dropped``, ``c_tile_dropped``, ``c_bias_wait``
+     - a decision drops some groups of a tile, drops the whole tile, and a tile waits for its bias window
+   * - ``c_sums_full``
+     - three ended tiles owe their magnitude sum sets, so the next tile is held
+   * - ``c_high_first_owed``
+     - a high-first tile reaches the head of the accumulator unit while a tile that has ended still owes its
+       magnitude sum set, waits, and is then taken unchanged
+   * - ``c_spad_corrected``, ``c_spad_ded``, ``c_spad_scrub``
+     - the scratchpad corrects a single-bit error, reports a double-bit error, and scrubs a word
 
-======= ==================== ====================
-Unit    Lines hit            Branches hit
-======= ==================== ====================
-acc     65 of 79 (82.3%)     87 of 134 (64.9%)
-cmd     115 of 139 (82.7%)   134 of 154 (87.0%)
-common  42 of 91 (46.2%)     52 of 80 (65.0%)
-dist    94 of 103 (91.3%)    158 of 180 (87.8%)
-dma     101 of 102 (99.0%)   168 of 174 (96.6%)
-monitor 59 of 64 (92.2%)     82 of 94 (87.2%)
-pe      95 of 103 (92.2%)    119 of 132 (90.2%)
-recoder 23 of 26 (88.5%)     26 of 26 (100%)
-regs    69 of 69 (100%)      58 of 60 (96.7%)
-seq     88 of 103 (85.4%)    173 of 218 (79.4%)
-spad    52 of 87 (59.8%)     67 of 74 (90.5%)
-vpu     198 of 209 (94.7%)   260 of 328 (79.3%)
-all     1001 of 1175 (85.2%) 1384 of 1654 (83.7%)
-======= ==================== ====================
+Results
+~~~~~~~
 
-These tests do not run mode W, high-first order, pooling or the accumulator error paths.
+The last run was made piecewise on a machine loaded 35 to 45 processes deep, and no single
+``make coverage`` command covered it. The unit tests ran with ``make test SIM=verilator COVERAGE=1
+TEST_DIR=build/verilator/coverage/test VERILATOR_DIR=build/verilator/coverage`` on the coverage builds of
+the target. The top-level tests ran one by one on a coverage build of ``tb_top`` with both instances, also
+for the ``+one_instance`` lines, because the one-instance build could not be compiled in the time. The data
+was merged with ``verilator_coverage --write`` and read by ``tools/coverage_summary.py`` with the target's
+exclusions and minimum. Every unit test that ran under Verilator passed, and those that did not run are
+listed in ``dv/xfail_verilator.list`` with the reason. Of the 41 top-level tests run, 36 passed, ``top_modes_wgt_sparse`` failed as in
+``dv/xfail.list``, and four failed as listed in ``dv/xfail_verilator.list``. The other top-level tests were
+not run, ``top_perf_*``, ``top_pool_int*``, ``top_random_ring_*`` and the random speculation tests among
+them.
 
-The scratchpad bench still has one process of about 300,000 lines, which had not compiled after 18 minutes.
+The merged data of the unit tests and the 41 top-level tests gave the figures below, after 85 points
+were excluded. The unit tests alone gave 1,240 of 1,263 lines (98.2%) and 1,806 of 1,848 branches (97.7%).
+
+======= ===================== =====================
+Unit    Lines hit             Branches hit
+======= ===================== =====================
+acc     142 of 146 (97.3%)    246 of 250 (98.4%)
+cmd     136 of 136 (100.0%)   147 of 150 (98.0%)
+common  57 of 57 (100.0%)     76 of 76 (100.0%)
+dist    116 of 117 (99.1%)    217 of 218 (99.5%)
+dma     102 of 102 (100.0%)   174 of 174 (100.0%)
+monitor 65 of 68 (95.6%)      94 of 94 (100.0%)
+pe      118 of 118 (100.0%)   144 of 144 (100.0%)
+recoder 23 of 23 (100.0%)     24 of 24 (100.0%)
+regs    69 of 69 (100.0%)     58 of 58 (100.0%)
+seq     107 of 118 (90.7%)    226 of 242 (93.4%)
+spad    87 of 87 (100.0%)     74 of 74 (100.0%)
+vpu     222 of 222 (100.0%)   343 of 344 (99.7%)
+all     1244 of 1263 (98.5%)  1823 of 1848 (98.6%)
+======= ===================== =====================
+
+Verilator gives ``jnp_top`` no points, because it holds only instances and wiring. Of the 44 cover points
+of that data 42 were hit. ``c_high_first_owed`` is listed in ``dv/coverage_exclusions.list`` as not hit,
+since no test is known to reach that case, and ``c_sums_full`` was not hit by the tests run, so the target
+reports it and fails. The compile of ``tb_acc_spec`` was stopped by the kernel for lack of memory, so the
+``acc_spec_*`` tests, the likeliest to hit it, did not run. Without the top-level tests ``c_bias_wait``,
+``c_group_dropped`` and ``c_tile_dropped`` were not hit either, for the same reason. The CI form of the
+target has therefore not yet passed as a whole.
+
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+We measured on a machine loaded 35 to 45 processes deep, so wall times are two to four times the CPU
+times:
+
+- The coverage build of ``tb_top`` with both instances is 376 MB of C++ in 662 files. Translation took
+  6.6 minutes (340 s of CPU), and the compile 33.5 minutes with three jobs and 30 minutes of CPU. The
+  largest file, the main test process, compiled in 2.5 minutes at ``-O0``.
+- On that build the 36 top-level tests that passed ran 420,720 cycles in 2,244 s of CPU, 188 cycles per
+  CPU second with the writing of the coverage data included.
+- A profile of ``top_layer_post`` (a ``+one_instance`` test) on that build gave 68% of the CPU time to the
+  PE model, 5% to the PE array, 17% to the rest of the design and the testbench, 2.5% to assertion
+  sampling and less than 1% to the coroutines of the testbench. The idle second instance took 38% of the
+  time against 36% for the one under test, which is why the ``+one_instance`` lines now have a build of
+  their own. Its speed was not measured.
+- On the post-processor bench (``make test SIM=verilator T=vpu``) ``-O0`` took 103 s of CPU to build and
+  12.5 s to run, and ``-O1`` took 116 s and 6.0 s. ``-O1`` pays back its build time on any test of more
+  than a few seconds, so it is the default. ``-O2`` was not tried.
+- The feed and accumulator benches had a main test process of 230 MB and 250 MB of C++, because
+  Verilator inlines every task call. With their large tasks marked ``no_inline_task`` they are 15 MB and
+  16 MB in all, and the feed bench compiled in 106 s of CPU.
+- The unit benches of ``COVERAGE_TESTS`` translate to about 585 MB of C++, 359 MB of it in the two PE
+  benches, and their tests took 347 s of CPU for the 75 that had run.
+
+CI time. Scaling the ``tb_top`` compile (about 5 s of CPU per MB of C++), ``make coverage`` should take
+about 60 minutes of CPU, some 10 minutes on 8 cores and 30 to 35 minutes on 2. This is an estimate, since
+the target has not been run whole on an idle machine. The top-level tests cannot join it: the suite's
+top-level tests run about 4 million cycles, which at 188 cycles per CPU second is about 6 hours of CPU on
+the two-instance build and about half that on the one-instance build, besides 30 minutes of CPU for each
+build of ``tb_top``. We therefore propose to keep ``make coverage`` over the unit benches in CI and to run
+``make coverage-full`` apart from CI, for example once a night.
 
 Test plan for parts not built
 -----------------------------
