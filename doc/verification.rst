@@ -31,9 +31,8 @@ accumulators with NumPy, and with onnxruntime's ConvInteger and MatMulInteger wh
 It also compares the model's output words with a NumPy implementation of the post-processing, whose pooling
 works on sliding-window views rather than loops. It runs first in ``make test`` (``make model-check``).
 
-The model's validation accepts pooled layers as the design does (``JNP_POOLING_BUILT`` in ``jnp_model.c``
-and ``POOLING_BUILT`` in ``tb_layer_pkg.sv`` are 1, like ``POOLING_BUILT`` in ``jnp_cmd_check.sv``).
-``check_model.py`` also runs the validation cases with the refusal switched on at run time.
+The model validates descriptors by the rules of the specification, pooled layers included, and
+``check_model.py`` runs every validation case against it.
 
 Tests and results
 -----------------

@@ -4,22 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-/* Validation refuses every pooled layer when this is 0. Tests of the refusal set it at run time with
- * jnp_set_pooling_built(). */
-#define JNP_POOLING_BUILT 1
 #define JNP_POOL_BUFFER_ENTRIES 640ul
-
-static int pooling_built = JNP_POOLING_BUILT;
-
-void jnp_set_pooling_built(int built)
-{
-    pooling_built = built != 0;
-}
-
-int jnp_pooling_built(void)
-{
-    return pooling_built;
-}
 
 /* FIELD HELPERS */
 static unsigned field(uint32_t word, unsigned lsb, unsigned width)
@@ -250,8 +235,6 @@ int jnp_desc_check(const uint32_t *words)
     if (d.pool_mode != 0 &&
         ((d.pool_size != 2 && d.pool_size != 3) || (d.pool_stride != 1 && d.pool_stride != 2) ||
          d.out_h < d.pool_size || d.out_w < d.pool_size))
-        return JNP_SUB_POOL;
-    if (d.pool_mode != 0 && !pooling_built)
         return JNP_SUB_POOL;
     if (d.pool_mode != 0 && pool_entries(&d) > JNP_POOL_BUFFER_ENTRIES)
         return JNP_SUB_POOL;

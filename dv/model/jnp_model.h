@@ -124,8 +124,6 @@ unsigned jnp_prec_bits(unsigned code);
 unsigned jnp_channel_words(unsigned channels, unsigned bits);
 unsigned jnp_pooled_h(const jnp_desc_t *desc);
 unsigned jnp_pooled_w(const jnp_desc_t *desc);
-void jnp_set_pooling_built(int built);
-int jnp_pooling_built(void);
 size_t jnp_acc_count(const jnp_desc_t *desc);
 
 /* LAYER COMPUTE */

@@ -129,15 +129,6 @@ int jnp_dpi_layer_compute(int inst, const svBitVecVal *words)
     return jnp_layer_compute_words((const uint32_t *)words, spad[inst], NULL);
 }
 
-void jnp_dpi_set_pooling(int built)
-{
-    jnp_set_pooling_built(built);
-}
-
-int jnp_dpi_pooling_built(void)
-{
-    return jnp_pooling_built();
-}
 
 int jnp_dpi_desc_check(const svBitVecVal *words)
 {

@@ -14,7 +14,6 @@ SPAD_BYTES = 524288
 
 CONV, DEPTHWISE, MATMUL, ADD = range(4)
 POOL_SUB_CODE = 8
-POOLED = -1  # a valid pooled layer, refused with POOL_SUB_CODE while pooling is not built
 TYPE_NAMES = ["conv", "depthwise", "matmul", "add"]
 BITS = {0: 4, 1: 8, 2: 16}
 
@@ -32,10 +31,6 @@ def load_model():
     lib.jnp_layer_compute_words.restype = ctypes.c_int
     lib.jnp_desc_check.argtypes = [ctypes.c_void_p]
     lib.jnp_desc_check.restype = ctypes.c_int
-    lib.jnp_set_pooling_built.argtypes = [ctypes.c_int]
-    lib.jnp_set_pooling_built.restype = None
-    lib.jnp_pooling_built.argtypes = []
-    lib.jnp_pooling_built.restype = ctypes.c_int
     lib.jnp_spec_groups_dropped_words.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_uint, ctypes.c_uint]
     lib.jnp_spec_groups_dropped_words.restype = ctypes.c_long
     return lib
@@ -356,12 +351,8 @@ def check_layer(lib, results, name, layer, rng, act_style, wgt_style, quant_styl
     spad[layer.out_base:layer.out_base + out_bytes] = 0xA5
 
     # C model
-    # Pooled layers are checked as the specification defines them, whether or not this release builds pooling.
     words = layer.words()
-    built = lib.jnp_pooling_built()
-    lib.jnp_set_pooling_built(1)
     sub_code = lib.jnp_desc_check(words.ctypes.data)
-    lib.jnp_set_pooling_built(built)
     if sub_code != 0:
         results.record(name, False, f"descriptor rejected with sub-code {sub_code}")
         return
@@ -603,14 +594,14 @@ def validation_cases():
     case("pool width below size", 8, pool_mode=1, pool_size=3, pool_stride=1, in_w=2, kernel_w=1, pad_left=0,
          pad_right=0, out_w=2)
     case("pool off with size 0", 0, pool_mode=0, pool_size=0, pool_stride=0)
-    case("valid max pooling", POOLED, pool_mode=1, pool_size=2, pool_stride=2)
-    case("valid average pooling at the output size", POOLED, pool_mode=2, pool_size=3, pool_stride=1, in_h=3,
+    case("valid max pooling", 0, pool_mode=1, pool_size=2, pool_stride=2)
+    case("valid average pooling at the output size", 0, pool_mode=2, pool_size=3, pool_stride=1, in_h=3,
          in_w=3)
-    case("valid depthwise pooling", POOLED, type=DEPTHWISE, pool_mode=2, pool_size=2, pool_stride=1)
-    case("valid matmul pooling", POOLED, type=MATMUL, kernel_h=1, kernel_w=1, pad_top=0, pad_bottom=0, pad_left=0,
+    case("valid depthwise pooling", 0, type=DEPTHWISE, pool_mode=2, pool_size=2, pool_stride=1)
+    case("valid matmul pooling", 0, type=MATMUL, kernel_h=1, kernel_w=1, pad_top=0, pad_bottom=0, pad_left=0,
          pad_right=0, pool_mode=1, pool_size=3, pool_stride=2)
-    case("pooled output past end", (11, POOL_SUB_CODE), pool_mode=1, pool_size=2, pool_stride=1, out_base=524288 - 16 * 48)
-    case("pooled output at end", POOLED, pool_mode=1, pool_size=2, pool_stride=1, out_base=524288 - 16 * 49)
+    case("pooled output past end", 11, pool_mode=1, pool_size=2, pool_stride=1, out_base=524288 - 16 * 48)
+    case("pooled output at end", 0, pool_mode=1, pool_size=2, pool_stride=1, out_base=524288 - 16 * 49)
     case("skip mode 3", 9, poke(1, 3))
     case("slice order 3", 9, poke(1, 3 << 2))
     case("act base unaligned", 10, act_base=8)
@@ -728,23 +719,13 @@ def main():
 
     check_speculation(lib, results, rng)
 
-    # descriptor validation, as built and with the other pooling setting
-    release = lib.jnp_pooling_built()
-    for built in (release, 1 - release):
-        lib.jnp_set_pooling_built(built)
-        setting = "pooling built" if built else "pooling refused"
-        for name, expected, layer, patch in validation_cases():
-            words = layer.words()
-            if patch:
-                patch(words)
-            if expected == POOLED:
-                expected = 0 if built else POOL_SUB_CODE
-            elif isinstance(expected, tuple):
-                expected = expected[0] if built else expected[1]
-            sub_code = lib.jnp_desc_check(words.ctypes.data)
-            results.record(f"validate {name} ({setting})", sub_code == expected,
-                           f"sub-code {sub_code}, expected {expected}")
-    lib.jnp_set_pooling_built(release)
+    # descriptor validation
+    for name, expected, layer, patch in validation_cases():
+        words = layer.words()
+        if patch:
+            patch(words)
+        sub_code = lib.jnp_desc_check(words.ctypes.data)
+        results.record(f"validate {name}", sub_code == expected, f"sub-code {sub_code}, expected {expected}")
 
     print(f"onnxruntime compared {results.ort_runs} layers and skipped {results.ort_skips} with INT16 operands")
     print(f"{results.passed} passed, {results.failed} failed")

@@ -4,8 +4,6 @@ package tb_layer_pkg;
   import tb_pkg::*;
   import tb_mem_pkg::*;
 
-  // Set together with the design's validation and the model's JNP_POOLING_BUILT.
-  localparam bit POOLING_BUILT = 1'b1;
   localparam int POOL_BUFFER_ENTRIES = 640;
 
   // Pooled layers must keep their partial windows within the post-processor buffer.

@@ -41,8 +41,6 @@ package tb_mem_pkg;
     output int new_head
   );
   import "DPI-C" function int jnp_dpi_desc_check(input bit [2047:0] words);
-  import "DPI-C" function void jnp_dpi_set_pooling(input int built);
-  import "DPI-C" function int jnp_dpi_pooling_built();
   import "DPI-C" function int jnp_dpi_layer_compute(
     input int inst,
     input bit [2047:0] words

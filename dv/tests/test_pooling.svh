@@ -1,13 +1,3 @@
-// POOLING RELEASE SETTING
-function automatic void check_pooling_setting();
-  if (jnp_dpi_pooling_built() != int'(POOLING_BUILT))
-    fail($sformatf(
-         "the model has JNP_POOLING_BUILT %0d and the testbench POOLING_BUILT %0d",
-         jnp_dpi_pooling_built(),
-         POOLING_BUILT
-         ));
-endfunction
-
 // OUTPUT WORD REPORT
 // Names the first output word that differs in memory, so a failure can be handed back as a short case.
 function automatic void report_output_word(int inst, layer_t layer, string what);
@@ -52,7 +42,7 @@ task automatic run_pooled_layer(layer_t layer, place_t place, string what);
   place_layer(0, layer, place);
   run_layer(0, layer, what, outcome);
   $display("LAYER %s: %s, %0d cycles", what, layer_text(layer), outcome.job_cycles);
-  if (POOLING_BUILT && outcome.state != STATE_DONE) begin
+  if (outcome.state != STATE_DONE) begin
     fail($sformatf("%s: the pooled layer did not complete (state %0d)", what, outcome.state));
   end
 endtask
@@ -223,10 +213,7 @@ function automatic bit pooling_test(string name);
   endcase
 endfunction
 
-// The model's refusal is switched off here too, so these tests check pooled layers whatever its setting.
 task automatic run_pooling_test(string name);
-  check_pooling_setting();
-  jnp_dpi_set_pooling(1);
   reset_all();
   for (int inst = 0; inst < INSTANCES; inst++) setup_ring(inst, region_base(inst), 8);
   case (name)

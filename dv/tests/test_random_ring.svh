@@ -141,7 +141,7 @@ function automatic void draw_options(ref layer_t layer);
   layer.fence_load_compute = chance(15);
   layer.fence_load_store = chance(15);
   layer.fence_compute_store = chance(15);
-  if (POOLING_BUILT && layer.layer_type != TYPE_ADD && chance(30)) begin
+  if (layer.layer_type != TYPE_ADD && chance(30)) begin
     int size = pick(2, 3);
 
     if (int'(layer.out_h) >= size && int'(layer.out_w) >= size) begin
@@ -362,7 +362,6 @@ function automatic bit ring_test(string name);
 endfunction
 
 task automatic run_ring_test(string name);
-  check_pooling_setting();
   reset_all();
   test_random_ring();
 endtask

@@ -18,7 +18,6 @@ module jnp_cmd_check
 );
 
   localparam int DIMS = 3;  // strided dimensions of a transfer
-  localparam bit POOLING_BUILT = 1'b1;
   localparam int PRODUCT_W = 20;  // saturated product, past every scratchpad bound
   localparam int SUM_W = PRODUCT_W + 1;
   localparam logic [SUM_W-1:0] SUM_MAX = SUM_W'(1) << PRODUCT_W;
@@ -250,7 +249,7 @@ module jnp_cmd_check
         end
         default: bad_type_rule_q <= 1'b0;
       endcase
-      bad_pool_q <= words[1][9:8] == 2'd3 || (any_pool && !POOLING_BUILT) || (any_pool && (
+      bad_pool_q <= words[1][9:8] == 2'd3 || (any_pool && (
           !(layer.pool_size == 2'd2 || layer.pool_size == 2'd3) ||
           !(layer.pool_stride == 2'd1 || layer.pool_stride == 2'd2) ||
           layer.out_h < 16'(layer.pool_size) || layer.out_w < 16'(layer.pool_size)));

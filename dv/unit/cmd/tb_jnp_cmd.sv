@@ -5,7 +5,6 @@ module tb_jnp_cmd;
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int MAX_LAYERS = 32;
   localparam int SPAD_END = 524_288;
-  localparam bit POOLING_BUILT = 1'b1;
   localparam longint POOL_BUFFER_ENTRIES = 640;
 
   typedef logic [DESC_WORDS-1:0][31:0] desc_t;
@@ -215,7 +214,6 @@ module tb_jnp_cmd;
     end
 
     if (pool_mode == 3) return SUB_POOL;
-    if (pool_on && !POOLING_BUILT) return SUB_POOL;
     if (pool_on && ((pool_size != 2 && pool_size != 3) || (pool_stride != 1 && pool_stride != 2) ||
                     out_h < pool_size || out_w < pool_size)) begin
       return SUB_POOL;
@@ -393,7 +391,7 @@ module tb_jnp_cmd;
     if (typ != 3 && pick(0, 2) == 0) begin
       pool_size   = pick(2, 3);
       pool_stride = pick(1, 2);
-      if (POOLING_BUILT && out_h >= pool_size && out_w >= pool_size && pool_entries(
+      if (out_h >= pool_size && out_w >= pool_size && pool_entries(
               (out_w - pool_size) / pool_stride + 1, out_c, pool_size, pool_stride
           ) <= POOL_BUFFER_ENTRIES) begin
         pool_mode = pick(1, 2);
