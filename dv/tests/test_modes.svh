@@ -322,11 +322,16 @@ endtask
 
 // A STREAMED OPERAND OF ZERO SLICES ONLY
 // In auto mode the layer gets a second channel range, so that super-tile 1 runs the mode chosen from the
-// zero counts of super-tile 0. Its matrix multiply fills the whole pixel block, because the zero words of
-// pixels outside the input would keep the mode A estimate within MONITOR_THRESHOLD of zero.
+// zero counts of super-tile 0. Both of its layers fill the whole pixel block, because the zero words of
+// pixels outside the input would keep the mode A estimate within MONITOR_THRESHOLD of zero, and on a
+// block of a few pixels the weight fetch of mode W outweighs what it skips.
 function automatic layer_t zero_layer(int layer_type, int skip_mode);
   bit automatic_mode = skip_mode == SKIP_MODE_AUTO;
-  layer_t layer = layout::conv_layer(3, 4, 16, automatic_mode ? 96 : 24, 3, 1, 1);
+  layer_t layer = automatic_mode ? layout::conv_layer(
+      8, 8, 16, 96, 3, 1, 1
+  ) : layout::conv_layer(
+      3, 4, 16, 24, 3, 1, 1
+  );
 
   if (layer_type == TYPE_MATMUL) begin
     layer = automatic_mode ? layout::conv_layer(8, 8, 32, 96, 1, 1, 0) :

@@ -2,7 +2,7 @@
 localparam int RING_LAYER_COST = 24_000;  // estimated compute cycles of one drawn layer at most
 localparam int RING_LAYER_BYTES = 112 * 1024;  // scratchpad bytes of one drawn layer at most
 localparam int RING_JOB_LAYERS = 4;
-localparam longint RING_CYCLE_BUDGET = 40_000;  // no new job starts after this many cycles
+localparam longint RING_CYCLE_BUDGET = 100_000;  // no new job starts after this many cycles
 
 // Counters of the finished jobs of both instances, which must show every feature of the shipped design
 longint ring_tiles_w = 0;

@@ -494,7 +494,6 @@ endtask
 task automatic test_spec_cycles();
   longint saved_some;
   longint saved_more;
-  longint saved_two_blocks;
 
   cycle_limit = 2_000_000;
   case_cycle_run(8, 16, 128, 1'b0, 4, "spec_relu_negative_bias", saved_some);
@@ -505,7 +504,14 @@ task automatic test_spec_cycles();
          saved_more,
          saved_some
          ));
-  case_cycle_run(16, 16, 32, 1'b1, 10, "spec_relu_two_blocks", saved_two_blocks);
+endtask
+
+// Passes of two input-channel blocks, whose tiles are too short to wait for their decisions.
+task automatic test_spec_cycles_two_blocks();
+  longint saved;
+
+  cycle_limit = 2_000_000;
+  case_cycle_run(16, 16, 32, 1'b1, 10, "spec_relu_two_blocks", saved);
 endtask
 
 // ERRORS INSIDE A SPECULATIVE TILE
@@ -653,7 +659,7 @@ endtask
 function automatic bit spec_case_test(string name);
   case (name)
     "top_spec_review", "top_spec_bias_wrap", "top_spec_pool_tie", "top_spec_cycles", "top_spec_errors",
-        "top_spec_hold":
+        "top_spec_hold", "top_spec_cycles_two_blocks":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -668,6 +674,7 @@ task automatic run_spec_case_test(string name);
     "top_spec_pool_tie": test_spec_pool_tie();
     "top_spec_cycles": test_spec_cycles();
     "top_spec_hold": test_spec_hold();
+    "top_spec_cycles_two_blocks": test_spec_cycles_two_blocks();
     default: test_spec_errors();
   endcase
 endtask
