@@ -37,7 +37,8 @@ module jnp_spad
   localparam int REQ_W = $clog2(NUM_REQ);
 
   localparam int AGE_W = 4;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = '1;  // waiting cycles before a request is urgent
+  localparam logic [AGE_W-1:0] PORT_AGE_LIMIT = 4'd8;  // waiting cycles before a client is urgent
+  localparam logic [AGE_W-1:0] SCRUB_AGE_LIMIT = '1;  // waiting cycles before a scrub read is urgent
   localparam int EXTRA_W = 4;
 
   // CLIENT PORTS
@@ -231,7 +232,7 @@ module jnp_spad
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!port_valid[p] || port_grant[p] || init_busy) begin
           age[p] <= '0;
-        end else if (age[p] != AGE_LIMIT) begin
+        end else if (age[p] != PORT_AGE_LIMIT) begin
           age[p] <= age[p] + 1'b1;
         end
       end
@@ -239,7 +240,7 @@ module jnp_spad
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_urgent
-    assign urgent[p] = age[p] == AGE_LIMIT;
+    assign urgent[p] = age[p] == PORT_AGE_LIMIT;
   end
 
   // SCRUBBER
@@ -280,7 +281,7 @@ module jnp_spad
     end
   end
 
-  assign scrub_urgent = scrub_age == AGE_LIMIT;
+  assign scrub_urgent = scrub_age == SCRUB_AGE_LIMIT;
 
   // REQUESTS
   always_comb begin
