@@ -4,7 +4,7 @@ client
 
 [options]
 scrub: mode prove
-client: mode bmc
+client: mode prove
 client: depth 36
 timeout 600
 

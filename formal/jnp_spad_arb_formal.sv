@@ -21,7 +21,8 @@ module jnp_spad_arb_formal
   localparam int NUM_REQ = NUM_PORTS + 1;
   localparam int SCRUB = NUM_PORTS;
   localparam int AGE_W = 4;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = '1;
+  localparam logic [AGE_W-1:0] PORT_AGE_LIMIT = 4'd8;
+  localparam logic [AGE_W-1:0] SCRUB_AGE_LIMIT = '1;
   localparam int WAIT_W = 6;
 
   logic [  NUM_REQ-1:0]                      req_valid;
@@ -93,7 +94,7 @@ module jnp_spad_arb_formal
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!port_valid[p] || port_grant[p] || init_busy) begin
           age[p] <= '0;
-        end else if (age[p] != AGE_LIMIT) begin
+        end else if (age[p] != PORT_AGE_LIMIT) begin
           age[p] <= age[p] + 1'b1;
         end
       end
@@ -105,7 +106,7 @@ module jnp_spad_arb_formal
       scrub_age <= '0;
     end else if (!scrub_request || scrub_grant) begin
       scrub_age <= '0;
-    end else if (scrub_age != AGE_LIMIT) begin
+    end else if (scrub_age != SCRUB_AGE_LIMIT) begin
       scrub_age <= scrub_age + 1'b1;
     end
   end
@@ -114,8 +115,8 @@ module jnp_spad_arb_formal
   always_comb begin
     req_valid = '0;
     if (!init_busy) req_valid = {scrub_request, port_valid};
-    for (int p = 0; p < NUM_PORTS; p++) req_urgent[p] = age[p] == AGE_LIMIT;
-    req_urgent[SCRUB] = scrub_age == AGE_LIMIT;
+    for (int p = 0; p < NUM_PORTS; p++) req_urgent[p] = age[p] == PORT_AGE_LIMIT;
+    req_urgent[SCRUB] = scrub_age == SCRUB_AGE_LIMIT;
   end
 
   assign req_write = {1'b0, port_write};
@@ -186,5 +187,31 @@ module jnp_spad_arb_formal
   a_wait_bound :
   assert property (@(posedge clk) !rst_n || !req_valid[watch] || grant[watch] ||
                    wait_count < wait_limit);
+
+  // INVARIANTS FOR INDUCTION
+  logic [NUM_PORTS-1:0] aged_mask;
+  logic [NUM_REQ-NUM_FIXED-2:0] rot_mask;
+
+  assign aged_mask = u_bank.u_arb.aged_mask_q;
+  assign rot_mask  = u_bank.u_arb.rot_mask_q;
+
+  a_aged_mask_shape :
+  assert property (@(posedge clk) !rst_n || ((aged_mask << 1) & ~aged_mask) == '0);
+  a_rot_mask_shape :
+  assert property (@(posedge clk) !rst_n || ((rot_mask << 1) & ~rot_mask) == '0);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_age_range
+    a_age_range :
+    assert property (@(posedge clk) !rst_n || age[p] <= PORT_AGE_LIMIT);
+  end
+
+  a_age_follows_wait :
+  assert property (@(posedge clk) !rst_n || !started || WATCH_SCRUB ||
+                   age[watch] == (wait_count < WAIT_W'(PORT_AGE_LIMIT) ? AGE_W'(wait_count) :
+                                  PORT_AGE_LIMIT));
+  a_scrub_age_follows_wait :
+  assert property (@(posedge clk) !rst_n || !started || !WATCH_SCRUB ||
+                   scrub_age == (wait_count < WAIT_W'(SCRUB_AGE_LIMIT) ? AGE_W'(wait_count) :
+                                 SCRUB_AGE_LIMIT));
 
 endmodule
