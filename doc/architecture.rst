@@ -553,11 +553,15 @@ Memories
 The scratchpad bank is the XOR of the word address's nibbles (``jnp_pkg::spad_bank``), so power-of-two
 strides spread over all banks, and the row is the word address divided by 16. Each bank arbitrates per cycle
 among ten client ports and the scrubber: the two fetch ports first, the four DMA ports and four VPU ports in
-rotation, the scrubber last. Every waiting request ages, and once any request of a bank has waited 15
-cycles only the aged ones compete, which bounds the wait of every client (27 cycles at most with all ten
-ports on one bank in ``make test T=spad_traffic``). An aged scrub read goes ahead of every client and, if
-the write-back slot holds it off, blocks new grants in its bank until it is taken, at most three cycles
-later. A read returns exactly five cycles after it is accepted, in order on
+rotation, the scrubber last. Every waiting request ages. Once a client request of a bank has waited 8
+cycles, only the aged client requests compete, all ten ports in one rotation. The aged request at the
+head of that rotation is granted next. If it needs a RAM read while the write-back slot is taken, the
+bank grants nothing until the slot frees, at most three cycles later, and the rotation stays on it.
+Skipping it would let aged full writes keep the slot taken and overtake it again. Every client then
+stays within the specification's wait limit of 32 cycles (21 cycles at most with all ten ports on one
+bank in ``make test T=spad_traffic``). A scrub read ages to urgent after 15 cycles, goes ahead of every client
+and, if the write-back slot holds it off, blocks new grants in its bank until it is taken, at most three
+cycles later. A read returns exactly five cycles after it is accepted, in order on
 every port. A partial-word write is a read-modify-write inside the bank, and the bank forwards or stalls
 against its writes in flight so that back-to-back partial writes to one word both land. After reset every
 word is written with a valid zero codeword, because random check bits would make the first partial write

@@ -411,7 +411,7 @@ counts as a known failure in the same way as a test in ``dv/xfail.list``.
    * - ``jnp_spad_arb.client``
      - as above
      - a client request waits at most 32 cycles (``MAX_WAIT`` of the bound checker)
-     - smtbmc, depth 36, known failure
+     - smtbmc, k-induction at depth 36, unbounded
    * - ``jnp_dma.writes``
      - ``jnp_dma`` with two read and two write bursts in flight
      - no AW uses an ID still open; W beats follow AW order, with WLAST on beat AWLEN of each burst; an
@@ -509,15 +509,23 @@ What is not proven:
 Scratchpad wait bound
 ~~~~~~~~~~~~~~~~~~~~~
 
-The client task fails. In its counterexample all ten ports use one bank, and the fetch row port, which has
-fixed priority, is granted in 12 cycles running while the other ports wait and age to urgent. From then on
-only urgent requests compete, and a cycle in which every urgent request needs a RAM read while the
-write-back slot is taken grants nothing. The round robin also passes over an urgent request that is blocked
-by the slot and moves its pointer past it, so other ports can overtake it again. A partial write on the
-second DMA write port (port 3) waits 33 cycles. The
-bound checker's ``a_no_starve`` (32 cycles) has never fired in simulation, where 29 cycles is the most
-measured. A run of the same task with a bound of 48 cycles found a counterexample at depth 50 as well, so
-no client wait bound is known.
+The client task proves the specification's bound of 32 cycles by k-induction at depth 36. The wrapper
+asserts a few invariants beside the bound so that the induction closes: both rotation pointers of the
+arbiter are contiguous masks, every client age stays at or below 8, and the age of the watched requester
+follows its wait count. Each is proven by the same run. They exist for the proof only and have no
+counterpart in the bound checkers of ``rtl/sva``. The proof lets the scrubber issue a read in any cycle,
+which covers every scrub interval.
+
+The proof depends on the arbitration rule given in the Scratchpad section of the architecture notes.
+Aging clients for 15 cycles, as the scrubber does, cannot meet 32 cycles in any order of the aged
+requests. If nine client read-modify-writes and a scrub read all turn urgent in the same cycle, the RAM
+takes three of them in every six cycles, so the last is granted 18 cycles later, at a wait of 33 cycles.
+The round robin that skipped an urgent read while the write-back slot was taken failed the task with
+exactly that wait, and a bound of 48 cycles failed as well. An unbounded abc pdr run of the client task,
+without the invariants, reached its limit of 600 s without a result, so the task uses k-induction.
+
+The bound checker's ``a_no_starve`` (32 cycles) has never fired in simulation. ``make test
+T=spad_traffic`` measures 21 cycles at most with all ten ports on one bank.
 
 Run time
 ~~~~~~~~
@@ -542,8 +550,11 @@ Task                     Result     Wall (s)  CPU (s)
 ``jnp_pe_credit.prove``  PASS       83        7
 ``jnp_skid.prove``       PASS       10        0
 ``jnp_spad_arb.scrub``   PASS       28        2
-``jnp_spad_arb.client``  known FAIL 84        13
+``jnp_spad_arb.client``  PASS       75        77
 ======================== ========== ========= ========
+
+The client row comes from a later run of ``make formal NPROC=3``, made after the arbiter change with the
+load average between 16 and 50. That run passed all eleven tasks in 210 s of wall time.
 
 Each job has a time limit of 120 to 900 s in its ``.sby`` file.
 

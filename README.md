@@ -153,11 +153,6 @@ have not been run.
   about 0.81 beats a cycle (10.2 GB/s) behind a 300-cycle write response.
 - A job whose LAST layer has finished still waits for descriptor fetches past its LAST entry, so a memory
   that never answers one ends the job with WATCHDOG, or never ends it with the watchdog off.
-- The scratchpad client wait bound of 32 cycles does not hold. `make formal` (task `jnp_spad_arb.client`, a
-  known failure) finds a partial write that waits 33 cycles when all ten ports use one bank: urgent requests
-  that need a RAM read lose cycles to the write-back slot, and the round robin passes them over while the
-  slot is taken. A bound of 48 cycles fails as well, so no client wait bound is known. Simulation has
-  measured 29 cycles at most and never fired the checker's 32-cycle assertion.
 - `make synth` misses 400 MHz (table above). Only two groups of paths fail: the post-processor's lane
   multipliers and activation-table slope products (171 endpoints, -120 ps unbuffered; the post-processor
   alone gives -87 ps, `make synth TOP=jnp_vpu`) and the accumulator unit's speculation bound
