@@ -39,9 +39,7 @@ module jnp_pe_credit_formal
     else credit <= credit - CREDIT_W'(q_valid) + CREDIT_W'(q_pop);
   end
 
-  jnp_pe #(
-      .SPEC_BUILT(1'b1)
-  ) u_pe (
+  jnp_pe u_pe (
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (flush),
