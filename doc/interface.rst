@@ -863,9 +863,11 @@ MARGIN and THRESHOLD the MONITOR_MARGIN and MONITOR_THRESHOLD registers:
   is taken when ``F_W < E_A`` and ``E_A - F_W >= THRESHOLD``. If it ran in mode W, mode A is taken when
   ``E_A < F_W`` and ``F_W - E_A >= THRESHOLD``. Otherwise the mode of super-tile ``t`` is kept.
 * Slice order, when SLICE_ORDER is 0 and SPEC_EN is 1. With ``E`` the estimate of the mode just chosen,
-  high-first order is taken when the streamed operand of that mode is INT8 or INT16 and ``floor(c/2) <= E +
-  floor(E * MARGIN / 64)``. Otherwise the order is merged. The term ``floor(c/2)`` is the cost of passing
-  every ring row once per slice position at two rows a cycle, which bounds high-first order from below.
+  high-first order is taken when that mode is mode A, the activations are INT8 or INT16 and ``floor(c/2) <=
+  E + floor(E * MARGIN / 64)``. Otherwise the order is merged. The term ``floor(c/2)`` is the cost of
+  passing every ring row once per slice position at two rows a cycle, which bounds high-first order from
+  below. Mode W is never given high-first order by this rule, because a layer that allows speculation
+  fetches its weights again for every pass, which costs at least ``2c``.
 
 When a field is automatic, the choice for super-tile ``t+1`` is offered about 20 cycles after super-tile
 ``t`` is reported, and the sequencer waits for it at the super-tile edge. Otherwise it is offered when the
@@ -950,6 +952,10 @@ IRQ_STATUS.FAULT, even when its flag is already set.
 
 Single-bit errors in the scratchpad or the accumulator SRAM are corrected on every read and counted in
 SPAD_CE_COUNT and ACC_CE_COUNT. They never end a job.
+
+Bank wait. A request on any of the ten scratchpad client ports is accepted at most 32 cycles after it was
+issued, however busy the other ports and the scrubber keep its bank. The order in which requests that meet
+on one bank are accepted is otherwise free.
 
 Scrubber. When SCRUB_CONTROL.ENABLE is 1 and INIT_DONE is 1, the scrubber reads one scratchpad word every
 SCRUB_INTERVAL cycles, walking every word in turn, at the lowest priority. A scrub read that has waited 15

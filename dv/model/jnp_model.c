@@ -1743,7 +1743,7 @@ static void mode_layer_run(const mode_layer_t *layer, unsigned shape, unsigned o
         else if (!d->spec_en)
             high_first = 0;
         else
-            high_first = !int4_next && s->dense / 2u <= estimate + estimate * margin / 64u;
+            high_first = !mode_w && !int4_next && s->dense / 2u <= estimate + estimate * margin / 64u;
     }
 }
 

@@ -210,7 +210,7 @@ module jnp_monitor_choice
       end
       DEC_ORDER: begin
         next_high_first <= sliced(next_mode_w ? wgt_prec : act_prec) &&
-            (order_forced || (order_auto && {1'b0, held_half} <= limit));
+            (order_forced || (order_auto && !next_mode_w && {1'b0, held_half} <= limit));
       end
       default: ;
     endcase

@@ -180,8 +180,9 @@ module tb_monitor;
     end
     merged = result.mode_w ? estimate_w : estimate_a;
     result.high_first = !depthwise(cfg) && multi_slice(cfg, result.mode_w) &&
-        (cfg.slice_order == ORDER_HIGH_FIRST || (cfg.slice_order == ORDER_AUTO && cfg.spec_en &&
-                                                 dense / 2 <= merged + (merged * margin) / 64));
+        (cfg.slice_order == ORDER_HIGH_FIRST ||
+         (cfg.slice_order == ORDER_AUTO && cfg.spec_en && !result.mode_w &&
+          dense / 2 <= merged + (merged * margin) / 64));
     return result;
   endfunction
 
