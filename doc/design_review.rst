@@ -123,3 +123,87 @@ Second review of the plan
        readable.
      - ``cmd`` (head after success and failure), and the top-level error tests, which check RING_HEAD, the
        interrupt, the idle units and the registers after every failure and run a clean job after it
+
+Faults found in later work
+--------------------------
+
+These faults were found by proofs and tests while the shipped configuration was completed, not by a review.
+Each is fixed in the design and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - All ten client ports use one bank. Nine client read-modify-writes and a scrub read turn urgent in the
+       same cycle, the RAM takes three of them in every six cycles, and the round robin passes over an urgent
+       read while the write-back slot is taken. A partial write waits 33 cycles against the specification's
+       32.
+     - high
+     - Clients turn urgent after 8 cycles. Urgent ports share one round robin, and a head that needs a read
+       holds the bank until the write-back slot frees instead of being skipped.
+     - ``make formal`` (``jnp_spad_arb.client``, k-induction at depth 36), ``spad_traffic`` and the bound
+       checker's ``a_no_starve``
+   * - A tile predicted to drop waits at the end of its top pass while an earlier tile that did not wait is
+       still undecided. One walker takes that earlier decision as its own and the other the real one, so
+       the streams no longer pair up. A 1x1 INT16 x INT16 mode A layer hung, and a 24-channel layer gave
+       wrong outputs.
+     - high
+     - A walker leaves the wait only when the decision count is exactly one past its own tile.
+     - ``top_spec_relu_a`` and ``top_spec_hold``. Tiles of 24 channels no longer wait, so no test now
+       reaches a waiting tile behind an undecided one (known issue).
+   * - A mode W layer in merged order that holds its weights and has a second channel range. A tile that
+       reuses the held weights waits for a scratchpad ready while its walker still shows a fetch, and the
+       job hangs. The feed bench's scratchpad model gave ready without a request and hid it.
+     - high
+     - The weight walker raises its fetch flag only while it walks, and the bench's model gives ready only
+       with a request.
+     - ``top_modes_types_w``, ``top_modes_switch`` and ``top_random_ring_s1`` to ``_s3``
+   * - Held weights make merged mode W so fast that forced high-first order in mode W takes 5.1 times merged
+       order, against the 4.0 the specification guarantees.
+     - medium
+     - In layers without speculation the weight buffer replays a high-first tile's weights for every pass.
+     - ``feed_high_first_perf`` (1.94 to 2.64 times) and ``top_modes_high_first``
+   * - A layer whose weights do not fit the weight buffer fetches every weight word once per array tile, so
+       mode W runs at about half the MAC rate there, while its estimate counts only the skipped slices. The
+       automatic choice moved such layers to mode W and slowed them.
+     - medium
+     - The choice compares mode W at its weight fetch cycles (``F_W`` in the Sparsity monitor section of the
+       specification).
+     - ``feed_mode_w_perf`` (a layer that fetches its weights stays in mode A), ``monitor_*`` and
+       ``top_modes_wgt_sparse``
+
+Review of the later changes
+---------------------------
+
+The scratchpad arbitration rule, the mode W fetch floor of the automatic choice, the hold of predicted tiles,
+the weight buffer and the registered reset stages were reviewed against the specification and the RTL by a
+reviewer who had no part in them. No fault was found in the arbitration logic, the hold, the weight buffer or
+the reset stages. The review showed these two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A 3x3 INT8 layer of 64 to 64 channels with ReLU, SPEC_EN 1 and both fields automatic, half the
+       weight slices zero. Super-tile 0 gives c = 4,608, E_W = 2,304 and E_A = 4,140, so F_W = 2,880 and
+       super-tile 1 takes mode W. The order rule then compares c/2 with E_W and takes high-first order, whose
+       passes fetch the weights again because the layer allows speculation (about 18,400 cycles a
+       super-tile against 4,140 in mode A), and the floor of mode W never brings the layer back.
+     - medium
+     - The automatic order rule takes high-first order only in mode A.
+     - ``monitor_choice`` and ``monitor_auto`` (the rule against the bench's own model), and the mode
+       counters of every automatic layer against the reference model (``top_modes_*_auto``,
+       ``top_spec_*_auto``, ``top_random_ring_*``). No test yet runs the layer of the failing case itself.
+   * - The architecture notes, the formal proof and the bound checker call 32 cycles the specification's
+       client wait, but the specification stated only the scrubber's 18 cycles.
+     - low
+     - The specification states the bound (Errors and recovery, bank wait).
+     - ``make formal`` (``jnp_spad_arb.client``) and ``spad_traffic``
