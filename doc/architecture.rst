@@ -277,6 +277,10 @@ they pass the monitor while the ring still holds the tile before them. Without t
 reached 83.0% when each choice waited for the report. In ``jnp_top`` the 1x1 layer of ``make test
 T=top_perf_feed`` reaches 91.0% and the matrix multiply 91.6%.
 
+The automatic order rule gives high-first order only to mode A super-tiles. A layer whose slice order is
+automatic allows speculation, so in mode W its high-first passes would fetch the weights again for every
+pass, at least ``2c`` cycles a super-tile, which the choice of mode W does not see.
+
 Mode W would be bound by fetch if every tile fetched its weights. For every weight block and tap, a mode W
 tile reads one weight word for each of its 64 PEs and one activation word for each of its ``E_a`` pixels.
 At INT8 that is 64 weight words and up to 16 activation words (padded positions need no fetch), against 32

@@ -252,10 +252,8 @@ case has one.
      - An 8x16x128 input, 3x3 kernel to 64 channels, ReLU, mode A, every bias -R of its channel, so a pass
        holds eight input-channel blocks. Inputs of rows and columns 0 to 8 lie in [-8, 7], so their top digit
        is 0 and the four tiles of the left block drop whole. A second layer gives channels 32 to 63 a bias of
-       -30,000,000, so 6 of the 8 tiles drop whole. A third layer has a 16x16x32 input, so a pass holds two
-       blocks, and the biases of the second, so 10 of its 16 tiles drop whole. Each layer runs with SPEC_EN 1
-       and 0.
-     - the model's count, at least 256, 384 and 640
+       -30,000,000, so 6 of the 8 tiles drop whole. Each layer runs with SPEC_EN 1 and 0.
+     - the model's count, at least 256 and 384
    * - ``top_spec_errors``
      - A 16x16x32 input, 3x3 kernel to 32 channels, with inputs of rows 0 to 4 small, so output rows 0 to 3
        drop and every tile of the upper blocks drops a part of its groups. After a clean run an abort lands
@@ -279,86 +277,19 @@ layer). The test fails unless each layer is faster with SPEC_EN 1, and unless th
 two more tiles whole, saves more cycles than the first. The specification lets a tile whose groups all drop
 end before its lower passes are complete, so the test asks for no figure beyond these.
 
-We ran the five tests with and without speculation built (``make test T="top_spec_review
-top_spec_bias_wrap top_spec_pool_tie top_spec_cycles top_spec_errors"``, and once more with
-``SIM_OPTS=-GSPEC_BUILT=0``), and all five pass both ways. With speculation built the first layer of
-``top_spec_cycles`` takes 17,736 cycles with SPEC_EN 1 against 20,183 (12.1% fewer), and the second 16,512
-against 20,179 (18.2% fewer). The third layer, whose passes hold two blocks, took 10,428 cycles against
-10,436, although the lower passes of its 10 dropped tiles take 2,880 cycles on dense operands, because
-every decision came after the sequencer had left the tile. We measured the third layer before the
-sequencer's hold of predicted tiles was built into the top.
+``top_spec_cycles_two_blocks`` runs the third layer of the table above on its own: a 16x16x32 input, so a
+pass holds two blocks, with the biases of the second layer, so 10 of its 16 tiles drop whole. Its tiles are
+too short to wait for their decisions (288 lower-pass cycles a tile, below the 512 at which the sequencer
+holds a tile), so it shows what speculation saves where every decision comes after the sequencer has left
+the tile. It is checked like the others.
 
-Run time
---------
+With ``make test T="top_spec_cycles top_spec_cycles_two_blocks"`` the first layer of ``top_spec_cycles``
+takes 16,909 cycles with SPEC_EN 1 against 20,170 (16.2% fewer, 4,608 lower-pass cycles in its 4 dropped
+tiles), and the second 15,688 against 20,173 (22.2% fewer, 6,912 lower-pass cycles in 6 tiles). The layer of
+``top_spec_cycles_two_blocks`` takes 10,436 against 10,440, although the lower passes of its 10 dropped
+tiles take 2,880 cycles on dense operands, because its tiles do not wait and every decision comes after the
+sequencer has left the tile.
 
-``make test`` runs one simulation a core on one simulator thread and starts the longest tests first
-(``FIRST_TESTS`` in the Makefile). Most of its CPU time goes to the top-level tests. The tests that measure a
-target of the specification or a figure of the README's results table keep their sizes, and the longest of
-them set the tail of a run on 8 cores: ``top_perf_conv_mode_w`` (about 467,000 cycles, 311 s of CPU time in
-an earlier run), ``top_perf_conv``, ``top_perf_feed`` and ``top_perf_conv_half_zero``.
-
-We found the time in these places:
-
-- Every top-level test builds ``tb_top`` again, because the simulator keeps no build of a bench that holds
-  DPI-C code. A run that stops after 2,000 cycles took 7 s of CPU time with one instance of ``jnp_top`` and
-  12 s with two, 2 s of it in compiling the reference model. Over the 74 top-level tests this is about
-  9 minutes of CPU time.
-- The unit benches are now built once for each set of sources and options and shared by their tests,
-  through the simulator's build cache in ``build/``. A build took 0.1 to 2.6 s (``tb_feed`` the longest).
-- The bound checkers take about a quarter of the simulator's time. They stay on.
-- On a machine loaded far beyond its cores, the simulator often dropped a run after an internal fault and
-  started it again from the first cycle, so the CPU time spent until then was lost. Most long tests did so
-  while the machine ran 40 to 65 processes on its 8 cores, and several exceeded the 900 s
-  ``TEST_TIMEOUT``. The simulator's repeatable mode avoided it (two runs of ``feed_hold_perf`` took 39 and
-  41 s of CPU time, against 55 s for a run in the default mode that started over), but it took about twice
-  the CPU time of the default mode on ``vpu`` (7.3 to 8.6 s against 3.2 to 4.2 s in three runs each), so
-  the default mode stays. ``make test`` needs a machine that is not loaded beyond its cores.
-
-Tests that measure no target were made smaller, as below. No test was removed, because we found none whose
-checks another test makes in full. The figures come from ``make test T=<name>`` (the cycles printed in the
-log and ``build/test/<name>.cpu``), run on the loaded machine beside the other work. Cycle counts do not
-depend on the load, but the CPU times include runs that the simulator started over, so they only bound the
-cost. The mode comparisons on ``feed_hold_perf`` and ``vpu`` ran the simulator directly on those benches.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Change
-     - Before
-     - After
-   * - ``top_random_ring_s1`` to ``_s3``
-     - cycle budget of 40,000 cycles instead of 100,000
-     - 104,000 to 117,000 cycles a seed, up to 297 s
-     - seed 202 68,263 cycles and 17 layers, 272 s after one restart, the other two not finished
-   * - ``top_pool_int4``, ``_int8``, ``_int16`` and ``top_pool_types``
-     - 9 input channels instead of 20 in the pooled convolutions
-     - first two layers of ``top_pool_int8`` 22,902 and 53,155 cycles, of ``top_pool_int4`` 12,749 and
-       38,648
-     - 13,364 and 41,298 cycles, and 12,755 and 21,711 (INT4 activations take one word either way)
-   * - ``top_modes_precision_a``, ``_w`` and ``_auto``
-     - 16 input channels instead of 64 in the INT16 extremes layer
-     - 32,771, 260,646 and 37,118 cycles (32 s, 108 s and 43 s)
-     - 30,424, 147,580 and 29,788 cycles (40 s after one restart, 151 s under a heavier load, and 30 s)
-   * - ``top_random_init``
-     - one instance of ``jnp_top`` instead of two
-     - 20,351 cycles, 223 s after one restart
-     - 20,291 cycles, 28 s
-
-Before these changes, two runs of ``.ci/run`` on a clean clone spent 769 s and 1,017 s of wall time and
-5,721 s and 6,484 s of simulator CPU time in ``make test`` on 8 cores, and the whole script took 22 and 24
-minutes.
-
-A full ``make test`` after these changes was not run to its end, and neither was ``make test`` under
-``taskset -c 0,1`` or ``make mutants``. With the machine loaded as above, each simulation got 5 to 12% of a
-core, so a full run would have taken hours. We estimate from the cycle counts and the CPU time per cycle of
-earlier runs that the changes save about 650 s of CPU time on a machine that is not loaded: about 350 s in
-the random ring tests, 150 s in the pooling tests, 100 s in the mode and random initial state tests, and
-70 s of unit bench builds. ``make test`` would then need 5,100 to 5,800 s of CPU time, which is 11 to 12
-minutes on 8 cores if the tests pack well and 42 to 49 minutes on 2 cores. These figures are estimates. They
-miss the ten minutes for ``make lint test elab`` on 8 cores that the flow aims at, and the largest
-remaining costs are the builds of ``tb_top`` in every top-level test, the target measurements and the six
-random speculation tests (``top_spec_relu_*`` and ``top_spec_pool_*``, 69,000 to 119,000 cycles each).
 Speculation is always built. The unit benches ``tb_acc`` and ``tb_pe_array`` run every test with it,
 so the tests that only repeated a scenario on a bench with speculation built were folded into the tests of
 the same scenario: ``acc_spec_built_hf``, ``_w``, ``_hf_w`` and ``_abort`` into ``acc_high_first``,
@@ -376,6 +307,70 @@ the test failed with wrong outputs on that form of the sequencer and passes on t
 channels no longer wait (72 lower-pass cycles), so the test now has 192 channels, and there every earlier
 tile is decided before the next one ends its top pass. It runs the wait, but it no longer reaches the case
 that hung, and passes on the earlier form too. No test is known to reach that case now.
+
+Run time
+--------
+
+``make test`` runs one simulation a core on one simulator thread and starts the longest tests first
+(``FIRST_TESTS`` in the Makefile). Most of its CPU time goes to the top-level tests. The tests that measure a
+target of the specification or a figure of the README's results table keep their sizes, and the longest of
+them set the tail of a run on 8 cores: ``top_perf_conv_mode_w``, ``top_perf_conv``, ``top_perf_feed`` and
+``top_perf_conv_half_zero``, each above 225,000 cycles.
+
+We found the time in these places:
+
+- Every top-level test builds ``tb_top`` again, because the simulator keeps no build of a bench that holds
+  DPI-C code. A run that stops after 2,000 cycles took 7 s of CPU time with one instance of ``jnp_top`` and
+  12 s with two, 2 s of it in compiling the reference model.
+- The unit benches are built once for each set of sources and options and shared by their tests, through
+  the simulator's build cache in ``build/``. A build took 0.1 to 2.6 s (``tb_feed`` the longest).
+- The bound checkers take about a quarter of the simulator's time. They stay on.
+- On a machine loaded far beyond its cores the simulator often dropped a run after an internal fault and
+  started it again from the first cycle, so the CPU time spent until then was lost. The simulator's
+  repeatable mode avoided it, but it took about twice the CPU time of the default mode on ``vpu``, so the
+  default mode stays. ``make test`` needs a machine that is not loaded beyond its cores.
+
+Tests that measure no target were made smaller. No test was removed for its run time, because we found
+none whose checks another test makes in full.
+
+- ``top_pool_int4``, ``_int8``, ``_int16`` and ``top_pool_types`` have 9 input channels instead of 20 in
+  their pooled convolutions (the first two layers of ``top_pool_int8`` went from 22,902 and 53,155 cycles
+  to 13,364 and 41,298).
+- The INT16 extremes layer of ``top_modes_precision_a``, ``_w`` and ``_auto`` has 16 input channels instead
+  of 64 (``top_modes_precision_w`` went from 260,646 to 147,580 cycles).
+- ``top_random_init`` runs one instance of ``jnp_top`` instead of two.
+
+The random ring tests keep their budget of 100,000 cycles, because at 40,000 cycles seeds 101 and 202 ran
+no dropped group or no layer with held weights, which the test requires of every seed.
+
+We measured these runs of ``make test`` on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Tests
+     - Wall time
+     - Simulator CPU time
+   * - before the cuts, two runs of ``.ci/run`` on a clean clone
+     - 165
+     - 769 s and 1,017 s
+     - 5,721 s and 6,484 s
+   * - after the cuts, ring budget 40,000 cycles, 7 jobs on an otherwise idle machine
+     - 155
+     - 384 s
+     - 2,759 s
+   * - after the cuts, ring budget 100,000 cycles, ``.ci/run`` on a clean clone while a synthesis of the
+       whole block ran beside it on 4 threads
+     - 156
+     - 631 s
+     - 4,078 s
+
+In the same ``.ci/run`` on a clean clone, lint, the tests, elaboration and the proofs took about 14 minutes
+together. ``make coverage`` and ``make mutants`` were then run in the work tree, beside each other, in 14.5
+and 8 minutes (the mutants on 4 jobs). Neither ``make test`` nor the whole of ``.ci/run`` has been run on 2
+cores. From the CPU times above (2,800 to 4,100 s for ``make test``, about 60 minutes for the coverage
+builds and runs, about 32 minutes for the mutants) we estimate ``.ci/run`` at 70 to 90 minutes on 2 cores.
 
 Simulators and coverage
 -----------------------
@@ -491,17 +486,36 @@ more (``c_flush``, ``c_success``, ``c_doorbell`` and ``c_abort``).
 Results
 ~~~~~~~
 
-The last run was made piecewise on a machine loaded 35 to 45 processes deep, and no single
-``make coverage`` command covered it. The unit tests ran with ``make test SIM=verilator COVERAGE=1
-TEST_DIR=build/verilator/coverage/test VERILATOR_DIR=build/verilator/coverage`` on the coverage builds of
-the target. The top-level tests ran one by one on a coverage build of ``tb_top`` with both instances, also
-for the ``+one_instance`` lines, because the one-instance build could not be compiled in the time. The data
-was merged with ``verilator_coverage --write`` and read by ``tools/coverage_summary.py`` with the target's
-exclusions and minimum. Every unit test that ran under Verilator passed, and those that did not run are
-listed in ``dv/xfail_verilator.list`` with the reason. Of the 41 top-level tests run, 36 passed, ``top_modes_wgt_sparse`` failed as in
-``dv/xfail.list``, and four failed as listed in ``dv/xfail_verilator.list``. The other top-level tests were
-not run, ``top_perf_*``, ``top_pool_int*``, ``top_random_ring_*`` and the random speculation tests among
-them.
+``make coverage`` (the CI form, every unit test) ran whole on a machine that ran the mutant table beside it,
+in 14.5 minutes of wall time on 8 cores. Every unit test passed under Verilator, and the target passed: after
+89 points were excluded by 11 exclusions, 1,293 of 1,304 lines (99.2%) and 1,880 of 1,894 branches (99.3%)
+were hit, and 50 of 51 cover points. ``c_sums_full`` is listed in ``dv/coverage_exclusions.list`` as not
+hit, because no test ends three tiles while their magnitude sum sets are still owed. ``c_high_first_owed`` is
+hit by ``acc_owed_hf``.
+
+======= ===================== =====================
+Unit    Lines hit             Branches hit
+======= ===================== =====================
+acc     144 of 147 (98.0%)    247 of 252 (98.0%)
+cmd     136 of 136 (100.0%)   147 of 150 (98.0%)
+common  57 of 57 (100.0%)     76 of 76 (100.0%)
+dist    119 of 120 (99.2%)    233 of 234 (99.6%)
+dma     102 of 102 (100.0%)   174 of 174 (100.0%)
+monitor 78 of 82 (95.1%)      104 of 106 (98.1%)
+pe      118 of 118 (100.0%)   144 of 144 (100.0%)
+recoder 23 of 23 (100.0%)     24 of 24 (100.0%)
+regs    69 of 69 (100.0%)     58 of 58 (100.0%)
+seq     117 of 120 (97.5%)    240 of 242 (99.2%)
+spad    87 of 87 (100.0%)     80 of 80 (100.0%)
+vpu     243 of 243 (100.0%)   353 of 354 (99.7%)
+all     1293 of 1304 (99.2%)  1880 of 1894 (99.3%)
+======= ===================== =====================
+
+Verilator gives ``jnp_top`` no points, because it holds only instances and wiring. The top-level tests were
+run under Verilator once, piecewise, on an earlier state of the design: of the 41 run, 36 passed, and the
+others are listed in ``dv/xfail_verilator.list`` with their reasons. The other 32 top-level tests have not
+run under Verilator, ``top_perf_*``, ``top_pool_int*``, ``top_random_ring_*`` and the random speculation
+tests among them. ``make coverage-full``, which adds them, has not been run whole.
 
 The feed bench used to run in two builds, with the held patch and the weight buffer left out (``feed_*``)
 and built (``feed_hold_*``). Only the second is shipped, so the ``feed_*`` tests now run it, and the six
@@ -509,36 +523,6 @@ and built (``feed_hold_*``). Only the second is shipped, so the ``feed_*`` tests
 only while a port requests, as the bank arbiters are. Before that change it was ready at random, and a
 reused mode W tile of the second channel range, which waited for a ready without a request, hung only at
 the top level (``top_modes_types_w``, ``top_modes_switch``).
-
-The scratchpad bench still has one process of about 300,000 lines, which had not compiled after 18 minutes.
-The merged data of the unit tests and the 41 top-level tests gave the figures below, after 85 points
-were excluded. The unit tests alone gave 1,240 of 1,263 lines (98.2%) and 1,806 of 1,848 branches (97.7%).
-
-======= ===================== =====================
-Unit    Lines hit             Branches hit
-======= ===================== =====================
-acc     142 of 146 (97.3%)    246 of 250 (98.4%)
-cmd     136 of 136 (100.0%)   147 of 150 (98.0%)
-common  57 of 57 (100.0%)     76 of 76 (100.0%)
-dist    116 of 117 (99.1%)    217 of 218 (99.5%)
-dma     102 of 102 (100.0%)   174 of 174 (100.0%)
-monitor 65 of 68 (95.6%)      94 of 94 (100.0%)
-pe      118 of 118 (100.0%)   144 of 144 (100.0%)
-recoder 23 of 23 (100.0%)     24 of 24 (100.0%)
-regs    69 of 69 (100.0%)     58 of 58 (100.0%)
-seq     107 of 118 (90.7%)    226 of 242 (93.4%)
-spad    87 of 87 (100.0%)     74 of 74 (100.0%)
-vpu     222 of 222 (100.0%)   343 of 344 (99.7%)
-all     1244 of 1263 (98.5%)  1823 of 1848 (98.6%)
-======= ===================== =====================
-
-Verilator gives ``jnp_top`` no points, because it holds only instances and wiring. Of the 44 cover points
-of that data 42 were hit. ``c_high_first_owed`` is listed in ``dv/coverage_exclusions.list`` as not hit,
-since no test is known to reach that case, and ``c_sums_full`` was not hit by the tests run, so the target
-reports it and fails. The compile of ``tb_acc_spec`` was stopped by the kernel for lack of memory, so the
-``acc_spec_*`` tests, the likeliest to hit it, did not run. Without the top-level tests ``c_bias_wait``,
-``c_group_dropped`` and ``c_tile_dropped`` were not hit either, for the same reason. The CI form of the
-target has therefore not yet passed as a whole.
 
 Build and run time
 ~~~~~~~~~~~~~~~~~~
@@ -566,8 +550,8 @@ times:
   benches, and their tests took 347 s of CPU for the 75 that had run.
 
 CI time. Scaling the ``tb_top`` compile (about 5 s of CPU per MB of C++), ``make coverage`` should take
-about 60 minutes of CPU, some 10 minutes on 8 cores and 30 to 35 minutes on 2. This is an estimate, since
-the target has not been run whole on an idle machine. The top-level tests cannot join it: the suite's
+about 60 minutes of CPU, some 10 minutes on 8 cores and 30 to 35 minutes on 2. Its one whole run took 14.5
+minutes on 8 cores beside the mutant table. The top-level tests cannot join it: the suite's
 top-level tests run about 4 million cycles, which at 188 cycles per CPU second is about 6 hours of CPU on
 the two-instance build and about half that on the one-instance build, besides 30 minutes of CPU for each
 build of ``tb_top``. We therefore propose to keep ``make coverage`` over the unit benches in CI and to run
@@ -769,10 +753,11 @@ Test plan for parts not built
 These cases wait for the features they test. Each becomes a top-level test, checked bit for bit against the
 reference model, when its feature lands.
 
-- Cycle counts of a 1x1 conv with K = 64 at INT8 and of depthwise 3x3 against the budgets.
-- Mode W, high-first order and the monitor's choice are covered by the ``top_modes_*`` tests. The outputs
-  already match, and the tests that check the tile counters, SKIP_WGT or the cycle counts of these modes are
-  known failures until the modes are built (``dv/xfail.list``).
+- Depthwise 3x3 with its patch fetched through both ports, measured against the architecture's budget of
+  25% of the MAC rate in ``top_perf_feed``, with the monitor's counts of each operand on each port.
+- A tile that runs its top pass while the tile before it waits for its decision, on the 16x16x32 layer of
+  ``top_spec_cycles_two_blocks``, which must then save part of the 2,880 lower-pass cycles of its dropped
+  tiles.
 
 Mutants
 -------
@@ -953,11 +938,10 @@ TEST_TIMEOUT           900                          wall-clock limit of a test, 
 Results
 ~~~~~~~
 
-The 30 rows of the first draw gave 28 killed and 2 survivors (m21 and m24). A later draw added
-m31 to m46. Rows m04 and m33 were removed because rewrites of ``jnp_vpu_write.sv`` and ``jnp_monitor.sv``
-took their lines away.
-
-We ran ``dv/mutants/run.sh m21 m24 m35 m45 m46``, the rows that survive their tests:
+The table holds 59 rows. Rows leave it only when their line is gone, and rows whose line moved follow it by
+their old text. ``make mutants MUTANT_UNITS="regs cmd dma spad seq recoder monitor dist pe acc vpu"`` on the
+design as it stands gave 56 killed and 3 proved, with no survivor, no waiver and no row without a verdict.
+The proofs:
 
 ===== ======== ========================================================================
 Row   Verdict  Reason
@@ -965,19 +949,10 @@ Row   Verdict  Reason
 m21   proved   eqy, ``jnp_seq_act.eqy``
 m24   proved   eqy, ``jnp_seq_act.eqy``
 m35   proved   eqy, ``jnp_acc_intake.eqy``
-m45   waived   the word count is cut to 26 bits, and no super-tile of a valid layer reaches 2^26
-m46   waived   as m45, for the numerator
 ===== ======== ========================================================================
 
-A proof took 47 to 67 seconds in the last run and up to 222 seconds in an earlier one, while other
-jobs kept the load average of the 8 cores between 44 and 106. Its time on an idle machine has not
-been measured. The other rows were not run again after the proofs were added.
-
-m45 and m46 differ from the design only for a word count of 2^26 or more, which eqy cannot rule
-out because the count is computed inside ``jnp_monitor``. We ran eqy once on m45, with
-``jnp_monitor`` placed in a scratch wrapper with flat ports, and it reported the ``denominator``
-partition as unknown. That wrapper is not kept, and m46 was not run through eqy. Both rows stay
-waived by reasoning. No assertion checks the 2^26 bound.
+The only RTL file added since the last draw is ``rtl/common/jnp_reset_stage.sv``, a single flop. The
+common library is not among the units that the draw takes lines from, so it has no row.
 
 Layout and gate level
 ---------------------
