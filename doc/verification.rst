@@ -365,12 +365,16 @@ We measured these runs of ``make test`` on 8 cores:
      - 156
      - 631 s
      - 4,078 s
+   * - the same, ``.ci/run`` on a clean clone alone on the machine
+     - 156
+     - 520 s
+     - 3,909 s
 
-In the same ``.ci/run`` on a clean clone, lint, the tests, elaboration and the proofs took about 14 minutes
-together. ``make coverage`` and ``make mutants`` were then run in the work tree, beside each other, in 14.5
-and 8 minutes (the mutants on 4 jobs). Neither ``make test`` nor the whole of ``.ci/run`` has been run on 2
-cores. From the CPU times above (2,800 to 4,100 s for ``make test``, about 60 minutes for the coverage
-builds and runs, about 32 minutes for the mutants) we estimate ``.ci/run`` at 70 to 90 minutes on 2 cores.
+The last ``.ci/run`` on a clean clone with an empty HOME, alone on the 8-core machine, passed in 1,586 s:
+``make test`` 520 s, ``make formal`` 71 s, ``make coverage`` 705 s, and lint, elaboration, the installs and
+the mutant table 290 s. Neither ``make test`` nor the whole of ``.ci/run`` has been run on 2 cores. From the
+CPU times (3,909 s for ``make test``, about 60 minutes for the coverage builds and runs, about 30 minutes
+for the mutants) we estimate ``.ci/run`` at 70 to 90 minutes on 2 cores.
 
 Simulators and coverage
 -----------------------
@@ -550,8 +554,8 @@ times:
   benches, and their tests took 347 s of CPU for the 75 that had run.
 
 CI time. Scaling the ``tb_top`` compile (about 5 s of CPU per MB of C++), ``make coverage`` should take
-about 60 minutes of CPU, some 10 minutes on 8 cores and 30 to 35 minutes on 2. Its one whole run took 14.5
-minutes on 8 cores beside the mutant table. The top-level tests cannot join it: the suite's
+about 60 minutes of CPU, some 10 minutes on 8 cores and 30 to 35 minutes on 2. Its last run took 705 s on 8
+cores in ``.ci/run``. The top-level tests cannot join it: the suite's
 top-level tests run about 4 million cycles, which at 188 cycles per CPU second is about 6 hours of CPU on
 the two-instance build and about half that on the one-instance build, besides 30 minutes of CPU for each
 build of ``tb_top``. We therefore propose to keep ``make coverage`` over the unit benches in CI and to run

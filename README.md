@@ -122,12 +122,12 @@ Area by unit, from the same `make synth` run:
 The synthesis run was made before the last change of the monitor's order rule, which adds one gate. The
 layout and gate-level figures come from earlier netlists of the same units (`doc/verification.rst`).
 
-`make test` runs 156 simulations and the model cross-check (678 cases). On 8 cores it took 384 s of wall
-time and 2,759 s of simulator CPU on an otherwise idle machine (with the random ring tests at a 40,000-cycle
-budget), and 631 s and 4,078 s in `.ci/run` on a clean clone while a synthesis ran beside it. `make formal`
-took 66 s, `make coverage` 14.5 minutes beside the mutant table, and `make mutants` 8 minutes on 4 jobs. On
-2 cores we estimate `.ci/run` at 70 to 90 minutes from these CPU times; it has not been measured there. The
-figures and what was run are in `doc/verification.rst`.
+`.ci/run` on a clean clone with an empty HOME passed in 1,586 s (26.4 minutes) on 8 cores. Its `make test`
+ran 156 simulations (154 passed, 2 known failures) and the model cross-check (678 cases) in 520 s of wall
+time and 3,909 s of simulator CPU, `make formal` took 71 s and `make coverage` 705 s, and lint, elaboration,
+the installs and the mutant table the remaining 290 s. On 2 cores we estimate `.ci/run` at 70 to 90 minutes
+from these figures; it has not been measured there. The figures and what was run are in
+`doc/verification.rst`.
 
 ## Known issues
 
