@@ -1,0 +1,613 @@
+`timescale 1ns / 1ps
+
+module tb_ports;
+  import tb_pkg::*;
+  import tb_mem_pkg::*;
+  import tb_layer_pkg::*;
+
+  import "DPI-C" function real tb_wall_seconds();
+  import "DPI-C" function real tb_cpu_seconds();
+  import "DPI-C" function int jnp_dpi_modes_check(
+    input int inst,
+    input int margin,
+    input int threshold,
+    input longint tiles_a,
+    input longint tiles_w,
+    input longint merged,
+    input longint high_first,
+    input longint skip_act,
+    input longint skip_wgt,
+    input longint zeros_act,
+    input longint zeros_wgt,
+    input longint estimate_a,
+    input longint estimate_w,
+    input longint super_tile,
+    input longint dropped
+  );
+  import "DPI-C" function string jnp_dpi_modes_text();
+
+  localparam string TEST_NAME = "top_ports_conv";
+  localparam int RESET_CYCLES = 4;
+  localparam int INIT_LIMIT = 2_200;  // SPAD_INIT_CYCLES plus pipeline and margin
+  localparam int JOB_LIMIT = 30_000;
+  localparam int RING_ENTRIES = 8;
+  localparam int JOB_TAIL = 1;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  longint cycle = 0;
+  longint cycle_limit = 60_000;
+  int errors = 0;
+
+  // CLOCK AND WATCHDOG
+  always #1.25 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= cycle_limit) $fatal(1, "watchdog: still running after %0d cycles", cycle);
+  end
+
+  // HOST SIDE
+  logic [ 11:0] s_axil_awaddr;
+  logic [  2:0] s_axil_awprot;
+  logic         s_axil_awvalid;
+  logic         s_axil_awready;
+  logic [ 31:0] s_axil_wdata;
+  logic [  3:0] s_axil_wstrb;
+  logic         s_axil_wvalid;
+  logic         s_axil_wready;
+  logic [  1:0] s_axil_bresp;
+  logic         s_axil_bvalid;
+  logic         s_axil_bready;
+  logic [ 11:0] s_axil_araddr;
+  logic [  2:0] s_axil_arprot;
+  logic         s_axil_arvalid;
+  logic         s_axil_arready;
+  logic [ 31:0] s_axil_rdata;
+  logic [  1:0] s_axil_rresp;
+  logic         s_axil_rvalid;
+  logic         s_axil_rready;
+
+  // MEMORY SIDE
+  logic [  5:0] m_axi_awid;
+  logic [ 39:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [255:0] m_axi_wdata;
+  logic [ 31:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  5:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [  5:0] m_axi_arid;
+  logic [ 39:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  5:0] m_axi_rid;
+  logic [255:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+  logic         irq;
+  logic         fault;
+
+  // The cell models update their flops in the same time step as the clock edge. The design is
+  // clocked 0.2 ns after the testbench and its inputs arrive 0.5 ns after the testbench drives
+  // them, so the testbench samples settled outputs and the design settled inputs, as in RTL.
+  localparam time CLOCK_SKEW = 0.2ns;
+  localparam time INPUT_DELAY = 0.5ns;
+
+  wire         dut_clk;
+  wire         dut_rst_n;
+  wire [ 11:0] dut_awaddr;
+  wire [  2:0] dut_awprot;
+  wire         dut_awvalid;
+  wire [ 31:0] dut_wdata;
+  wire [  3:0] dut_wstrb;
+  wire         dut_wvalid;
+  wire         dut_bready;
+  wire [ 11:0] dut_araddr;
+  wire [  2:0] dut_arprot;
+  wire         dut_arvalid;
+  wire         dut_rready;
+  wire         dut_m_awready;
+  wire         dut_m_wready;
+  wire [  5:0] dut_m_bid;
+  wire [  1:0] dut_m_bresp;
+  wire         dut_m_bvalid;
+  wire         dut_m_arready;
+  wire [  5:0] dut_m_rid;
+  wire [255:0] dut_m_rdata;
+  wire [  1:0] dut_m_rresp;
+  wire         dut_m_rlast;
+  wire         dut_m_rvalid;
+
+  assign #CLOCK_SKEW dut_clk = clk;
+  assign #INPUT_DELAY {dut_rst_n, dut_awaddr, dut_awprot, dut_awvalid, dut_wdata, dut_wstrb, dut_wvalid,
+                       dut_bready, dut_araddr, dut_arprot, dut_arvalid, dut_rready} = {
+    rst_n,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_awvalid,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_bready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_arvalid,
+    s_axil_rready
+  };
+  assign #INPUT_DELAY {dut_m_awready, dut_m_wready, dut_m_bid, dut_m_bresp, dut_m_bvalid, dut_m_arready,
+                       dut_m_rid, dut_m_rdata, dut_m_rresp, dut_m_rlast, dut_m_rvalid} = {
+    m_axi_awready,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid
+  };
+
+  // DESIGN
+  jnp_top u_dut (
+      .clk           (dut_clk),
+      .rst_n         (dut_rst_n),
+      .s_axil_awaddr (dut_awaddr),
+      .s_axil_awprot (dut_awprot),
+      .s_axil_awvalid(dut_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (dut_wdata),
+      .s_axil_wstrb  (dut_wstrb),
+      .s_axil_wvalid (dut_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (dut_bready),
+      .s_axil_araddr (dut_araddr),
+      .s_axil_arprot (dut_arprot),
+      .s_axil_arvalid(dut_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (dut_rready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (dut_m_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (dut_m_wready),
+      .m_axi_bid     (dut_m_bid),
+      .m_axi_bresp   (dut_m_bresp),
+      .m_axi_bvalid  (dut_m_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (dut_m_arready),
+      .m_axi_rid     (dut_m_rid),
+      .m_axi_rdata   (dut_m_rdata),
+      .m_axi_rresp   (dut_m_rresp),
+      .m_axi_rlast   (dut_m_rlast),
+      .m_axi_rvalid  (dut_m_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .irq           (irq),
+      .fault         (fault)
+  );
+
+  // BUS MODELS
+  tb_axil_host #(
+      .HOST(0)
+  ) u_host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .bresp  (s_axil_bresp),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready)
+  );
+
+  tb_axi_port #(
+      .PORT(0)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  // CONTROL OUTPUTS
+  // Every control output must be low from the first reset edge on and known at every edge after it,
+  // through the whole job.
+  wire [11:0] control = {
+    irq,
+    fault,
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_arvalid,
+    m_axi_bready,
+    m_axi_rready
+  };
+  bit reset_seen = 1'b0;
+  bit unknown_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (dut_rst_n === 1'b0) reset_seen <= 1'b1;
+    if (reset_seen && !dut_rst_n && control !== '0)
+      fail($sformatf("control outputs %b in reset at cycle %0d", control, cycle));
+    if (reset_seen && $isunknown(control) && !unknown_seen) begin
+      unknown_seen = 1'b1;
+      fail($sformatf("unknown control output at cycle %0d: %b", cycle, control));
+    end
+  end
+
+  // INTERRUPT EDGE
+  longint irq_rise_cycle = -1;
+  int outstanding_at_irq = 0;
+  logic irq_prev = 1'b0;
+
+  always @(posedge clk) begin
+    irq_prev <= irq;
+    if (rst_n && irq === 1'b1 && irq_prev !== 1'b1 && irq_rise_cycle < 0) begin
+      irq_rise_cycle = cycle;
+      outstanding_at_irq = u_mem.outstanding();
+    end
+  end
+
+  // CHECKS
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+    if (errors >= 20) $fatal(1, "stopped after %0d errors", errors);
+  endfunction
+
+  task automatic read(logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+
+    u_host.reg_read(addr, data, resp);
+    if (resp !== 2'b00) fail($sformatf("read 0x%03h answered %0d", addr, resp));
+  endtask
+
+  task automatic expect_read(logic [11:0] addr, logic [31:0] expected, string what);
+    logic [31:0] data;
+
+    read(addr, data);
+    if (data !== expected)
+      fail($sformatf("%s (0x%03h) reads 0x%08h, expected 0x%08h", what, addr, data, expected));
+  endtask
+
+  task automatic write(logic [11:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+
+    u_host.reg_write(addr, data, 4'hF, resp);
+    if (resp !== 2'b00) fail($sformatf("write 0x%03h answered %0d", addr, resp));
+  endtask
+
+  task automatic read_counter64(logic [11:0] low_addr, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+
+    read(low_addr, low);
+    read(low_addr + 12'h4, high);
+    value = {high, low};
+  endtask
+
+  // Every beat that the design or the model stored must match byte for byte.
+  function automatic void compare_memory();
+    bit checked[longint unsigned];
+    port_state st = port(0);
+    int count = jnp_dpi_dirty_snapshot(0);
+    int mismatches = 0;
+
+    for (int k = 0; k < count; k++) checked[longint'(jnp_dpi_dirty_addr(k))>>5] = 1'b1;
+    foreach (st.written[key]) checked[key] = 1'b1;
+    if (count == 0) fail("the model stored nothing");
+    foreach (checked[key]) begin
+      bit [255:0] expected;
+      bit [255:0] seen = memory::read_beat(key << 5);
+
+      jnp_dpi_mem_read_beat(longint'(key << 5), expected);
+      for (int b = 0; b < 32; b++) begin
+        if (seen[8*b+:8] != expected[8*b+:8]) begin
+          mismatches++;
+          if (mismatches <= 8)
+            fail($sformatf(
+                 "memory byte 0x%0h is 0x%02h, expected 0x%02h",
+                 (key << 5) + b,
+                 seen[8*b+:8],
+                 expected[8*b+:8]
+                 ));
+        end
+      end
+    end
+    $display("OUTPUT %0d beats compared, %0d bytes differ", checked.num(), mismatches);
+    if (mismatches) fail($sformatf("%0d stored bytes differ from the model", mismatches));
+  endfunction
+
+  // Skip, tile and monitor registers against the model's choices for the layer.
+  task automatic check_mode_counters();
+    logic [11:0] addresses[10] = '{
+        REG_TILES_MODE_A,
+        REG_TILES_MODE_W,
+        REG_TILES_MERGED,
+        REG_TILES_HIGH_FIRST,
+        REG_MONITOR_ZEROS_ACT,
+        REG_MONITOR_ZEROS_WGT,
+        REG_MONITOR_ESTIMATE_A,
+        REG_MONITOR_ESTIMATE_W,
+        REG_MONITOR_SUPER_TILE,
+        REG_GROUPS_DROPPED
+    };
+    logic [31:0] value[10];
+    longint unsigned skip_act;
+    longint unsigned skip_wgt;
+    logic [31:0] margin;
+    logic [31:0] threshold;
+    int match;
+
+    read(REG_MONITOR_MARGIN, margin);
+    read(REG_MONITOR_THRESHOLD, threshold);
+    read_counter64(REG_SKIP_ACT_LO, skip_act);
+    read_counter64(REG_SKIP_WGT_LO, skip_wgt);
+    foreach (addresses[i]) read(addresses[i], value[i]);
+    match = jnp_dpi_modes_check(
+        0,
+        margin[7:0],
+        threshold[15:0],
+        value[0],
+        value[1],
+        value[2],
+        value[3],
+        skip_act,
+        skip_wgt,
+        value[4],
+        value[5],
+        value[6],
+        value[7],
+        value[8],
+        value[9]
+    );
+    if (match <= 0)
+      fail($sformatf(
+           "tiles A %0d W %0d merged %0d high-first %0d, skipped %0d/%0d, monitor %0d/%0d/%0d/%0d/0x%0h, dropped %0d match no choice of the model, nearest %s",
+           value[0],
+           value[1],
+           value[2],
+           value[3],
+           skip_act,
+           skip_wgt,
+           value[4],
+           value[5],
+           value[6],
+           value[7],
+           value[8],
+           value[9],
+           jnp_dpi_modes_text()
+           ));
+  endtask
+
+  // TEST
+  initial begin
+    layer_t layer;
+    place_t place;
+    longint unsigned ring_base;
+    longint reset_exit;
+    longint doorbell_cycle;
+    longint unsigned job_cycles;
+    longint unsigned err_addr;
+    logic [31:0] status;
+    int layers;
+    int code;
+    int sub_code;
+    int head;
+    int in_h;
+    int in_w;
+    int in_c;
+    int out_c;
+    real wall_start;
+    real wall_seconds;
+    real cpu_start;
+    real cpu_seconds;
+    port_state st;
+
+    // job
+    in_h  = 8;
+    in_w  = 8;
+    in_c  = 16;
+    out_c = 16;
+    void'($value$plusargs("in_h=%d", in_h));
+    void'($value$plusargs("in_w=%d", in_w));
+    void'($value$plusargs("in_c=%d", in_c));
+    void'($value$plusargs("out_c=%d", out_c));
+    jnp_dpi_init();
+    st = port(0);
+    layer = layout::conv_layer(in_h, in_w, in_c, out_c, 3, 1, 1);
+    place = placement::defaults();
+    place.act_style = STYLE_DENSE;
+    place.wgt_style = STYLE_DENSE;
+    placement::place_layer(0, layer, place);
+    ring_base = placement::region_base(0);
+    memory::init_words(ring_base, layout::desc_pack(layer));
+    layers = jnp_dpi_run_job(0, longint'(ring_base), RING_ENTRIES, 0, JOB_TAIL, code, sub_code,
+                             err_addr, head);
+    if (layers != 1 || code != 0 || head != JOB_TAIL)
+      $fatal(1, "the model ran %0d layers with code %0d and head %0d", layers, code, head);
+    $display("JOB conv %0dx%0dx%0d to %0d, 3x3, padding 1, INT8", in_h, in_w, in_c, out_c);
+
+    // reset from unknown state
+    wall_start = tb_wall_seconds();
+    cpu_start = tb_cpu_seconds();
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    reset_exit = cycle;
+
+    do begin
+      read(REG_STATUS, status);
+      if (cycle - reset_exit > INIT_LIMIT) $fatal(1, "INIT_DONE still 0 at cycle %0d", cycle);
+    end while (status !== STATUS_INIT_DONE);
+    $display("INIT_DONE after %0d cycles", cycle - reset_exit);
+
+    // doorbell
+    write(REG_RING_BASE_LO, ring_base[31:0]);
+    write(REG_RING_BASE_HI, {24'd0, ring_base[39:32]});
+    write(REG_RING_SIZE, RING_ENTRIES);
+    write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_FAILED);
+    write(REG_RING_TAIL, JOB_TAIL);
+    doorbell_cycle = u_host.last_write_cycle;
+
+    while (irq_rise_cycle < 0) begin
+      @(posedge clk);
+      if (cycle - doorbell_cycle > JOB_LIMIT) begin
+        read(REG_STATUS, status);
+        $fatal(1, "no interrupt %0d cycles after the doorbell (STATUS 0x%0h)", JOB_LIMIT, status);
+      end
+    end
+    $display("JOB ended with the interrupt %0d cycles after the doorbell",
+             irq_rise_cycle - doorbell_cycle);
+
+    // job status
+    expect_read(REG_STATUS, STATUS_INIT_DONE | STATE_DONE, "STATUS");
+    expect_read(REG_ERR_CODE, 32'd0, "ERR_CODE");
+    expect_read(REG_ERR_ADDR_LO, 32'd0, "ERR_ADDR_LO");
+    expect_read(REG_ERR_ADDR_HI, 32'd0, "ERR_ADDR_HI");
+    expect_read(REG_RING_HEAD, head, "RING_HEAD");
+    expect_read(REG_RING_TAIL, JOB_TAIL, "RING_TAIL");
+    expect_read(REG_IRQ_STATUS, IRQ_DONE, "IRQ_STATUS");
+    expect_read(REG_FAULT_STATUS, 32'd0, "FAULT_STATUS");
+    expect_read(REG_SPAD_CE_COUNT, 32'd0, "SPAD_CE_COUNT");
+    expect_read(REG_ACC_CE_COUNT, 32'd0, "ACC_CE_COUNT");
+    read_counter64(REG_JOB_CYCLES_LO, job_cycles);
+    if (job_cycles + 4 < longint'(irq_rise_cycle - doorbell_cycle) ||
+        job_cycles > longint'(irq_rise_cycle - doorbell_cycle) + 4)
+      fail($sformatf(
+           "JOB_CYCLES %0d, interrupt %0d cycles after the doorbell",
+           job_cycles,
+           irq_rise_cycle - doorbell_cycle
+           ));
+    check_mode_counters();
+    if (outstanding_at_irq != 0)
+      fail($sformatf("%0d bursts outstanding at the interrupt", outstanding_at_irq));
+    foreach (st.ar_log[i]) begin
+      longint unsigned offset;
+
+      offset = (longint'(st.ar_log[i]) - ring_base) & ADDR_MASK;
+      if (offset < 256 * RING_ENTRIES && offset >= 256 * JOB_TAIL)
+        fail($sformatf("ring entry %0d fetched past the tail", offset / 256));
+    end
+
+    // interrupt pins
+    if (irq !== 1'b1) fail("irq low with DONE set and enabled");
+    if (fault !== 1'b0) fail("fault raised");
+    write(REG_IRQ_STATUS, IRQ_DONE);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq still high after DONE was cleared");
+
+    // results
+    compare_memory();
+
+    wall_seconds = tb_wall_seconds() - wall_start;
+    cpu_seconds  = tb_cpu_seconds() - cpu_start;
+    $display("JOB_CYCLES %0d", job_cycles);
+    $display("TEST CYCLES %s: %0d", TEST_NAME, cycle);
+    $display(
+        "RATE %0d cycles from reset in %.1f s (%.1f s of CPU), %.1f cycles/s, %.1f cycles per CPU second",
+        cycle, wall_seconds, cpu_seconds, cycle / wall_seconds, cycle / cpu_seconds);
+    if (errors == 0 && u_host.protocol_errors == 0 && st.protocol_errors == 0)
+      $display("TEST PASSED %s", TEST_NAME);
+    else
+      $fatal(
+          1,
+          "TEST FAILED %s with %0d errors",
+          TEST_NAME,
+          errors + u_host.protocol_errors + st.protocol_errors
+      );
+    $finish;
+  end
+endmodule
