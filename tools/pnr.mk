@@ -78,23 +78,32 @@ pnr-%: FORCE
 	@python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$*
 
 # GATE LEVEL
-# The netlist of make synth runs tb_gate in poppy from unknown state, with the platform's cell models
-# and no specify blocks, so every gate has zero delay. The macros use the project's own models.
+# The netlist of make synth runs tb_gate and then tb_ports in poppy from unknown state, with the platform's
+# cell models and no specify blocks, so every gate has zero delay. The macros use the project's own models.
+# tb_ports runs the job of the test top_ports_conv, and GATES_JOB_ARGS can give it a smaller shape.
 GATES_DIR      ?= build/gates
 GATES_NETLIST  ?= $(SYNTH_DIR)/$(TOP).v
 GATES_TIMEOUT  ?= 7200
+GATES_JOB_ARGS ?=
 GATES_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# One run of the netlist, from the bench, its file list, the log name, the pass line and the plusargs
+define GATES_RUN
+	@start=$$(date +%s); \
+	$(SIM_ENV) timeout $(GATES_TIMEOUT) $(SIM) sim $(SIM_THREADS) -nospecify $(GATES_CELLS) -f rtl/common/macros_sim.f \
+	  -f $(2) $(GATES_NETLIST) --top $(1) --seed $(TEST_SEED) $(5) > $(GATES_DIR)/$(3).log 2>&1; \
+	status=$$?; \
+	echo "$(1): wall time $$(( $$(date +%s) - start )) s, exit $$status" | tee -a $(GATES_DIR)/$(3).log; \
+	grep -E "INIT_DONE|^JOB|^OUTPUT|^RATE|TEST CYCLES|TEST PASSED|TEST FAILED|Error|error" $(GATES_DIR)/$(3).log | head -20; \
+	test $$status -eq 0 && grep -qE "^TEST PASSED $(4)( |$$)" $(GATES_DIR)/$(3).log
+endef
 
 define GATES_RECIPE
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	@test -f $(GATES_NETLIST) || { echo "error: no netlist $(GATES_NETLIST), run make synth first"; exit 1; }
 	@mkdir -p $(GATES_DIR)
-	@start=$$(date +%s); \
-	timeout $(GATES_TIMEOUT) $(SIM) sim $(SIM_THREADS) -nospecify $(GATES_CELLS) -f rtl/common/macros_sim.f \
-	  -f dv/gate/tb_gate.f $(GATES_NETLIST) --top tb_gate --seed $(TEST_SEED) > $(GATES_DIR)/gates.log 2>&1; \
-	status=$$?; \
-	echo "wall time $$(( $$(date +%s) - start )) s, exit $$status" | tee -a $(GATES_DIR)/gates.log; \
-	grep -E "INIT_DONE|TEST PASSED|TEST FAILED|Error|error" $(GATES_DIR)/gates.log | head -20; \
-	test $$status -eq 0 && grep -q "^TEST PASSED gate_regs" $(GATES_DIR)/gates.log
+	@rm -f $(GATES_DIR)/gates.log $(GATES_DIR)/ports.log
+	$(call GATES_RUN,tb_gate,dv/gate/tb_gate.f,gates,gate_regs,)
+	$(call GATES_RUN,tb_ports,dv/gate/tb_ports.f,ports,top_ports_conv,$(GATES_JOB_ARGS))
 endef
