@@ -93,7 +93,8 @@ pnr: tools
 	$(PNR_RECIPE)
 
 # The netlist of make synth runs tb_gate, which resets the block from unknown state, requires every control
-# output to be known from the first reset edge on and checks the register file. Not run in CI.
+# output to be known from the first reset edge on and checks the register file, and then tb_ports, which
+# runs the convolution job of top_ports_conv and compares it with the reference model. Not run in CI.
 gates: tools
 	$(GATES_RECIPE)
 
