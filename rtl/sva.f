@@ -11,3 +11,4 @@ rtl/sva/jnp_pe_sva.sv
 rtl/sva/jnp_acc_sva.sv
 rtl/sva/jnp_vpu_sva.sv
 rtl/sva/jnp_cover_sva.sv
+rtl/sva/jnp_drain_sva.sv

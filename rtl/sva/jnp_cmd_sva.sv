@@ -25,6 +25,7 @@ module jnp_cmd_sva
     input logic                         ctl_done,
     input logic                         ctl_flush,
     input logic                         all_idle,
+    input logic                         reported,
     input logic                         fetch_quiet,
     input int unsigned                  fetch_slots
 );
@@ -35,6 +36,7 @@ module jnp_cmd_sva
 
   logic computing_q;
   logic [3:0] beats_q;
+  logic [1:0] flush_held_q;  // flush cycles before this one, saturating at 3
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl_flush) computing_q <= 1'b0;
@@ -45,6 +47,11 @@ module jnp_cmd_sva
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) beats_q <= '0;
     else if (desc_beat_valid) beats_q <= desc_beat_last ? 4'd0 : beats_q + 4'd1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !dma_flush) flush_held_q <= '0;
+    else if (flush_held_q != 2'd3) flush_held_q <= flush_held_q + 2'd1;
   end
 
   // REQUEST HANDSHAKES
@@ -117,6 +124,18 @@ module jnp_cmd_sva
   else begin
     jnp_sva_pkg::failures++;
     $error("flush dropped before every unit was idle");
+  end
+  a_flush_after_report :
+  assert property (reported |=> dma_flush || job_done && job_failed)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("no flush in the cycle after an error or abort");
+  end
+  a_fail_after_idle :
+  assert property (dma_flush && flush_held_q == 2'd3 && all_idle |=> job_done && job_failed)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("job not failed in the cycle after every unit was idle");
   end
   a_flush_in_job :
   assert property (dma_flush |-> job_busy)
@@ -232,6 +251,7 @@ bind jnp_cmd jnp_cmd_sva u_cmd_sva (
     .ctl_done       (ctl.done),
     .ctl_flush      (ctl.flush),
     .all_idle       (all_idle),
+    .reported       (error_now && active),
     .fetch_quiet    (fetch_quiet),
     .fetch_slots    (int'(u_fetch.slots_used_q))
 );
