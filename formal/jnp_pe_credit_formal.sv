@@ -78,4 +78,13 @@ module jnp_pe_credit_formal
   a_idle_credits :
   assert property (@(posedge clk) !rst_n || flush || !idle || credit == CREDIT_W'(QUEUE_DEPTH));
 
+  // DRAIN
+  // From the second cycle of a flush on, the PE holds no work.
+  logic flush_q;
+
+  always_ff @(posedge clk) flush_q <= rst_n && flush;
+
+  a_flush_idle :
+  assert property (@(posedge clk) !rst_n || !flush || !flush_q || idle);
+
 endmodule
