@@ -595,7 +595,8 @@ counts as a known failure in the same way as a test in ``dv/xfail.list``.
    * - ``jnp_pe_credit.prove``
      - one ``jnp_pe`` with speculation built, fed by the credit counter of the distribution network
      - credits never above ``QUEUE_DEPTH``; credits, waiting words and returns in flight add up to
-       ``QUEUE_DEPTH``; no word arrives at a full queue; an idle PE owes no credit
+       ``QUEUE_DEPTH``; no word arrives at a full queue; an idle PE owes no credit; the PE is idle from
+       the second cycle of a flush
      - abc pdr, unbounded
    * - ``jnp_spad_arb.scrub``
      - one ``jnp_spad_bank`` with its arbiter, eleven requesters
@@ -625,6 +626,35 @@ counts as a known failure in the same way as a test in ``dv/xfail.list``.
      - as above, bursts of one or two beats, no descriptor fetch, a memory that answers at once
      - after 12 cycles of flush the engine reports idle
      - abc bmc3, depth 24
+   * - ``jnp_cmd.sequence``
+     - ``jnp_cmd`` and ``jnp_regs`` with a free AXI4-Lite host, a free stand-in for validation, and free
+       error reports, transfers and unit idle flags
+     - a report of an error or an abort raises flush in the next cycle; the job fails in the cycle after
+       every unit is idle with flush held for three cycles, and never otherwise; flush only within a job;
+       a job starts only while the command processor is idle; after a report STATE ends as FAILED
+     - abc pdr, unbounded
+   * - ``jnp_cmd.bound``
+     - as above, with each unit idle after its drain limit (below)
+     - the job fails at most 36 cycles after the first report, and STATE leaves BUSY at most 38 cycles
+       after the first report or a write to ABORT
+     - abc pdr, unbounded
+   * - ``jnp_drain.seq``
+     - ``jnp_seq``, a scratchpad that takes requests at will and answers each read 5 cycles later
+     - no word offered to the recoders from the second cycle of a flush; idle from cycle 7 of a flush
+     - abc pdr, unbounded
+   * - ``jnp_drain.recoder``
+     - ``jnp_recoder``, no word offered after the first flush cycle and every slice word taken in a flush
+     - no slice word offered from cycle 7 of a flush
+     - abc pdr, unbounded
+   * - ``jnp_drain.dist``
+     - ``jnp_dist`` with stand-ins for the plan, the row walker and the patch, no slice word offered from
+       cycle 7 of a flush
+     - idle from cycle 16 of a flush
+     - abc pdr, unbounded
+   * - ``jnp_drain.monitor``
+     - ``jnp_monitor``, no layer start in a flush
+     - idle from cycle 2 of a flush
+     - abc pdr, unbounded
 
 The AXI memory of the DMA proof answers only IDs that it owes beats or a B response, returns up to the
 burst length in beats per ID, and gives B only after the last W beat of its burst. Its responses may carry
@@ -644,7 +674,15 @@ and every one ended in a counterexample:
 - ``jnp_dma_wr``: WSTRB not cleared in a drain (drain task), and an ID kept free when its AW is issued
   (writes task);
 - ``jnp_dma_rd``: a beat read from the reorder buffer before it has landed (reads task);
-- ``jnp_dma_wr``: the W beats of addressed bursts held back in a drain (abort task).
+- ``jnp_dma_wr``: the W beats of addressed bursts held back in a drain (abort task);
+- ``jnp_cmd``: a flush hold of two cycles instead of three (sequence task), an abort ignored while the job
+  runs (sequence task), and a drain that never ends (bound task);
+- ``jnp_regs``: a write to ABORT never passed on (bound task);
+- ``jnp_seq_fetch``: the output queue not cleared by a flush (seq task);
+- ``jnp_recoder``: a seventh pipeline stage (recoder task);
+- ``jnp_dist``: 9 quiet cycles instead of 8 (dist task);
+- ``jnp_monitor``: the estimator state not cleared by a flush (monitor task);
+- ``jnp_pe``: the queue head not cleared by a flush (PE credit task).
 
 Each property is also checked in simulation by a bound checker in ``rtl/sva``, on every test:
 
@@ -654,7 +692,10 @@ Each property is also checked in simulation by a bound checker in ``rtl/sva``, o
   ``jnp_dist_sva.sv``;
 - ``a_one_grant``, ``a_grant_needs_req``, ``a_no_starve`` and ``a_scrub_bound`` of ``jnp_spad_sva``;
 - ``jnp_dma_sva`` for IDs, W order, handshakes and the drain, ``jnp_dma_rob_sva`` for every reorder buffer
-  entry and ``jnp_dma_idle_sva`` for idle (``jnp_dma_sva.sv``).
+  entry and ``jnp_dma_idle_sva`` for idle (``jnp_dma_sva.sv``);
+- ``a_flush_after_report``, ``a_fail_after_idle`` and ``a_start_idle`` of ``jnp_cmd_sva``, and
+  ``jnp_drain_sva`` (``jnp_drain_sva.sv``, bound to ``jnp_top``) for the drain limit of every unit, STATE
+  after a failed job and the length of a flush.
 
 With the new checkers bound, these tests were run and passed: ``common_*``, every ``dma_*`` and ``spad_*``
 test, ``pe_pairings``, ``pe_flush``, ``pe_drain_stall``, ``pe_depthwise``, ``pe_wrap``, ``pe_fault``,
@@ -674,11 +715,16 @@ Some modules are replaced in the proofs by stand-ins from ``formal/stubs``, whos
   addresses and the data path through it is not proven;
 - the row walkers, burst splitters, load writer and store reader of the DMA, so the proofs hold for any
   bursts, beat releases and W data they could give, and say nothing about addresses, alignment or
-  scratchpad traffic, which the ``dma_*`` tests check.
+  scratchpad traffic, which the ``dma_*`` tests check;
+- descriptor validation in the command processor proofs, which may then pass or fail a descriptor at
+  any time;
+- the plan, the row walker and the patch of the distribution network in its drain proof.
 
 A stand-in takes its free values from undriven nets, which the proof flow drives with one free value a
 cycle. A variable marked ``anyseq`` is read by the Yosys front end as unknown constants, one for each use,
-which let a stand-in give different values of one output in the same cycle.
+which let a stand-in give different values of one output in the same cycle. An interface signal that
+nothing drives is read the same way, so the command processor and drain proofs drive every interface
+signal that an assumption or a memory model reads from an input of the wrapper.
 
 The bank proof rebuilds the aging counters of ``jnp_spad`` in its wrapper, because ``jnp_spad`` holds the
 2,048-cycle initializer and sixteen banks, and it leaves addresses and write data at zero since they never
@@ -688,11 +734,9 @@ Makefile writes to ``build/formal/small``. Slot numbers, the reorder buffer layo
 
 What is not proven:
 
-- The bound of 2,000 cycles from a detected error to STATE FAILED (Errors and recovery in the
-  specification) is not proven. The abort task shows only that the DMA drains within 12 cycles of flush,
-  at two bursts each way of at most two beats, with a memory that answers at once and units upstream that
-  empty at once, for a flush raised within the first 12 cycles. The bound is measured in simulation (459
-  cycles at most, ``top_err_abort``).
+- The bound from a detected error to STATE FAILED is proven only in parts (Error to failure bound below).
+  The drain limits of the accumulators and the post-processor, and the DMA's drain behind a slow memory,
+  are derived from the RTL and checked in simulation only.
 - The reads and drain tasks are bounded, at 16 and 24 cycles from reset. Within 16 cycles a burst of up to
   8 beats can be issued, answered and drained. An unbounded run (abc pdr) of the read-side properties
   reached its limit of 600 s, and runs of the drain properties were stopped after 5 minutes, both on the
@@ -720,34 +764,105 @@ without the invariants, reached its limit of 600 s without a result, so the task
 The bound checker's ``a_no_starve`` (32 cycles) has never fired in simulation. ``make test
 T=spad_traffic`` measures 21 cycles at most with all ten ports on one bank.
 
+Error to failure bound
+~~~~~~~~~~~~~~~~~~~~~~
+
+The bound of Errors and recovery in the specification is put together from the command processor's
+sequence and a drain limit for each unit. A limit is the number of flush cycles after which the unit
+reports idle until flush falls, counting the cycle flush rises as 0. The flag sits in ``ctl_if`` or
+``dma_if`` and is read by ``jnp_cmd``.
+
+============================= ======= ====================================================================
+Unit                          Limit   Source
+============================= ======= ====================================================================
+sequencer                     7       ``jnp_drain.seq``, reads answered 5 cycles after they are taken
+recoders                      6       ``jnp_drain.recoder``, last slice word offered in cycle 6
+distribution network          16      ``jnp_drain.dist``: the last slice word in cycle 6, then 8 quiet
+                                      cycles (``FLUSH_QUIET``) and the flag register
+monitor                       2       ``jnp_drain.monitor``
+PE array                      1       ``jnp_pe_credit.prove`` for one PE, and the RTL for the grant
+                                      and output queue of the array, which flush clears
+accumulators                  1       the RTL: flush clears every stage, and the flag is combinational
+post-processor                34      the RTL: a scratchpad request on offer when flush rises stays until
+                                      taken, at most 32 cycles after it was issued (the bank wait of the
+                                      specification), and the flag follows 2 cycles later
+DMA, memory answering at once 12      ``jnp_dma.abort``, depth 24, two bursts each way of one or two beats
+DMA, any memory               Q + 396 the RTL: after the last response (Q cycles into the flush) the
+                                      reorder buffer drops up to 384 beats, one a cycle in issue order,
+                                      and 12 cycles are added as in the abort task
+============================= ======= ====================================================================
+
+``jnp_cmd.sequence`` proves that a report raises flush in the next cycle and that the job fails in the cycle
+after the first cycle with flush held three cycles and every unit idle. A report is an error of a unit, a
+failed validation, a descriptor read error, a watchdog expiry or an abort from the register file, which
+passes a write to ABORT on one cycle later. ``jnp_cmd.bound`` assumes the limits of the table, with 12 for
+the DMA, and proves that the job fails at most 36 cycles after the first report of the job and that STATE
+leaves BUSY at most 38 cycles after the first report or ABORT write. Both are unbounded proofs by abc pdr
+and hold for every ring, descriptor outcome and register access. STATE is set one cycle after the command
+processor ends the job. An error reaches the command processor 3 cycles after an AXI error response
+arrives, 2 cycles after a residue failure found together with a double-bit error, and 1 cycle after a
+double-bit error or an ABORT write. So STATE reads FAILED at most ``U + 6`` cycles after the detection,
+where U is the largest limit, or 3 if that is smaller.
+
+With a memory that answers at once, at the sizes of the abort task, U is 34 (the post-processor) and the
+bound is 40 cycles. With a memory latency L, we take Q as at most ``L + 384`` cycles, because up to 24 read
+bursts of 16 beats are open and RREADY stays high in a drain (drain task), and the up to 256 W beats of 16
+open write bursts leave one a cycle before their B responses come back. This gives ``U = L + 780`` and a bound of ``L + 786``
+cycles, 1,086 at the specification's 300 cycles, within its 2,000. This part of the bound is reasoning on
+the RTL and the memory, not a proof.
+
+``jnp_drain_sva`` states each limit as an assertion on the top level, the DMA's as 396 cycles after the
+port has had no burst open or offered, and asserts that no flush lasts more than 1,997 cycles (the
+specification's 2,000 less the report and the register). ``make test`` with the checker bound ran every
+``top_err_*`` test, ``cmd``, ``top_modes_high_first_errors``, ``top_spec_errors``,
+``top_reset_mid_traffic`` and ``top_regs_reset`` (22 tests), and none of the assertions fired. ``cmd`` also
+passed under Verilator. With the distribution network's limit set to 15 in a copy of the checker,
+``top_err_spad_ded`` failed on ``a_dist_drain`` as it should. A version of the
+checker that printed each drain, run on eleven of the ``top_err_*`` tests, saw at most 7 cycles for the
+sequencer, 16 for the distribution network, 2 for the post-processor, 1 for the PE array and the
+accumulators, 0 for the monitor, and 85 cycles for the DMA after its port went quiet (``top_err_later``).
+
+The drain limits of the accumulators and the post-processor are not proven. Tasks for them were tried
+and stopped while SymbiYosys was still building the netlist of the proof, after about 1 minute for the
+accumulators and 5 minutes for the post-processor. The flag's cone holds nearly all of each unit (7,925 of
+the 7,960 cells of the post-processor, its 423 multipliers among them), so stand-ins would not help as
+they do for the distribution network, whose flag looks only at its inputs while it flushes. The reorder
+buffer term of the DMA is a worst case, met only when the memory returns the oldest open burst last.
+
 Run time
 ~~~~~~~~
 
-We ran ``make formal`` on 8 cores while other jobs kept the load average of the machine between 60 and 75.
-It took 203 s of wall time and 149 s of CPU time, of which the DMA drain task took about half. On 2 cores
-(``taskset -c 0,1 make formal NPROC=2``) it took 230 s of wall time and 171 s of CPU time with the load
-average near 60, and an earlier run without the abort task took 654 s with the load average between 72
-and 86. The time on an idle machine has not been measured. The wall time of each task in the 8-core run and the CPU
-time SymbiYosys reported for it:
+We ran ``taskset -c 2-7 make formal NPROC=2`` with all 17 tasks while other jobs kept the load average of
+the machine near 40. It took 421 s of wall time and 306 s of CPU time. The 11 tasks that were there before
+the command processor and drain jobs, run in the same way from a copy of the previous commit within the
+same hour, took 382 s and 240 s, so the new tasks and the PE drain property add about 66 s of CPU time. The
+wall time of each task and the CPU time SymbiYosys reported for it:
 
 ======================== ========== ========= ========
 Task                     Result     Wall (s)  CPU (s)
 ======================== ========== ========= ========
-``jnp_dma.writes``       PASS       95        9
-``jnp_dma.reads``        PASS       142       27
-``jnp_dma.drain``        PASS       199       69
-``jnp_dma.abort``        PASS       78        7
-``jnp_fifo.depth1``      PASS       13        0
-``jnp_fifo.depth3``      PASS       19        0
-``jnp_fifo.depth4``      PASS       22        1
-``jnp_pe_credit.prove``  PASS       83        7
-``jnp_skid.prove``       PASS       10        0
-``jnp_spad_arb.scrub``   PASS       28        2
-``jnp_spad_arb.client``  PASS       75        77
+``jnp_cmd.sequence``     PASS       18        6
+``jnp_cmd.bound``        PASS       111       41
+``jnp_dma.writes``       PASS       26        9
+``jnp_dma.reads``        PASS       76        28
+``jnp_dma.drain``        PASS       245       73
+``jnp_dma.abort``        PASS       25        9
+``jnp_drain.seq``        PASS       54        19
+``jnp_drain.recoder``    PASS       4         0
+``jnp_drain.dist``       PASS       3         0
+``jnp_drain.monitor``    PASS       8         2
+``jnp_fifo.depth1``      PASS       1         0
+``jnp_fifo.depth3``      PASS       2         0
+``jnp_fifo.depth4``      PASS       2         0
+``jnp_pe_credit.prove``  PASS       20        6
+``jnp_skid.prove``       PASS       2         0
+``jnp_spad_arb.scrub``   PASS       8         2
+``jnp_spad_arb.client``  PASS       145       89
 ======================== ========== ========= ========
 
-The client row comes from a later run of ``make formal NPROC=3``, made after the arbiter change with the
-load average between 16 and 50. That run passed all eleven tasks in 210 s of wall time.
+Earlier runs of the 11 tasks took 203 s of wall time and 149 s of CPU time on 8 cores with the load average
+between 60 and 75, and 230 s and 171 s on 2 cores (``taskset -c 0,1 make formal NPROC=2``) with the load
+average near 60. The time on an idle machine has not been measured.
 
 Each job has a time limit of 120 to 900 s in its ``.sby`` file.
 
