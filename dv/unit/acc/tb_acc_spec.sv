@@ -236,6 +236,7 @@ module tb_acc_spec;
                            input bit bias_en, input int out_c, input bit pool = 0,
                            input int out_h = 64, input int out_w = 64, input int pool_size = 2,
                            input int pool_stride = 2);
+    /*verilator no_inline_task*/
     cfg = '0;
     cfg.layer_type = LAYER_CONV;
     cfg.act_prec = act_prec;
@@ -257,6 +258,7 @@ module tb_acc_spec;
   endtask
 
   task automatic send_sums(input longint sums[32], input int count);
+    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       @(negedge clk);
       mag_valid = 1'b1;
@@ -270,6 +272,7 @@ module tb_acc_spec;
   endtask
 
   task automatic send_beat(input drain_beat_t value);
+    /*verilator no_inline_task*/
     @(negedge clk);
     beat = value;
     beat_take = 1'b1;
@@ -283,6 +286,7 @@ module tb_acc_spec;
   endtask
 
   task automatic push(input spec_tile t);
+    /*verilator no_inline_task*/
     @(negedge clk);
     tile_push = 1'b1;
     push_tile = t.descriptor();
@@ -409,6 +413,7 @@ module tb_acc_spec;
   // Sums, the top round and the lower round of one tile already pushed. The sums may come after
   // the first top-pass beat, which must then wait.
   task automatic drain(input spec_tile t);
+    /*verilator no_inline_task*/
     int group;
     bit interleave;
     drain_beat_t value;
@@ -454,6 +459,7 @@ module tb_acc_spec;
 
   // Pushes the tiles up to ahead at a time and drains them in order.
   task automatic run_tiles(input spec_tile tiles[$], input int ahead);
+    /*verilator no_inline_task*/
     int pushed;
     pushed = 0;
     for (int t = 0; t < tiles.size(); t++) begin
@@ -491,6 +497,7 @@ module tb_acc_spec;
 
   // Bias and multiplier sign of every channel, near the qualification limit or not.
   task automatic draw_biases(input bit near);
+    /*verilator no_inline_task*/
     for (int c = 0; c < CHANNELS; c++) begin
       case (near ? 1 + $urandom_range(
           0, 2
@@ -509,6 +516,7 @@ module tb_acc_spec;
 
   // SCENARIOS
   task automatic random_tiles(input int count);
+    /*verilator no_inline_task*/
     for (int t = 0; t < count; t++) begin
       spec_tile tile_rec;
       bit mode_w;
@@ -582,6 +590,7 @@ module tb_acc_spec;
 
   // The sums of many tiles are sent ahead, so the unit holds them while its four slots are full.
   task automatic sums_ahead(input int count);
+    /*verilator no_inline_task*/
     spec_tile tiles[$];
     int held;
     bit done;
@@ -625,6 +634,7 @@ module tb_acc_spec;
   // Fixed cases with expected decisions written out by hand.
   task automatic expected_check(input longint sums[32], input longint partials[64][32],
                                 input logic [NUM_PE-1:0] want);
+    /*verilator no_inline_task*/
     spec_tile tile_rec;
     tile_rec = new_tile(0, 0);
     tile_rec.sums = sums;
@@ -640,6 +650,7 @@ module tb_acc_spec;
   task automatic fixed_relu(input prec_e act_prec, input longint bias, input bit positive,
                             input longint sum, input longint partial,
                             input logic [NUM_PE-1:0] want);
+    /*verilator no_inline_task*/
     longint sums[32];
     longint partials[64][32];
     bias_of[0] = bias;
@@ -652,6 +663,7 @@ module tb_acc_spec;
   endtask
 
   task automatic fixed_cases();
+    /*verilator no_inline_task*/
     spec_tile tile_rec;
 
     // P = -4000, R = 3000 (INT8, S = 375), b = +2000: P + b + R = 1000, no drop.
@@ -745,6 +757,7 @@ module tb_acc_spec;
   // Max pooling in both modes over small outputs, with every pixel geometry of the block and
   // ties between window members. ReLU is sometimes on as well.
   task automatic pool_tiles(input bit mode_w, input int count);
+    /*verilator no_inline_task*/
     for (int t = 0; t < count; t++) begin
       spec_tile tile_rec;
       prec_e act_prec;
@@ -847,6 +860,7 @@ module tb_acc_spec;
   // Tiles of a layer with OUT_C of 200 whose windows change between tiles, pushed up to four
   // ahead of their drain, with slow and late window responses.
   task automatic bias_windows(input int count);
+    /*verilator no_inline_task*/
     spec_tile tiles[$];
     int windows[$];
     draw_biases(1);
@@ -882,6 +896,7 @@ module tb_acc_spec;
   // A layer without speculation requests nothing, holds no beat once the sums are in, and
   // still decides every high-first tile with nothing dropped.
   task automatic no_spec(input int count);
+    /*verilator no_inline_task*/
     draw_biases(1);
     set_layer(PREC_INT8, PREC_INT8, 1, 1, 64);
     cfg.spec_en = 1'b0;

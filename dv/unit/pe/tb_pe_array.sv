@@ -201,6 +201,7 @@ module tb_pe_array;
   // them.
   task automatic add_tile(input int row_prec, input int queue_prec, input bit diagonal,
                           input int word_count, input int style_max, input bit inject_fault);
+    /*verilator no_inline_task*/
     int     kr;
     int     kq;
     int     outputs;
@@ -304,6 +305,7 @@ module tb_pe_array;
   // next one.
   task automatic add_tile_hf(input int row_prec, input int queue_prec, input int entries,
                              input int style_max);
+    /*verilator no_inline_task*/
     int     kr;
     int     kq;
     int     outputs;
@@ -446,6 +448,7 @@ module tb_pe_array;
 
   // DRIVERS
   task automatic drive_cycle(input bit feed);
+    /*verilator no_inline_task*/
     int lane;
     int start;
     ring_if.row_valid    = '0;
@@ -547,6 +550,7 @@ module tb_pe_array;
 
   // DRAIN CHECK
   task automatic check_beat(input drain_beat_t beat);
+    /*verilator no_inline_task*/
     int p;
     int outputs;
     int base;
@@ -636,6 +640,7 @@ module tb_pe_array;
   // accumulator unit does for groups that hold no output, and the array must drain those as zeros
   // too.
   task automatic plan_decision();
+    /*verilator no_inline_task*/
     if (decision_tile >= 0 || cut_tile >= 0) begin
       $error("top round %0d drained before the previous decision was driven", tiles_checked - 1);
       errors++;
@@ -661,6 +666,7 @@ module tb_pe_array;
   // Feeds every stream and checks every beat until all tiles have drained, or flushes after
   // abort_after cycles when it is positive.
   task automatic run_streams(input int abort_after);
+    /*verilator no_inline_task*/
     int start;
     start = cycle;
     row_sent = 0;
@@ -711,6 +717,7 @@ module tb_pe_array;
   endtask
 
   task automatic flush_array();
+    /*verilator no_inline_task*/
     @(posedge clk);
     #1;
     drive_cycle(1'b0);
@@ -734,6 +741,7 @@ module tb_pe_array;
   endtask
 
   task automatic clear_streams();
+    /*verilator no_inline_task*/
     rows.delete();
     row_tile.delete();
     row_closing.delete();
@@ -758,6 +766,7 @@ module tb_pe_array;
   endtask
 
   task automatic expect_idle();
+    /*verilator no_inline_task*/
     repeat (20) @(posedge clk);
     #1;
     if (!ctl_if.pe_idle) begin

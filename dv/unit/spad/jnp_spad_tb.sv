@@ -301,6 +301,7 @@ module jnp_spad_tb;
 
   // BACKDOOR HELPERS
   task automatic read_code(input bit [SPAD_WADDR_W-1:0] waddr, output bit [SPAD_CODE_W-1:0] code);
+    /*verilator no_inline_task*/
     logic [SPAD_CODE_W-1:0] stored;
     u_spad.bank_read(waddr, stored);
     code = stored;
@@ -308,6 +309,7 @@ module jnp_spad_tb;
 
   task automatic check_code(input bit [SPAD_WADDR_W-1:0] waddr,
                             input bit [SPAD_CODE_W-1:0] expected_code, input string what);
+    /*verilator no_inline_task*/
     bit [SPAD_CODE_W-1:0] code;
     read_code(waddr, code);
     if (code !== expected_code) begin
@@ -316,6 +318,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic put_word(input bit [SPAD_WADDR_W-1:0] waddr, input bit [SPAD_WORD_W-1:0] data);
+    /*verilator no_inline_task*/
     logic [SPAD_WORD_W-1:0] check;
     u_spad.backdoor_write(waddr, data);
     u_spad.backdoor_read(waddr, check);
@@ -327,6 +330,7 @@ module jnp_spad_tb;
 
   // Flips distinct random bits of the stored word.
   task automatic flip_bits(input bit [SPAD_WADDR_W-1:0] waddr, input int count);
+    /*verilator no_inline_task*/
     int bits[$];
     while (bits.size() < count) begin
       int b;
@@ -346,6 +350,7 @@ module jnp_spad_tb;
   endfunction
 
   task automatic wait_idle();
+    /*verilator no_inline_task*/
     do @(posedge clk); while (busy());
     repeat (8) @(posedge clk);
   endtask
@@ -353,6 +358,7 @@ module jnp_spad_tb;
   task automatic push(input int p, input bit write, input bit [SPAD_WADDR_W-1:0] waddr,
                       input bit [SPAD_WORD_W-1:0] wdata, input bit [SPAD_WORD_BYTES-1:0] wmask,
                       input int gap);
+    /*verilator no_inline_task*/
     queue[p].push_back('{write, waddr, wdata, wmask, gap});
   endtask
 
@@ -370,6 +376,7 @@ module jnp_spad_tb;
   task automatic random_traffic(input int ports, input int count,
                                 input bit [SPAD_WADDR_W-1:0] words[$], input int read_pct,
                                 input int full_pct, input int max_gap);
+    /*verilator no_inline_task*/
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (ports[p]) begin
         for (int i = 0; i < count; i++) begin
@@ -390,6 +397,7 @@ module jnp_spad_tb;
 
   // RESET AND INITIALIZATION
   task automatic reset_dut(input bit fill_random, input int hold);
+    /*verilator no_inline_task*/
     longint start;
     $display("reset at cycle %0d, time %0t", cycle, $time);
     rst_n <= 1'b0;
@@ -415,6 +423,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic check_all_words(input int max_distance);
+    /*verilator no_inline_task*/
     int bad;
     bad = 0;
     for (int w = 0; w < WORDS; w++) begin
@@ -431,6 +440,7 @@ module jnp_spad_tb;
 
   // PHASES
   task automatic phase_init();
+    /*verilator no_inline_task*/
     bit     [SPAD_WADDR_W-1:0] words [$];
     longint                    start;
 
@@ -466,6 +476,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic phase_traffic();
+    /*verilator no_inline_task*/
     bit [SPAD_WADDR_W-1:0] words[$];
 
     // few words, many hazards
@@ -498,6 +509,7 @@ module jnp_spad_tb;
 
   // Rows of 40 bytes at a 40-byte pitch, split into words as a DMA engine would.
   task automatic phase_rows(input bit [SPAD_ADDR_W-1:0] base, input int rows, input bit two_ports);
+    /*verilator no_inline_task*/
     bit [7:0] bytes      [int];
     int       first_word;
     int       last_word;
@@ -558,6 +570,7 @@ module jnp_spad_tb;
 
   // Every port hammers one bank with reads and writes.
   task automatic phase_fairness();
+    /*verilator no_inline_task*/
     bit [SPAD_WADDR_W-1:0] words[$];
     $display("ten ports on one bank");
     for (int row = 0; row < 6; row++) words.push_back(bank_word(5, row * 7));
@@ -595,6 +608,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic phase_ecc();
+    /*verilator no_inline_task*/
     bit [SPAD_WADDR_W-1:0] words[$];
     bit [SPAD_WADDR_W-1:0] pool [$];
 
@@ -670,6 +684,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic phase_scrub();
+    /*verilator no_inline_task*/
     bit     [SPAD_WADDR_W-1:0] corr   [$];
     bit     [SPAD_WADDR_W-1:0] uncorr [$];
     bit     [SPAD_WADDR_W-1:0] sorted [$];
@@ -768,6 +783,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic check_interval(input bit enable, input bit [15:0] interval, input int expected);
+    /*verilator no_inline_task*/
     longint grants;
     csr_if.scrub_en = enable;
     csr_if.scrub_interval = interval;
@@ -784,6 +800,7 @@ module jnp_spad_tb;
   // Waits for the scrubber to read a word with flipped bits, then writes it from a client in
   // one of the next cycles. Flips of 0 bits give a clean word.
   task automatic scrub_race(input bit full, input int flips, input bit early);
+    /*verilator no_inline_task*/
     bit     [   SPAD_WADDR_W-1:0] waddr;
     bit     [    SPAD_WORD_W-1:0] data;
     bit     [    SPAD_WORD_W-1:0] wdata;
@@ -824,6 +841,7 @@ module jnp_spad_tb;
   // Every port keeps the bank of the next scrub read busy, with reads and full-word writes so
   // that the bank never has an idle cycle.
   task automatic chase_scrubber(input int count);
+    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       @(posedge clk);
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -839,6 +857,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic check_scrub_gap(input bit [15:0] interval, input int cycles);
+    /*verilator no_inline_task*/
     longint grants;
     longint bound;
     bound = interval > SCRUB_GAP ? interval : SCRUB_GAP;
@@ -860,6 +879,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic phase_scrub_busy();
+    /*verilator no_inline_task*/
     longint sweep_start;
 
     strict = 1'b0;
@@ -893,6 +913,7 @@ module jnp_spad_tb;
   endtask
 
   task automatic phase_reset();
+    /*verilator no_inline_task*/
     bit [SPAD_WADDR_W-1:0] words[$];
 
     strict = 1'b0;
