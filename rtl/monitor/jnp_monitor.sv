@@ -121,10 +121,10 @@ module jnp_monitor
   end
 
   // COUNTS PER SUPER-TILE
-  // The word port carries the streamed operand and the row port the broadcast one, so the
-  // operand bit of a super-tile's words tells which tally holds the activations. Only the
-  // first pass of a high-first super-tile is counted, because the later passes send the same
-  // words again.
+  // The word port carries the streamed operand and the row port the broadcast one, and the
+  // row port also carries the odd patch rows of a split depthwise tile. Each tally counts
+  // both operands, and the two are added. Only the first pass of a high-first super-tile is
+  // counted, because the later passes send the same words again.
   tally_t               word_head;
   tally_t               row_head;
   logic   [COUNT_W-1:0] act_words;
@@ -180,10 +180,10 @@ module jnp_monitor
       .head      (row_head)
   );
 
-  assign act_words = word_head.operand ? row_head.words : word_head.words;
-  assign act_zeros = word_head.operand ? row_head.zeros : word_head.zeros;
-  assign wgt_words = word_head.operand ? word_head.words : row_head.words;
-  assign wgt_zeros = word_head.operand ? word_head.zeros : row_head.zeros;
+  assign act_words = word_head.act_words + row_head.act_words;
+  assign act_zeros = word_head.act_zeros + row_head.act_zeros;
+  assign wgt_words = word_head.wgt_words + row_head.wgt_words;
+  assign wgt_zeros = word_head.wgt_zeros + row_head.wgt_zeros;
 
   // CHANNELS OF THE SUPER-TILE
   // Super-tiles step through 64 channels at a time, innermost, so the range of the one being

@@ -6,9 +6,10 @@ package jnp_monitor_pkg;
   localparam int PENDING_DEPTH = 4;  // finished super-tiles held per stream
 
   typedef struct packed {
-    logic               operand;  // 0: activations, 1: weights
-    logic [COUNT_W-1:0] words;
-    logic [COUNT_W-1:0] zeros;
+    logic [COUNT_W-1:0] act_words;
+    logic [COUNT_W-1:0] act_zeros;
+    logic [COUNT_W-1:0] wgt_words;
+    logic [COUNT_W-1:0] wgt_zeros;
   } tally_t;
 
 endpackage

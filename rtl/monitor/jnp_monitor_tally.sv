@@ -1,4 +1,4 @@
-// Zero-slice tally of one port's word stream, closed at the last word of every super-tile.
+// Zero-slice tally of one port's word stream per operand, closed at the last word of every super-tile.
 module jnp_monitor_tally
   import jnp_pkg::*;
   import jnp_monitor_pkg::*;
@@ -41,11 +41,10 @@ module jnp_monitor_tally
 
   // OPEN SUPER-TILE
   // In high-first order the super-tile ends on a word of the last pass, which is not counted.
-  logic [COUNT_W-1:0] open_words;
-  logic [COUNT_W-1:0] open_zeros;
-  logic               open_operand;
-  logic               fresh;  // the next counted word starts a super-tile
-  logic               closed;  // the open counts are final in this cycle
+  // A port can carry both operands of a super-tile, so each has its own counts.
+  tally_t open_tally;
+  logic   fresh;  // the next counted word starts a super-tile
+  logic   closed;  // the open counts are final in this cycle
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -60,9 +59,14 @@ module jnp_monitor_tally
 
   always_ff @(posedge clk) begin
     if (counted) begin
-      open_operand <= counted_operand;
-      open_words   <= fresh ? COUNT_W'(1) : open_words + 1'b1;
-      open_zeros   <= (fresh ? '0 : open_zeros) + COUNT_W'(counted_zeros);
+      if (fresh) open_tally <= '0;
+      if (counted_operand) begin
+        open_tally.wgt_words <= (fresh ? '0 : open_tally.wgt_words) + 1'b1;
+        open_tally.wgt_zeros <= (fresh ? '0 : open_tally.wgt_zeros) + COUNT_W'(counted_zeros);
+      end else begin
+        open_tally.act_words <= (fresh ? '0 : open_tally.act_words) + 1'b1;
+        open_tally.act_zeros <= (fresh ? '0 : open_tally.act_zeros) + COUNT_W'(counted_zeros);
+      end
     end
   end
 
@@ -79,7 +83,7 @@ module jnp_monitor_tally
       .flush    (clear),
       .in_valid (closed),
       .in_ready (),
-      .in_data  ({open_operand, open_words, open_zeros}),
+      .in_data  (open_tally),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),

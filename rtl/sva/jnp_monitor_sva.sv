@@ -12,8 +12,8 @@ module jnp_monitor_sva (
     input logic       report,
     input logic       deciding,
     input logic       pairing,
-    input logic       word_operand,
-    input logic       row_operand,
+    input logic       word_has_act,
+    input logic       word_has_wgt,
     input logic       dividing,
     input logic [8:0] density,
     input logic       scaling,
@@ -43,12 +43,12 @@ module jnp_monitor_sva (
     $error("a depthwise layer took mode W or high-first order");
   end
 
-  // The two ports of one super-tile carry different operands.
-  tally_pair_a :
-  assert property (pairing |-> word_operand != row_operand)
+  // Only the row port shares itself between the operands of a super-tile.
+  tally_word_port_a :
+  assert property (pairing |-> !(word_has_act && word_has_wgt))
   else begin
     jnp_sva_pkg::failures++;
-    $error("both ports of a super-tile carried the same operand");
+    $error("the word port carried both operands of a super-tile");
   end
 
   report_while_deciding_a :
@@ -87,8 +87,8 @@ bind jnp_monitor jnp_monitor_sva u_monitor_sva (
     .report      (report),
     .deciding    (choice_busy),
     .pairing     (estimate_start),
-    .word_operand(word_head.operand),
-    .row_operand (row_head.operand),
+    .word_has_act(word_head.act_words != '0),
+    .word_has_wgt(word_head.wgt_words != '0),
     .dividing    (state == EST_DIVIDE),
     .density     (density),
     .scaling     (state == EST_SCALE),
