@@ -42,6 +42,12 @@ module jnp_dist
 
   jnp_slice_if row_buffered ();
   logic row_buffer_ready;
+  logic row_to_patch;  // odd patch rows of a split depthwise tile
+  logic patch_row_ready;
+
+  // The row port carries activations only in mode W and in a split depthwise patch, and
+  // depthwise layers never run in mode W.
+  assign row_to_patch = plan.depthwise && !row_in.meta.operand;
 
   jnp_fifo #(
       .WIDTH(ROW_ENTRY_W),
@@ -50,7 +56,7 @@ module jnp_dist
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (row_in.valid),
+      .in_valid (row_in.valid && !row_to_patch),
       .in_ready (row_buffer_ready),
       .in_data  ({row_in.word, row_in.meta}),
       .out_valid(row_buffered.valid),
@@ -59,7 +65,7 @@ module jnp_dist
       .count    ()
   );
 
-  assign row_in.ready = flush || row_buffer_ready;
+  assign row_in.ready = flush || (row_to_patch ? patch_row_ready : row_buffer_ready);
 
   // ROWS
   jnp_dist_rows u_rows (
@@ -94,6 +100,10 @@ module jnp_dist
       .plan      (plan),
       .cfg       (ctl.cfg),
       .word_in   (word_in),
+      .odd_valid (row_in.valid && row_to_patch),
+      .odd_ready (patch_row_ready),
+      .odd_word  (row_in.word),
+      .odd_last  (row_in.meta.last),
       .q_valid   (ring.q_valid),
       .q_pe      (ring.q_pe),
       .q_word    (ring.q_word),

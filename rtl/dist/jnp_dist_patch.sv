@@ -16,6 +16,15 @@ module jnp_dist_patch
 
     jnp_slice_if.dst word_in,
 
+    // ODD PATCH ROWS of a split depthwise patch, from the row port
+    input  logic        odd_valid,
+    output logic        odd_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // The patch keeps the slices, zero map and slice residues of a word.
+    input  slice_word_t odd_word,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        odd_last,
+
     // QUEUE FILL
     output logic [QUEUE_LANES-1:0] q_valid,
     output logic [QUEUE_LANES-1:0][PE_IDX_W-1:0] q_pe,
@@ -51,8 +60,11 @@ module jnp_dist_patch
 
   // PATCH BANKS
   logic   [PATCH_BANKS-1:0]                  bank_we;
+  logic   [PATCH_BANKS-1:0]                  bank_odd;  // the bank writes the odd-row word
   logic   [BANK_ADDR_W-1:0]                  bank_waddr;
   entry_t                                    bank_wdata;
+  logic   [BANK_ADDR_W-1:0]                  odd_waddr;
+  logic   [    ENTRY_W-1:0]                  odd_wdata;
   logic                                      bank_re;
   logic   [PATCH_BANKS-1:0][BANK_ADDR_W-1:0] bank_raddr;
   entry_t [PATCH_BANKS-1:0]                  bank_rdata;
@@ -63,9 +75,9 @@ module jnp_dist_patch
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .clk  (clk),
-        .we   (bank_we[k]),
-        .waddr(bank_waddr),
-        .wdata(bank_wdata),
+        .we   (bank_we[k] || bank_odd[k]),
+        .waddr(bank_odd[k] ? odd_waddr : bank_waddr),
+        .wdata(bank_odd[k] ? entry_t'(odd_wdata) : bank_wdata),
         .re   (bank_re),
         .raddr(bank_raddr[k]),
         .rdata(bank_rdata[k])
@@ -107,21 +119,49 @@ module jnp_dist_patch
 
   // HALVES
   // The side that fills or empties a half moves to the other half at its last word,
-  // and the full flag follows once that word is in or out of the RAM.
+  // and the full flag follows once that word is in or out of the RAM. A split patch fills
+  // a half from both write paths, and the half is full once both have written their last
+  // word.
   logic        [1:0] half_full;
-  patch_info_t       half_info   [2];
+  patch_info_t       half_info       [2];
   logic              write_half;
   logic              read_half;
   logic              filled_half;
   logic              write_done;
   logic              read_done;
   logic              issue_half;
+  logic              split;
+  logic              odd_half;
+  logic              odd_filled_half;
+  logic              odd_write_done;
+
+  // A path that has written its rows of a half waits here for the other one.
+  logic        [1:0] word_written;
+  logic        [1:0] odd_written;
+  logic        [1:0] word_in_half;
+  logic        [1:0] odd_in_half;
+
+  assign split = split_patch(plan.depthwise, plan.rows_even);
+
+  assign word_in_half = word_written | (write_done ? 2'b01 << filled_half : 2'b00);
+  assign odd_in_half = odd_written | (odd_write_done ? 2'b01 << odd_filled_half : 2'b00);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       half_full <= '0;
+      word_written <= '0;
+      odd_written <= '0;
     end else begin
-      if (write_done) half_full[filled_half] <= 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        if (word_in_half[h] && (odd_in_half[h] || !split)) begin
+          half_full[h] <= 1'b1;
+          word_written[h] <= 1'b0;
+          odd_written[h] <= 1'b0;
+        end else begin
+          word_written[h] <= word_in_half[h];
+          odd_written[h]  <= odd_in_half[h];
+        end
+      end
       if (read_done) half_full[issue_half] <= 1'b0;
     end
   end
@@ -141,12 +181,18 @@ module jnp_dist_patch
   logic                    take;
   logic                    live;
   logic [             1:0] next_plane;
+  logic [   PATCH_DIM_W:0] row_step;
+  logic [PATCH_ADDR_W-1:0] row_pitch;  // between the rows one path writes
+  logic                    last_fill_row;
 
   assign plane_rows = plane[1] ? plan.rows_odd : plan.rows_even;
   assign plane_cols = plane[0] ? plan.cols_odd : plan.cols_even;
+  assign row_step = split ? (PATCH_DIM_W + 1)'(2) : (PATCH_DIM_W + 1)'(1);
+  assign row_pitch = split ? PATCH_ADDR_W'(plan.pitch) << 1 : PATCH_ADDR_W'(plan.pitch);
+  assign last_fill_row = {1'b0, row} + row_step >= {1'b0, plane_rows};
 
   assign next_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
-  assign next_base  = next_plane == '0 ? fill_base + plan.block_words : fill_base;
+  assign next_base = next_plane == '0 ? fill_base + plan.block_words : fill_base;
 
   always_ff @(posedge clk) begin
     if (!rst_n) live <= 1'b0;
@@ -168,7 +214,7 @@ module jnp_dist_patch
   assign word_mode_w = word_in.meta.operand;
   assign word_held = word_in.meta.tag[TAG_HOLD_WEIGHTS];
   assign word_in.ready = live && (flush || (plan_ready && (word_mode_w ? (word_held ? fill_ok
-      : direct_ok) : !half_full[write_half])));
+      : direct_ok) : !half_full[write_half] && !word_written[write_half])));
   assign take = word_in.valid && word_in.ready && !flush && !word_mode_w;
   assign mode_w_take = word_in.valid && word_in.ready && !flush && word_mode_w;
   assign direct_take = mode_w_take && !word_held;
@@ -197,11 +243,11 @@ module jnp_dist_patch
       end else if (col != plane_cols - 1'b1) begin
         col <= col + 1'b1;
         word_addr <= word_addr + 1'b1;
-      end else if (row != plane_rows - 1'b1) begin
+      end else if (!last_fill_row) begin
         col <= '0;
-        row <= row + 1'b1;
-        row_start <= row_start + PATCH_ADDR_W'(plan.pitch);
-        word_addr <= row_start + PATCH_ADDR_W'(plan.pitch);
+        row <= row + PATCH_DIM_W'(row_step);
+        row_start <= row_start + row_pitch;
+        word_addr <= row_start + row_pitch;
       end else begin
         col <= '0;
         row <= '0;
@@ -226,7 +272,39 @@ module jnp_dist_patch
     end
   end
 
-  // WRITE PORT
+  // ODD ROW WRITE PATH
+  logic odd_take;
+  logic odd_idle;
+
+  jnp_dist_patch_odd #(
+      .ENTRY_W    (ENTRY_W),
+      .BANK_ADDR_W(BANK_ADDR_W)
+  ) u_odd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .plan       (plan),
+      .split      (split),
+      .open       (live && plan_ready),
+      .half_busy  (half_full | odd_written),
+      .word_half  (write_half),
+      .word_take  (take),
+      .word_bank  (word_addr[PATCH_BANK_W-1:0]),
+      .in_valid   (odd_valid),
+      .in_ready   (odd_ready),
+      .in_entry   ({odd_word.slices, odd_word.zero_map, odd_word.slice_res}),
+      .in_last    (odd_last),
+      .take       (odd_take),
+      .half       (odd_half),
+      .filled_half(odd_filled_half),
+      .write_done (odd_write_done),
+      .bank_we    (bank_odd),
+      .waddr      (odd_waddr),
+      .wdata      (odd_wdata),
+      .idle       (odd_idle)
+  );
+
+  // WRITE PORTS
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       bank_we <= '0;
@@ -244,8 +322,7 @@ module jnp_dist_patch
   logic                    streaming;  // a held half is being filled
   logic [PATCH_ADDR_W-1:0] blocks_written;
 
-  assign block_end = take && next_plane == '0 && row == plane_rows - 1'b1
-      && col == plane_cols - 1'b1;
+  assign block_end = take && next_plane == '0 && last_fill_row && col == plane_cols - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -277,6 +354,10 @@ module jnp_dist_patch
   logic [ DIM_W-1:0] block_x;
   logic              block_seen;
   logic [NUM_PE-1:0] active;
+  logic [ DIM_W-1:0] next_y;
+  logic [ DIM_W-1:0] next_x;
+  logic [NUM_PE-1:0] active_here;  // mask of the present block position
+  logic [NUM_PE-1:0] active_next;  // and of the one after it
 
   typedef enum logic [1:0] {
     READ_IDLE,
@@ -288,6 +369,12 @@ module jnp_dist_patch
   read_state_e state;
   logic        issue;
   logic        last_issue;
+  logic        chain;  // the last issue of a half goes straight on to the next one
+
+  // A full half that is not held follows the last issue of the half before without the two
+  // setup states, which would cost 3 of the 72 cycles of an 8x8 depthwise 3x3 tile. The
+  // masks of the present and the next block position are kept ready for it.
+  assign chain = half_full[!read_half] && weights_idle && !half_info[!read_half].hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -301,7 +388,7 @@ module jnp_dist_patch
         end
         READ_BLOCK: state <= READ_MASK;
         READ_MASK:  state <= READ_ISSUE;
-        READ_ISSUE: if (issue && last_issue) state <= READ_IDLE;
+        READ_ISSUE: if (issue && last_issue && !chain) state <= READ_IDLE;
         default:    state <= READ_IDLE;
       endcase
     end
@@ -318,6 +405,7 @@ module jnp_dist_patch
       block_x <= '0;
       block_seen <= 1'b0;
     end else if (state == READ_BLOCK && half_info[read_half].new_block
+        || issue && last_issue && chain && half_info[!read_half].new_block
         || mode_w_take && word_in.meta.first && word_in.meta.tag[TAG_NEW_BLOCK]) begin
       block_seen <= 1'b1;
       if (block_seen) begin
@@ -335,7 +423,28 @@ module jnp_dist_patch
     if (state == READ_MASK) begin
       active <=
           pixel_mask(plan.width_log2, clip_left(cfg.out_h, block_y), clip_left(cfg.out_w, block_x));
+    end else if (issue && last_issue && chain) begin
+      active <= half_info[!read_half].new_block && block_seen ? active_next : active_here;
     end
+  end
+
+  // NEXT BLOCK
+  // Both masks settle two cycles after a block step, and halves are at least eight issues
+  // long.
+  always_ff @(posedge clk) begin
+    if (block_x + (DIM_W'(1) << plan.width_log2) >= cfg.out_w) begin
+      next_x <= '0;
+      next_y <= block_y + (DIM_W'(NUM_PE) >> plan.width_log2);
+    end else begin
+      next_x <= block_x + (DIM_W'(1) << plan.width_log2);
+      next_y <= block_y;
+    end
+    active_here <= pixel_mask(
+        plan.width_log2, clip_left(cfg.out_h, block_y), clip_left(cfg.out_w, block_x)
+    );
+    active_next <= pixel_mask(
+        plan.width_log2, clip_left(cfg.out_h, next_y), clip_left(cfg.out_w, next_x)
+    );
   end
 
   // TAP AND GROUP
@@ -408,7 +517,7 @@ module jnp_dist_patch
         end else begin
           read_block <= '0;
           read_base <= '0;
-          replay <= replay + 1'b1;
+          replay <= last_issue && chain ? '0 : replay + 1'b1;
         end
       end else if (group == 3'(GROUPS - 1)) begin
         tap <= tap + 1'b1;
@@ -459,6 +568,8 @@ module jnp_dist_patch
   logic pipe_last[2];
   logic pipe_high_first[2];
   logic [1:0] pipe_position[2];
+  logic [QUEUE_LANES-1:0] issue_pixels;
+  logic [QUEUE_LANES-1:0] pipe_pixels[2];
   logic [PATCH_ADDR_W-1:0] group_word;  // first word of the group being issued
   logic [PATCH_ADDR_W-1:0] first_word;
   logic [PATCH_BANKS-1:0][PATCH_ADDR_W-1:0] bank_offset;  // lane offset read by each bank
@@ -482,8 +593,9 @@ module jnp_dist_patch
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      issue_group <= group;
-      first_word  <= group_word;
+      issue_group  <= group;
+      issue_pixels <= active[int'(group)*QUEUE_LANES+:QUEUE_LANES];
+      first_word   <= group_word;
       for (int k = 0; k < PATCH_BANKS; k++) begin
         bank_offset[k] <= plan.lane_offset[PATCH_BANK_W'(k)-group_word[PATCH_BANK_W-1:0]];
       end
@@ -511,6 +623,8 @@ module jnp_dist_patch
 
   always_ff @(posedge clk) begin
     pipe_group[0] <= issue_group;
+    pipe_pixels[0] <= issue_pixels;
+    pipe_pixels[1] <= pipe_pixels[0];
     pipe_rotate[0] <= first_word[PATCH_BANK_W-1:0];
     pipe_last[0] <= issue_last;
     pipe_high_first[0] <= issue_high_first;
@@ -545,7 +659,8 @@ module jnp_dist_patch
 
   assign patch_empty_next = state == READ_IDLE && half_full == '0 && !write_done
       && pipe_valid == '0 && !(streaming && write_half == read_half && weights_idle)
-      && !(take && word_in.meta.last);
+      && !(take && word_in.meta.last) && word_written == '0 && odd_written == '0 && odd_idle
+      && !(odd_take && odd_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) patch_empty <= 1'b1;
@@ -679,7 +794,7 @@ module jnp_dist_patch
         q_word[l] <= word;
       end else if (data_valid) begin
         entry = read_data[PATCH_BANK_W'(l)+pipe_rotate[1]];
-        pixel = active[int'(pipe_group[1])*QUEUE_LANES+l];
+        pixel = pipe_pixels[1][l];
         if (pipe_high_first[1]) entry = digits(entry, plan.act_elems_log2, pipe_position[1]);
         word = base_word;
         word.slices = pixel ? entry.slices : '0;
@@ -693,6 +808,7 @@ module jnp_dist_patch
   end
 
   assign idle = half_full == '0 && state == READ_IDLE && pipe_valid == '0 && !data_valid
-      && !direct_valid && q_valid == '0 && plane == '0 && row == '0 && col == '0 && weights_idle;
+      && !direct_valid && q_valid == '0 && plane == '0 && row == '0 && col == '0 && weights_idle
+      && word_written == '0 && odd_written == '0 && odd_idle;
 
 endmodule

@@ -96,6 +96,13 @@ package jnp_feed_pkg;
     return next;
   endfunction
 
+  // A depthwise patch of two rows or more is fetched on both ports, the even rows of every
+  // plane on the word port and the odd rows on the row port.
+  function automatic logic split_patch(input logic depthwise,
+                                       input logic [PATCH_DIM_W-1:0] rows_even);
+    return depthwise && rows_even > PATCH_DIM_W'(1);
+  endfunction
+
   // highest slice position of the streamed operand, the first pass of a high-first tile
   function automatic logic [1:0] top_position(input logic [2:0] streamed_elems_log2);
     return 2'((3'd1 << (3'd5 - streamed_elems_log2)) - 3'd1);

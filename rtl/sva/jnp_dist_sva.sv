@@ -78,7 +78,12 @@ module jnp_dist_patch_sva
     input logic              data_valid,
     input logic [       8:0] blocks_written,
     input logic [       8:0] read_block,
-    input logic              write_done
+    input logic              write_done,
+    input logic              split,
+    input logic              odd_take,
+    input logic              odd_full,
+    input logic [       7:0] word_banks,
+    input logic [       7:0] odd_banks
 );
 
   default clocking cb @(posedge clk);
@@ -160,6 +165,41 @@ module jnp_dist_patch_sva
   else begin
     jnp_sva_pkg::failures++;
     $error("patch word order differs from the plan: first %b last %b", first, last);
+  end
+
+  // ODD ROW WRITE PATH
+  odd_only_split_a :
+  assert property (odd_take |-> split && !odd_full)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("odd patch row written outside a split patch or into a full half");
+  end
+
+  one_write_a_bank_a :
+  assert property ((word_banks & odd_banks) == '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("both patch write paths wrote one bank in the same cycle");
+  end
+
+endmodule
+
+module jnp_dist_patch_odd_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic take,
+    input logic last,
+    input logic at_end
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush); odd_order_a :
+  assert property (take |-> last == at_end)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("odd patch rows end at a word other than the plan's last");
   end
 
 endmodule
@@ -334,7 +374,7 @@ bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
     .issue(issue),
     .hold(word_in.meta.tag[TAG_HOLD]),
     .at_start(plane == '0 && row == '0 && col == '0 && fill_base == '0),
-    .at_end(next_plane == '0 && row == plane_rows - 1'b1 && col == plane_cols - 1'b1),
+    .at_end(next_plane == '0 && last_fill_row && col == plane_cols - 1'b1),
     .direct_take(direct_take),
     .read_idle(state == READ_IDLE),
     .replay(replay),
@@ -345,7 +385,23 @@ bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
     .data_valid(data_valid),
     .blocks_written(blocks_written),
     .read_block(read_block),
-    .write_done(write_done)
+    .write_done(write_done),
+    .split(split),
+    .odd_take(odd_take),
+    .odd_full(half_full[odd_half] || odd_written[odd_half]),
+    .word_banks(bank_we),
+    .odd_banks(bank_odd)
+);
+
+// The odd rows end in the last plane that has two rows or more.
+bind jnp_dist_patch_odd jnp_dist_patch_odd_sva u_odd_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .take(take),
+    .last(in_last),
+    .at_end((next_plane == '0 || next_plane >= 2'd2 && plan.rows_odd < 8'd2) && last_row
+        && col == plane_cols - 1'b1)
 );
 
 bind jnp_dist_weights jnp_dist_weights_sva u_weights_sva (
