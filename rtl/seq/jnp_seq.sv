@@ -95,8 +95,26 @@ module jnp_seq
   assign high_first = chunk_open ? chunk_high_first
       : choice.high_first && !plan.depthwise && offered_sliced;
 
+  // SUPER-TILE PACE
+  // The monitor estimates a super-tile in about 52 cycles and queues four, so a super-tile
+  // starts at most every SUPER_MIN_CYCLES. Only a split depthwise patch of one tile a
+  // super-tile streams faster than that.
+  localparam int SUPER_MIN_CYCLES = 64;
+  localparam int AGE_W = $clog2(SUPER_MIN_CYCLES + 1);
+
+  logic [AGE_W-1:0] super_age;
+  logic             paced;
+
+  assign paced = chunk_open || super_age == AGE_W'(SUPER_MIN_CYCLES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || state == SEQ_PLAN) super_age <= AGE_W'(SUPER_MIN_CYCLES);
+    else if (emit && !chunk_open) super_age <= '0;
+    else if (super_age != AGE_W'(SUPER_MIN_CYCLES)) super_age <= super_age + 1'b1;
+  end
+
   assign emit = state == SEQ_TILES && !act_full && !wgt_full && (!tile.valid || tile.ready)
-      && (chunk_open || choice.valid) && !flush;
+      && (chunk_open || choice.valid) && paced && !flush;
   assign choice.ready = state == SEQ_TILES && !chunk_open && choice.valid && emit;
   assign choice.super_tile_end = emit && last_in_chunk;
 
@@ -377,6 +395,11 @@ module jnp_seq
   logic       [             1:0] act_item_widen;
   logic       [             1:0] act_item_part;
   word_meta_t                    act_item_meta;
+  logic                          act_odd_valid;
+  logic                          act_odd_ready;
+  logic                          act_odd_fetch;
+  logic       [SPAD_WADDR_W-1:0] act_odd_addr;
+  word_meta_t                    act_odd_meta;
   logic                          wgt_item_valid;
   logic                          wgt_item_ready;
   logic                          wgt_item_fetch;
@@ -403,6 +426,11 @@ module jnp_seq
       .item_widen(act_item_widen),
       .item_part (act_item_part),
       .item_meta (act_item_meta),
+      .odd_valid (act_odd_valid),
+      .odd_ready (act_odd_ready),
+      .odd_fetch (act_odd_fetch),
+      .odd_addr  (act_odd_addr),
+      .odd_meta  (act_odd_meta),
       .cut       (act_cut),
       .cut_target(cut_target),
       .unit      (act_unit),
@@ -447,25 +475,69 @@ module jnp_seq
   logic [1:0] word_next;
   logic       row_from_act;
   logic       row_from_wgt;
+  logic       row_from_odd;
   logic       word_from_act;
   logic       word_from_wgt;
   logic       row_item_ready;
   logic       word_item_ready;
+  logic       split;
 
-  assign row_from_act   = act_valid && act_tile.mode_w && act_tile.order == row_next;
-  assign row_from_wgt   = wgt_valid && !wgt_tile.mode_w && wgt_tile.order == row_next;
-  assign word_from_act  = act_valid && !act_tile.mode_w && act_tile.order == word_next;
-  assign word_from_wgt  = wgt_valid && wgt_tile.mode_w && wgt_tile.order == word_next;
+  assign split = split_patch(plan.depthwise, plan.rows_even);
+  assign row_from_act = act_valid && act_tile.mode_w && act_tile.order == row_next;
+  assign row_from_wgt = wgt_valid && !wgt_tile.mode_w && wgt_tile.order == row_next;
+  assign row_from_odd = act_valid && !act_tile.mode_w && split && act_tile.order == row_next;
+  assign word_from_act = act_valid && !act_tile.mode_w && act_tile.order == word_next;
+  assign word_from_wgt = wgt_valid && wgt_tile.mode_w && wgt_tile.order == word_next;
+
+  // SHARED ROW PORT
+  // In a split depthwise tile the odd patch rows take the row port whenever no weight word
+  // asks for it, and an odd word that waits for the scratchpad keeps the port until it is
+  // taken, because a request must not change while it waits. The port closes the tile, and
+  // marks super_end, with whichever of the two walkers sends its last word there second.
+  logic       row_pick_odd;
+  logic       row_odd_waits;
+  logic       row_odd_done;
+  logic       row_weights_done;
+  logic       row_odd_last;
+  logic       row_weights_last;
+  word_meta_t row_odd_meta;
+  word_meta_t row_wgt_meta;
+
+  assign row_pick_odd = row_from_odd && act_odd_valid
+      && (row_odd_waits || !(row_from_wgt && wgt_item_valid));
+  assign row_odd_last = row_pick_odd && row_item_ready && act_odd_meta.last;
+  assign row_weights_last = row_from_wgt && wgt_pop;
+
+  always_comb begin
+    row_odd_meta = act_odd_meta;
+    row_odd_meta.super_end = act_odd_meta.super_end && row_weights_done;
+    row_wgt_meta = wgt_item_meta;
+    if (split) row_wgt_meta.super_end = wgt_item_meta.super_end && row_odd_done;
+  end
 
   assign act_item_ready = row_from_act && row_item_ready || word_from_act && word_item_ready;
-  assign wgt_item_ready = row_from_wgt && row_item_ready || word_from_wgt && word_item_ready;
+  assign act_odd_ready = row_pick_odd && row_item_ready;
+  assign wgt_item_ready = row_from_wgt && row_item_ready && !row_pick_odd
+      || word_from_wgt && word_item_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || state == SEQ_PLAN) begin
-      row_next  <= '0;
+      row_next <= '0;
       word_next <= '0;
+      row_odd_done <= 1'b0;
+      row_weights_done <= 1'b0;
+      row_odd_waits <= 1'b0;
     end else begin
-      if (row_from_act && act_pop || row_from_wgt && wgt_pop) row_next <= row_next + 1'b1;
+      row_odd_waits <= row_pick_odd && !row_item_ready;
+      if (row_from_act && act_pop || row_weights_last && (!split || row_odd_done)
+          || row_odd_last && row_weights_done) begin
+        row_next <= row_next + 1'b1;
+        row_odd_done <= 1'b0;
+        row_weights_done <= 1'b0;
+      end else begin
+        if (row_odd_last) row_odd_done <= 1'b1;
+        if (row_weights_last && split) row_weights_done <= 1'b1;
+      end
       if (word_from_act && act_pop || word_from_wgt && wgt_pop) word_next <= word_next + 1'b1;
     end
   end
@@ -477,14 +549,14 @@ module jnp_seq
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .item_valid(row_from_act ? act_item_valid : row_from_wgt && wgt_item_valid),
+      .item_valid(row_from_act ? act_item_valid : row_from_wgt && wgt_item_valid || row_pick_odd),
       .item_ready(row_item_ready),
-      .item_fetch(row_from_act ? act_item_fetch : wgt_item_fetch),
-      .item_addr (row_from_act ? act_item_addr : wgt_item_addr),
-      .item_prec (row_from_act ? act_item_prec : wgt_item_prec),
-      .item_widen(row_from_act ? act_item_widen : wgt_item_widen),
-      .item_part (row_from_act ? act_item_part : wgt_item_part),
-      .item_meta (row_from_act ? act_item_meta : wgt_item_meta),
+      .item_fetch(row_from_act ? act_item_fetch : row_pick_odd ? act_odd_fetch : wgt_item_fetch),
+      .item_addr (row_from_act ? act_item_addr : row_pick_odd ? act_odd_addr : wgt_item_addr),
+      .item_prec (row_from_act || row_pick_odd ? act_item_prec : wgt_item_prec),
+      .item_widen(row_from_act || row_pick_odd ? act_item_widen : wgt_item_widen),
+      .item_part (row_from_act || row_pick_odd ? act_item_part : wgt_item_part),
+      .item_meta (row_from_act ? act_item_meta : row_pick_odd ? row_odd_meta : row_wgt_meta),
       .spad      (spad_row),
       .out       (row_out),
       .idle      (row_fetch_idle)

@@ -28,6 +28,13 @@ module jnp_seq_act
     output logic       [             1:0] item_part,
     output word_meta_t                    item_meta,
 
+    // ODD PATCH ROWS, on the row port
+    output logic                          odd_valid,
+    input  logic                          odd_ready,
+    output logic                          odd_fetch,
+    output logic       [SPAD_WADDR_W-1:0] odd_addr,
+    output word_meta_t                    odd_meta,
+
     // EARLY TILE END
     input  logic              cut,         // the tile was dropped while walked
     input  logic [UNIT_W-1:0] cut_target,  // last unit walked before the closing one
@@ -58,6 +65,8 @@ module jnp_seq_act
   logic        [           15:0] row_pitch;  // words per input row
   logic signed [     CALC_W-1:0] step_x;
   logic signed [     CALC_W-1:0] step_y;
+  logic signed [     CALC_W-1:0] step_pair;  // two patch rows
+  logic signed [     CALC_W-1:0] step_odd_plane;  // to row 1 of an odd-row plane
   logic signed [      POS_W-1:0] rows_end;  // past the last input row, rounded up to the stride
   logic signed [      POS_W-1:0] cols_end;
   logic signed [      POS_W-1:0] tile_y;  // input row of patch row 0
@@ -70,6 +79,7 @@ module jnp_seq_act
   logic signed [      POS_W-1:0] plane_x;
   logic signed [     CALC_W-1:0] plane_row_part;
   logic signed [     CALC_W-1:0] plane_col_part;
+  logic signed [     CALC_W-1:0] plane_odd_part;
   logic signed [     CALC_W-1:0] row_addr;
   logic signed [     CALC_W-1:0] addr;
   logic        [      DIM_W-1:0] block;
@@ -80,6 +90,14 @@ module jnp_seq_act
   logic        [PATCH_DIM_W-1:0] row_stop;
   logic        [PATCH_DIM_W-1:0] col_first;
   logic        [PATCH_DIM_W-1:0] col_stop;
+
+  // ODD ROW CURSOR
+  logic signed [     CALC_W-1:0] odd_row_addr;
+  logic signed [     CALC_W-1:0] odd_word_addr;
+  logic        [PATCH_DIM_W-1:0] odd_row;
+  logic        [PATCH_DIM_W-1:0] odd_col;
+  logic                          even_done;  // the cursor has sent its rows of the plane
+  logic                          odd_done;
 
   // MODE W GROUPS
   logic        [            3:0] kernel_y;
@@ -104,6 +122,8 @@ module jnp_seq_act
     row_pitch <= 16'(cfg.in_w * plan.act_words);
     step_x <= CALC_W'(plan.act_words) <<< plan.stride2;
     step_y <= CALC_W'(row_pitch) <<< plan.stride2;
+    step_pair <= step_y <<< 1;
+    step_odd_plane <= CALC_W'(row_pitch) + step_y;
     rows_end <= POS_W'(cfg.in_h) + POS_W'(plan.stride2);
     cols_end <= POS_W'(cfg.in_w) + POS_W'(plan.stride2);
   end
@@ -114,6 +134,7 @@ module jnp_seq_act
   logic [PATCH_DIM_W-1:0] plane_rows;
   logic [PATCH_DIM_W-1:0] plane_cols;
   logic                   last_plane;
+  logic [            1:0] next_plane;
   logic                   last_block;
   logic [      DIM_W-1:0] channel_block;
   logic [      DIM_W-1:0] stored_word;
@@ -125,7 +146,8 @@ module jnp_seq_act
       : y_odd ? plan.rows_odd : plan.rows_even;
   assign plane_cols = tile.mode_w ? PATCH_DIM_W'(1) << plan.pixel_cols_log2
       : x_odd ? plan.cols_odd : plan.cols_even;
-  assign last_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane) == 2'd0;
+  assign next_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
+  assign last_plane = next_plane == 2'd0;
   assign last_block = plan.depthwise || block == plan.blocks - 1'b1;
 
   // A mode W group is one activation word of every pixel of the tile, for one weight block,
@@ -188,11 +210,33 @@ module jnp_seq_act
   endfunction
 
   // WALK
-  logic last_col;
-  logic last_row;
+  // A split patch walks the even rows of a plane with the first cursor and the odd rows with
+  // the second, and the plane ends once both have sent their rows.
+  logic                 split;
+  logic                 last_col;
+  logic                 last_row;
+  logic                 odd_last_col;
+  logic                 odd_last_row;
+  logic                 odd_last_plane;
+  logic                 even_take;
+  logic                 odd_take;
+  logic                 plane_end;
+  logic [PATCH_DIM_W:0] row_step;
 
+  assign split = split_patch(plan.depthwise, plan.rows_even) && !tile.mode_w;
+  assign row_step = split ? (PATCH_DIM_W + 1)'(2) : (PATCH_DIM_W + 1)'(1);
   assign last_col = col == plane_cols - 1'b1;
-  assign last_row = row == plane_rows - 1'b1;
+  assign last_row = {1'b0, row} + row_step >= {1'b0, plane_rows};
+  assign odd_last_col = odd_col == plane_cols - 1'b1;
+  assign odd_last_row = {1'b0, odd_row} + row_step >= {1'b0, plane_rows};
+
+  // Only the planes of odd patch rows can be one row high, and they come last.
+  assign odd_last_plane = last_plane || next_plane >= 2'd2 && plan.rows_odd < PATCH_DIM_W'(2);
+
+  assign even_take = item_valid && item_ready;
+  assign odd_take = odd_valid && odd_ready;
+  assign plane_end = state == ACT_WORDS && (even_done || even_take && last_col && last_row)
+      && (odd_done || odd_take && odd_last_col && odd_last_row);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -207,7 +251,7 @@ module jnp_seq_act
         ACT_PLANE:   state <= ACT_LIMITS;
         ACT_LIMITS:  state <= ACT_WORDS;
         ACT_WORDS: begin
-          if (item_ready && last_col && last_row) begin
+          if (plane_end) begin
             if (pass_done && pass == '0) state <= ACT_IDLE;
             else if (pass_done && pass == first_pass && tile.hold_lower) state <= ACT_WAIT;
             else state <= ACT_PLANE;
@@ -219,8 +263,8 @@ module jnp_seq_act
     end
   end
 
-  assign tile_pop = state == ACT_WORDS && item_ready && last_col && last_row && pass_done
-      && pass == '0 || state == ACT_IDLE && tile_valid && reuse && item_ready;
+  assign tile_pop = plane_end && pass_done && pass == '0
+      || state == ACT_IDLE && tile_valid && reuse && item_ready;
 
   always_ff @(posedge clk) begin
     case (state)
@@ -260,6 +304,7 @@ module jnp_seq_act
           plane_y <= tile_y + POS_W'(y_odd);
           plane_x <= tile_x + POS_W'(x_odd);
           plane_row_part <= tile_addr + (y_odd ? CALC_W'(row_pitch) : '0);
+          plane_odd_part <= tile_addr + (y_odd ? step_odd_plane : step_y);
           plane_col_part <= CALC_W'(stored_word) + (x_odd ? CALC_W'(plan.act_words) : '0);
           word_ok <= 1'b1;
         end
@@ -277,18 +322,47 @@ module jnp_seq_act
         addr <= plane_row_part + plane_col_part;
         row <= '0;
         col <= '0;
+        odd_row_addr <= plane_odd_part + plane_col_part;
+        odd_word_addr <= plane_odd_part + plane_col_part;
+        odd_row <= PATCH_DIM_W'(1);
+        odd_col <= '0;
+        even_done <= 1'b0;
+        odd_done <= !split || plane_rows < PATCH_DIM_W'(2);
       end
       ACT_WORDS: begin
-        if (item_ready) begin
+        if (even_take) begin
           if (!last_col) begin
             col  <= col + 1'b1;
             addr <= addr + step_x;
           end else if (!last_row) begin
             col <= '0;
-            row <= row + 1'b1;
-            row_addr <= row_addr + step_y;
-            addr <= row_addr + step_y;
-          end else if (tile.mode_w) begin
+            row <= row + PATCH_DIM_W'(row_step);
+            if (split) begin
+              row_addr <= row_addr + step_pair;
+              addr <= row_addr + step_pair;
+            end else begin
+              row_addr <= row_addr + step_y;
+              addr <= row_addr + step_y;
+            end
+          end else begin
+            even_done <= 1'b1;
+          end
+        end
+        if (odd_take) begin
+          if (!odd_last_col) begin
+            odd_col <= odd_col + 1'b1;
+            odd_word_addr <= odd_word_addr + step_x;
+          end else if (!odd_last_row) begin
+            odd_col <= '0;
+            odd_row <= odd_row + PATCH_DIM_W'(2);
+            odd_row_addr <= odd_row_addr + step_pair;
+            odd_word_addr <= odd_row_addr + step_pair;
+          end else begin
+            odd_done <= 1'b1;
+          end
+        end
+        if (plane_end) begin
+          if (tile.mode_w) begin
             piece <= last_piece ? '0 : piece + 1'b1;
             if (last_piece) begin
               if (kernel_x != cfg.kernel_w - 1'b1) begin
@@ -313,7 +387,7 @@ module jnp_seq_act
               end
             end
           end else begin
-            plane <= following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
+            plane <= next_plane;
             if (last_plane) block <= last_block ? '0 : block + 1'b1;
             if (last_plane && last_block) pass <= pass - 1'b1;
             if (last_plane && jump) begin
@@ -340,7 +414,7 @@ module jnp_seq_act
   assign first_word = plane == '0 && row == '0 && col == '0;
   assign last_word = last_plane && last_row && last_col;
 
-  assign item_valid = state == ACT_WORDS;
+  assign item_valid = state == ACT_WORDS && !even_done;
   assign item_fetch = row >= row_first && row < row_stop && col >= col_first && col < col_stop
       && word_ok && state == ACT_WORDS;
   assign item_addr = SPAD_WADDR_W'(addr);
@@ -375,6 +449,30 @@ module jnp_seq_act
           && piece == '0 && pass == first_pass;
       item_meta.tag[TAG_PART_W-1:0] = pixel_part;
     end
+  end
+
+  // ODD ROW REQUEST
+  // The odd rows of a split patch end on their own last word, which is in the last plane
+  // that has two rows or more.
+  logic odd_last_word;
+
+  assign odd_last_word = odd_last_plane && odd_last_row && odd_last_col;
+
+  assign odd_valid = state == ACT_WORDS && !odd_done;
+  assign odd_fetch = odd_row >= row_first && odd_row < row_stop && odd_col >= col_first
+      && odd_col < col_stop && state == ACT_WORDS;
+  assign odd_addr = SPAD_WADDR_W'(odd_word_addr);
+
+  always_comb begin
+    odd_meta = '0;
+    odd_meta.operand = 1'b0;
+    odd_meta.first = plane == '0 && odd_row == PATCH_DIM_W'(1) && odd_col == '0;
+    odd_meta.last = odd_last_word;
+    odd_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
+    odd_meta.pass_end = pass_group;
+    odd_meta.tag[TAG_NEW_BLOCK] = tile.new_block;
+    odd_meta.tag[TAG_TILE_END] = 1'b1;
+    odd_meta.super_end = tile.super_last && odd_last_word;
   end
 
   assign idle = state == ACT_IDLE;

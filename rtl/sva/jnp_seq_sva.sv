@@ -29,6 +29,8 @@ module jnp_seq_sva
     input logic                          choice_ready,
     input logic                          row_from_act,
     input logic                          row_from_wgt,
+    input logic                          row_from_odd,
+    input logic                          depthwise,
     input logic                          word_from_act,
     input logic                          word_from_wgt,
     input logic                          act_pop,
@@ -138,6 +140,13 @@ module jnp_seq_sva
   else begin
     jnp_sva_pkg::failures++;
     $error("a fetch port selects two walkers or a walker feeds two ports");
+  end
+
+  odd_rows_depthwise_a :
+  assert property (row_from_odd |-> depthwise && !row_from_act && word_from_act)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("odd patch rows on the row port outside a depthwise tile on the word port");
   end
 
   act_pop_routed_a :
@@ -353,6 +362,8 @@ bind jnp_seq jnp_seq_sva u_seq_sva (
     .choice_ready   (choice.ready),
     .row_from_act   (row_from_act),
     .row_from_wgt   (row_from_wgt),
+    .row_from_odd   (row_from_odd),
+    .depthwise      (plan.depthwise),
     .word_from_act  (word_from_act),
     .word_from_wgt  (word_from_wgt),
     .act_pop        (act_pop),
