@@ -135,6 +135,18 @@ is connected to a port only when its current tile is the next tile of that port,
 in every tile record decides. The operand bit of a word tells the distribution network which mode it
 belongs to.
 
+A depthwise tile must fetch its whole patch (100 words for an 8x8 tile of a 3x3 kernel) within the 72
+cycles of its queue fill, which one port cannot do, so a patch of two rows or more is fetched on both
+ports. The activation walker then has a second cursor. The first one walks the even rows of every
+stride plane onto the word port, and the second walks the odd rows onto the row port, which it shares with
+the weight walker of the same tile. A weight word goes first, and an odd-row word that waits for its bank
+keeps the port until it is taken, because a scratchpad request must not change while it waits. The row
+port ends the tile, and marks ``super_end``, with the last word of whichever walker finishes there second.
+In the distribution network the activation words of a depthwise layer leave the row port for a second
+write path of the patch buffer, which keeps its own plane, row and column counters and its own half. A
+half is full once both paths have written their last word. The second path gives way when the word port
+writes the same bank in that cycle, because the ready of the word port comes from flops alone.
+
 In mode W a tile is ``E_a`` pixels (32 at INT4, 16 at INT8, 8 at INT16 activations) by the 64 channels of
 its super-tile, and PE ``p`` holds channel ``c0+p``. We cut the 64-pixel block of the super-tile into
 ``64/E_a`` tiles in pixel order, so a tile is a run of whole rows of the block when ``E_a`` is at least the
@@ -529,9 +541,13 @@ and then the sums of the lower passes, each ending with ``tile_last``. PEs keep 
 and meet only at these drains.
 
 The sparsity monitor counts zero slices of both operands per super-tile (64 pixels by 64 channels) and
-estimates the merged-order cycles of mode A and mode W from them. Each port's counts close at the word
-marked ``super_end``, and the operand bit of the words tells which port carried the activations, so the
-counts hold in both modes. In high-first order only the first pass is counted. The dense cycle count is
+estimates the merged-order cycles of mode A and mode W from them. Each port counts both operands by the
+operand bit of its words, because the row port also carries the odd patch rows of a split depthwise tile,
+and the counts of the two ports are added. Each port's counts close at the word marked ``super_end``, so
+they hold in both modes. In high-first order only the first pass is counted. The estimates of a super-tile
+take about 52 cycles and each port queues four finished super-tiles, so the sequencer starts a super-tile
+at most every 64 cycles. Only a split depthwise layer of one tile a super-tile, such as a 1x1 kernel over
+8 INT16 channels, streams faster than that. The dense cycle count is
 formed from the layer fields and the super-tile's channels, with B x K multiplied once per layer and T
 applied per super-tile, a bit a cycle. The counts and estimates of the last
 super-tile are readable in the MONITOR registers. For the next super-tile it moves to the other mode when
@@ -872,8 +888,17 @@ test T=top_perf_dma_store`` measures 10.2 GB/s.
 
 The bypass and the 16-lane post-processor give 16 outputs a cycle, so full MAC rate needs at least 32 MACs
 per output at INT8, 64 at INT8xINT4 and 128 at INT4xINT4. Tiles that pass through the SRAM are capped at
-about 4 outputs a cycle. Depthwise 3x3 has 9 MACs per output and is bounded by queue fill, about a quarter
-of the INT8 rate.
+about 4 outputs a cycle.
+
+Depthwise 3x3 has 9 MACs per output and is bounded by queue fill. An 8x8 tile of 16 INT8 channels is 18
+PE cycles of work but 576 queue words, which take 72 cycles at eight a cycle, so queue fill allows exactly a
+quarter of the INT8 rate. The tile's patch of 100 words would take 100 cycles on one port, so it is split
+over both ports (50 words on the word port, 50 and the 9 weight words on the row port). The read side of
+the patch buffer also goes from the last issue of one half to the next full half without its two setup
+states, and it keeps the pixel masks of the present and the next block ready for that. On the 56x56x64
+layer of ``make test T=top_perf_feed`` (196 tiles) these bring the MAC utilization from 16.1% (21,901
+cycles) to 24.5% (14,382 cycles). The layer takes 270 cycles more than its 14,112 cycles of queue fill,
+so a quarter of the MAC rate stays out of reach unless queue fill itself gets faster.
 
 Pipelining
 ----------

@@ -66,8 +66,9 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - recoding of every INT4 and INT8 value, sequencer and distribution network against direct
        convolution, monitor counts and estimates, magnitude sums held by a random ready, held weights
        replayed for the tiles of a super-tile and for the passes of a high-first tile, the automatic mode
-       choice on a layer that holds its weights and on one that does not, and the early end of high-first
-       tiles decided as dropped at random times
+       choice on a layer that holds its weights and on one that does not, the early end of high-first
+       tiles decided as dropped at random times, and depthwise patches split over both ports with every
+       super-tile's counts of each operand
    * - PE array, accumulators, post-processor
      - ``pe_*``, ``acc_*``, ``vpu``
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
@@ -757,8 +758,6 @@ Test plan for parts not built
 These cases wait for the features they test. Each becomes a top-level test, checked bit for bit against the
 reference model, when its feature lands.
 
-- Depthwise 3x3 with its patch fetched through both ports, measured against the architecture's budget of
-  25% of the MAC rate in ``top_perf_feed``, with the monitor's counts of each operand on each port.
 - A tile that runs its top pass while the tile before it waits for its decision, on the 16x16x32 layer of
   ``top_spec_cycles_two_blocks``, which must then save part of the 2,880 lower-pass cycles of its dropped
   tiles.
