@@ -1689,6 +1689,14 @@ module tb_feed;
     cfg = make_layer(LAYER_DWCONV, PREC_INT16, PREC_INT16, 40, 48, 8, 8, 1, 1, 0, 0, 0, 0);
     run_layer({"depthwise 1x1 one tile a super-tile INT16 x INT16", suffix}, 20, 1'b0, cycles);
 
+    // a patch of three rows, so the odd rows of the last two planes are absent
+    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT8, 3, 131, 24, 24, 3, 2, 0, 0, 1, 0);
+    run_layer({"depthwise 3x3 s2 one row INT8 x INT8", suffix}, 20, 1'b0, cycles);
+
+    // a patch of one row, fetched on the word port alone
+    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT4, 1, 70, 16, 16, 1, 1, 0, 0, 0, 0);
+    run_layer({"depthwise 1x1 one row INT8 x INT4", suffix}, 20, 1'b0, cycles);
+
     cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 1, 130, 20, 17, 1, 2, 0, 0, 0, 0);
     run_layer({"conv 1x1 s2 one row INT8 x INT8", suffix}, 20, 1'b0, cycles);
 
