@@ -2016,6 +2016,14 @@ module tb_feed;
                 20, 1'b0, cycles);
     end
 
+    // the same with a depthwise patch split over both ports
+    foreach (flush_points[i]) begin
+      cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT8, 12, 12, 40, 40, 3, 1, 1, 1, 1, 1);
+      flush_layer(flush_points[i]);
+      run_layer($sformatf("depthwise 3x3 s1 INT8 after a flush at cycle %0d", flush_points[i]), 20,
+                1'b0, cycles);
+    end
+
     if (errors == 0 && jnp_sva_pkg::failures == 0) begin
       $display("TEST PASSED %s", run_name());
     end else begin
