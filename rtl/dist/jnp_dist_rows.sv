@@ -61,8 +61,9 @@ module jnp_dist_rows
   assign group_size = 6'd1 << word_elems_log2;
 
   // MAGNITUDES
-  logic [31:0] mag_acc                                              [LANES];
-  logic [31:0] mag_out                                              [LANES];
+  logic [31:0] mag_acc                                                       [LANES];
+  logic [31:0] mag_out                                                       [LANES];
+  logic        mag_uniform;  // every sum of the set is the one in mag_out[0]
   logic        mag_busy;
   logic [ 5:0] mag_count;
   logic [ 5:0] mag_base;
@@ -257,43 +258,57 @@ module jnp_dist_rows
     end
   end
 
-  // Sums saturate at 2^32-1, which only makes the bound looser.
+  // The sums rotate by one place on every word, within the first group_size places, so the sum
+  // of the current lane is always at the head. This keeps the lane mux off the adder and feeds
+  // the new sum to a few fixed places only. Sums saturate at 2^32-1, which only makes the bound
+  // looser.
+  logic [5:0] rotate_size;
   logic [32:0] mag_add;
   logic [31:0] mag_final;
+  logic [31:0] mag_next[LANES];
 
-  assign mag_add   = 33'(mag_acc[lane[4:0]]) + (count_mag ? 33'(row_in.word.mag_sum) : '0);
+  assign rotate_size = plan.depthwise ? 6'd1 : group_size;
+  assign mag_add = 33'(mag_acc[0]) + (count_mag ? 33'(row_in.word.mag_sum) : '0);
   assign mag_final = mag_add[32] ? '1 : mag_add[31:0];
+
+  always_comb begin
+    for (int g = 0; g < LANES; g++) begin
+      if (g == int'(rotate_size) - 1) mag_next[g] = mag_final;
+      else if (g < LANES - 1) mag_next[g] = mag_acc[(g+1)%LANES];
+      else mag_next[g] = '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int g = 0; g < LANES; g++) mag_acc[g] <= '0;
     end else if (take) begin
-      if (sums_end) begin
-        for (int g = 0; g < LANES; g++) mag_acc[g] <= '0;
-      end else if (count_mag) begin
-        mag_acc[lane[4:0]] <= mag_final;
-      end
+      for (int g = 0; g < LANES; g++) mag_acc[g] <= sums_end ? '0 : mag_next[g];
     end
   end
 
-  // A depthwise word holds one tap of every channel of the group, so its sum bounds each
-  // of them and every channel gets the group's total.
+  // The set closes on the last lane, so the rotated sums are in lane order. A depthwise word
+  // holds one tap of every channel of the group, so its sum bounds each of them and every
+  // channel gets the group's total from mag_out[0].
   always_ff @(posedge clk) begin
     if (take && sums_end) begin
-      for (int g = 0; g < LANES; g++) mag_out[g] <= plan.depthwise ? mag_final : mag_acc[g];
-      mag_out[lane[4:0]] <= mag_final;
+      for (int g = 0; g < LANES; g++) mag_out[g] <= mag_next[g];
       mag_base <= 6'(tile_in_super << word_elems_log2);
       mag_size <= group_size;
+    end else if (mag_busy && mag_ready && !mag_uniform) begin
+      for (int g = 0; g < LANES; g++) mag_out[g] <= mag_out[(g+1)%LANES];
     end
   end
 
   // SUM OUTPUT
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      mag_busy  <= 1'b0;
+      mag_busy <= 1'b0;
+      mag_uniform <= 1'b0;
       mag_count <= '0;
     end else if (take && sums_end) begin
-      mag_busy  <= 1'b1;
+      mag_busy <= 1'b1;
+      mag_uniform <= plan.depthwise;
       mag_count <= '0;
     end else if (mag_busy && mag_ready) begin
       mag_count <= mag_count + 1'b1;
@@ -303,7 +318,7 @@ module jnp_dist_rows
 
   assign mag_valid = mag_busy;
   assign mag_index = mag_base + mag_count;
-  assign mag_value = mag_out[mag_count[4:0]];
+  assign mag_value = mag_out[0];
   assign mag_last = mag_busy && mag_count == mag_size - 1'b1;
 
   assign idle = full == '0 && held == '0 && !mag_busy && lane == '0;
