@@ -16,7 +16,6 @@ module jnp_dist
   // Words still inside the recoder pipeline when a flush starts are taken and dropped
   // before idle is reported, so none of them reaches the next layer.
   localparam int FLUSH_QUIET = 8;
-  localparam int ROW_BUFFER_WORDS = 32;
 
   feed_plan_t plan;
   logic       plan_ready;
@@ -35,32 +34,6 @@ module jnp_dist
       .plan (plan)
   );
 
-  // ROW WORD BUFFER
-  // Broadcast words wait here ahead of the transposer, so the last words of a super-tile
-  // pass the monitor while the ring still holds the tile before them.
-  localparam int ROW_ENTRY_W = $bits(slice_word_t) + $bits(word_meta_t);
-
-  jnp_slice_if row_buffered ();
-  logic row_buffer_ready;
-
-  jnp_fifo #(
-      .WIDTH(ROW_ENTRY_W),
-      .DEPTH(ROW_BUFFER_WORDS)
-  ) u_row_buffer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (row_in.valid),
-      .in_ready (row_buffer_ready),
-      .in_data  ({row_in.word, row_in.meta}),
-      .out_valid(row_buffered.valid),
-      .out_ready(row_buffered.ready),
-      .out_data ({row_buffered.word, row_buffered.meta}),
-      .count    ()
-  );
-
-  assign row_in.ready = flush || row_buffer_ready;
-
   // ROWS
   jnp_dist_rows u_rows (
       .clk       (clk),
@@ -69,7 +42,7 @@ module jnp_dist
       .start     (ctl.start),
       .plan_ready(plan_ready),
       .plan      (plan),
-      .row_in    (row_buffered.dst),
+      .buffer_in (row_in),
       .row_valid (ring.row_valid),
       .row       (ring.row),
       .ring_ok   (ring.ring_ok),
@@ -165,7 +138,7 @@ module jnp_dist
   always_ff @(posedge clk) begin
     if (!rst_n) ctl.dist_idle <= 1'b1;
     else if (flush) ctl.dist_idle <= quiet == 4'(FLUSH_QUIET);
-    else ctl.dist_idle <= rows_idle && !row_buffered.valid && patch_idle && !ctl.start;
+    else ctl.dist_idle <= rows_idle && patch_idle && !ctl.start;
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Transposes broadcast-operand words into ring rows and sums their magnitudes per output.
+// Buffers broadcast-operand words, transposes them into ring rows and sums their magnitudes.
 module jnp_dist_rows
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
@@ -13,7 +13,7 @@ module jnp_dist_rows
     input feed_plan_t plan,
     // verilator lint_on UNUSEDSIGNAL
 
-    jnp_slice_if.dst row_in,
+    jnp_slice_if.dst buffer_in,
 
     // RING ROWS
     output logic      [1:0] row_valid,
@@ -31,6 +31,107 @@ module jnp_dist_rows
 );
 
   localparam int ROWS_W = 6;
+  localparam int BUFFER_WORDS = 32;
+  localparam int BUFFER_ADDR_W = 5;
+  localparam int HEAD_WORDS = 2;
+
+  // WORD BUFFER
+  // Broadcast words wait here ahead of the transposer, so the last words of a super-tile pass
+  // the monitor while the ring still holds the tile before them. The words sit in a register
+  // file, and only the fields that the transposer reads are kept. A read takes a cycle, so
+  // reads run ahead into two head words in flops, and a word that finds the buffer empty goes
+  // to the head at once, as in a flop FIFO.
+  typedef struct packed {
+    slice_t [LANES-1:0]    slices;
+    logic [LANES-1:0][1:0] elem_res;
+    logic [MAG_W-1:0]      mag_sum;
+    word_meta_t            meta;
+  } buffered_t;
+
+  jnp_slice_if row_in ();
+
+  buffered_t                     in_entry;
+  buffered_t                     ram_entry;
+  buffered_t                     head_entry;
+  logic      [  BUFFER_ADDR_W:0] stored;  // words in the buffer, head flops included
+  logic      [  BUFFER_ADDR_W:0] ram_words;  // words in the register file, not yet read
+  logic      [BUFFER_ADDR_W-1:0] write_addr;
+  logic      [BUFFER_ADDR_W-1:0] read_addr;
+  logic      [              1:0] head_words;
+  logic                          push;
+  logic                          pop;
+  logic                          bypass;
+  logic                          ram_write;
+  logic                          ram_read;
+  logic                          reading;
+
+  assign in_entry = '{
+          slices: buffer_in.word.slices,
+          elem_res: buffer_in.word.elem_res,
+          mag_sum: buffer_in.word.mag_sum,
+          meta: buffer_in.meta
+      };
+
+  assign buffer_in.ready = flush || (rst_n && stored != (BUFFER_ADDR_W + 1)'(BUFFER_WORDS));
+  assign push = buffer_in.valid && buffer_in.ready && !flush;
+  assign pop = row_in.valid && row_in.ready;
+  assign bypass = push && ram_words == '0 && !reading && head_words != 2'(HEAD_WORDS);
+  assign ram_write = push && !bypass;
+  assign ram_read = !flush && ram_words != '0
+      && 3'(head_words) + 3'(reading) - 3'(pop) < 3'(HEAD_WORDS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      stored <= '0;
+      ram_words <= '0;
+      write_addr <= '0;
+      read_addr <= '0;
+      reading <= 1'b0;
+    end else begin
+      stored <= stored + (BUFFER_ADDR_W + 1)'(push) - (BUFFER_ADDR_W + 1)'(pop);
+      ram_words <= ram_words + (BUFFER_ADDR_W + 1)'(ram_write) - (BUFFER_ADDR_W + 1)'(ram_read);
+      if (ram_write) write_addr <= write_addr + 1'b1;
+      if (ram_read) read_addr <= read_addr + 1'b1;
+      reading <= ram_read;
+    end
+  end
+
+  jnp_ram_1r1w #(
+      .WIDTH($bits(buffered_t)),
+      .DEPTH(BUFFER_WORDS)
+  ) u_buffer (
+      .clk  (clk),
+      .we   (ram_write),
+      .waddr(write_addr),
+      .wdata(in_entry),
+      .re   (ram_read),
+      .raddr(read_addr),
+      .rdata(ram_entry)
+  );
+
+  jnp_fifo #(
+      .WIDTH($bits(buffered_t)),
+      .DEPTH(HEAD_WORDS)
+  ) u_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (bypass || reading),
+      .in_ready (),
+      .in_data  (reading ? ram_entry : in_entry),
+      .out_valid(row_in.valid),
+      .out_ready(row_in.ready),
+      .out_data (head_entry),
+      .count    (head_words)
+  );
+
+  always_comb begin
+    row_in.word = '0;
+    row_in.word.slices = head_entry.slices;
+    row_in.word.elem_res = head_entry.elem_res;
+    row_in.word.mag_sum = head_entry.mag_sum;
+    row_in.meta = head_entry.meta;
+  end
 
   typedef struct packed {
     logic                  mode_w;
@@ -321,6 +422,6 @@ module jnp_dist_rows
   assign mag_value = mag_out[0];
   assign mag_last = mag_busy && mag_count == mag_size - 1'b1;
 
-  assign idle = full == '0 && held == '0 && !mag_busy && lane == '0;
+  assign idle = stored == '0 && full == '0 && held == '0 && !mag_busy && lane == '0;
 
 endmodule

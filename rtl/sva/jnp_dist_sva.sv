@@ -222,7 +222,12 @@ module jnp_dist_rows_sva (
     input logic        mag_last,
     input logic        mag_ready,
     input logic        sums_end,
-    input logic        tile_end
+    input logic        tile_end,
+    input logic [ 5:0] stored,
+    input logic [ 5:0] ram_words,
+    input logic [ 1:0] head_words,
+    input logic        reading,
+    input logic        head_push
 );
 
   default clocking cb @(posedge clk);
@@ -304,6 +309,22 @@ module jnp_dist_rows_sva (
     $error("a magnitude sum outside a set");
   end
 
+  // WORD BUFFER
+  buffer_count_a :
+  assert property (stored <= 6'd32 && stored == ram_words + 6'(head_words) + 6'(reading))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("word buffer holds %0d words, %0d stored, %0d at the head, %0d read", stored, ram_words,
+           head_words, reading);
+  end
+
+  head_room_a :
+  assert property (head_push |-> head_words != 2'd2)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("word pushed into a full head");
+  end
+
 endmodule
 
 bind jnp_dist jnp_dist_sva u_dist_sva (
@@ -378,5 +399,10 @@ bind jnp_dist_rows jnp_dist_rows_sva u_rows_sva (
     .mag_last  (mag_last),
     .mag_ready (mag_ready),
     .sums_end  (sums_end),
-    .tile_end  (row_in.meta.last && row_in.meta.tag[TAG_TILE_END])
+    .tile_end  (row_in.meta.last && row_in.meta.tag[TAG_TILE_END]),
+    .stored    (stored),
+    .ram_words (ram_words),
+    .head_words(head_words),
+    .reading   (reading),
+    .head_push (bypass || reading)
 );
