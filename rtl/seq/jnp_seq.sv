@@ -190,26 +190,38 @@ module jnp_seq
 
   // A held tile idles the array for the drain of its top round and the decision, so only
   // tiles whose lower passes take at least HOLD_MIN_CYCLES dense cycles hold. These cycles are
-  // 32 (N - 1) / N a block (mode A) or weight word (mode W) and tap. The plan fields settle in
-  // its first state, and the two stages here are done well before it is ready.
+  // 32 (N - 1) / N a block (mode A) or weight word (mode W) and tap, so the product of units
+  // and taps is compared with a threshold per slice count. Both thresholds are below 64, so
+  // the units saturate at 63 and the multiply is 6 by 6 bits. The plan fields settle in its
+  // first state, and the two stages here are done well before it is ready.
   localparam int HOLD_MIN_CYCLES = 512;
-  localparam int WORK_W = 24;
+  localparam int HOLD_FACTOR_W = 6;
+  localparam int HOLD_PRODUCT_W = 2 * HOLD_FACTOR_W;
+  localparam int HOLD_UNITS_FOUR = (HOLD_MIN_CYCLES + 23) / 24;  // four slice positions
+  localparam int HOLD_UNITS_FEWER = (HOLD_MIN_CYCLES + 15) / 16;
 
-  logic [WORK_W-1:0] units_taps_a;
-  logic [WORK_W-1:0] units_taps_w;
-  logic              worth_a;
-  logic              worth_w;
+  logic [HOLD_PRODUCT_W-1:0] units_taps_a;
+  logic [HOLD_PRODUCT_W-1:0] units_taps_w;
+  logic                      worth_a;
+  logic                      worth_w;
 
-  function automatic logic [WORK_W-1:0] lower_cycles(input logic [WORK_W-1:0] units_taps,
-                                                     input logic [2:0] streamed_elems_log2);
-    return top_position(streamed_elems_log2) == 2'd3 ? 24 * units_taps : 16 * units_taps;
+  function automatic logic [HOLD_FACTOR_W-1:0] saturated(input logic [DIM_W-1:0] value);
+    return value > DIM_W'(2 ** HOLD_FACTOR_W - 1) ? '1 : HOLD_FACTOR_W'(value);
+  endfunction
+
+  function automatic logic lower_worth(input logic [HOLD_PRODUCT_W-1:0] units_taps,
+                                       input logic [2:0] streamed_elems_log2);
+    logic [HOLD_PRODUCT_W-1:0] threshold;
+    threshold = top_position(streamed_elems_log2) == 2'd3 ? HOLD_PRODUCT_W'(HOLD_UNITS_FOUR) :
+        HOLD_PRODUCT_W'(HOLD_UNITS_FEWER);
+    return units_taps >= threshold;
   endfunction
 
   always_ff @(posedge clk) begin
-    units_taps_a <= WORK_W'(plan.blocks) * WORK_W'(plan.taps);
-    units_taps_w <= WORK_W'(plan.wgt_words) * WORK_W'(plan.taps);
-    worth_a <= lower_cycles(units_taps_a, plan.act_elems_log2) >= WORK_W'(HOLD_MIN_CYCLES);
-    worth_w <= lower_cycles(units_taps_w, plan.wgt_elems_log2) >= WORK_W'(HOLD_MIN_CYCLES);
+    units_taps_a <= saturated(plan.blocks) * plan.taps;
+    units_taps_w <= saturated(plan.wgt_words) * plan.taps;
+    worth_a <= lower_worth(units_taps_a, plan.act_elems_log2);
+    worth_w <= lower_worth(units_taps_w, plan.wgt_elems_log2);
   end
 
   // TILE RECORDS
