@@ -482,6 +482,76 @@ module jnp_seq
     end
   end
 
+  // FETCH REQUESTS
+  // Each path passes its items through a two-entry queue, so the scratchpad sees requests from
+  // flops and its grant reaches neither the path select nor the walkers.
+  typedef struct packed {
+    logic                    fetch;
+    logic [SPAD_WADDR_W-1:0] addr;
+    prec_e                   prec;
+    logic [1:0]              widen;
+    logic [1:0]              part;
+    word_meta_t              meta;
+  } item_t;
+
+  item_t act_item;
+  item_t wgt_item;
+  item_t row_item;
+  item_t word_item;
+  logic  row_item_valid;
+  logic  word_item_valid;
+  logic  row_fetch_ready;
+  logic  word_fetch_ready;
+
+  assign act_item = '{
+          fetch: act_item_fetch,
+          addr: act_item_addr,
+          prec: act_item_prec,
+          widen: act_item_widen,
+          part: act_item_part,
+          meta: act_item_meta
+      };
+  assign wgt_item = '{
+          fetch: wgt_item_fetch,
+          addr: wgt_item_addr,
+          prec: wgt_item_prec,
+          widen: wgt_item_widen,
+          part: wgt_item_part,
+          meta: wgt_item_meta
+      };
+
+  jnp_fifo #(
+      .WIDTH($bits(item_t)),
+      .DEPTH(2)
+  ) u_row_items (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (row_from_act ? act_item_valid : row_from_wgt && wgt_item_valid),
+      .in_ready (row_item_ready),
+      .in_data  (row_from_act ? act_item : wgt_item),
+      .out_valid(row_item_valid),
+      .out_ready(row_fetch_ready),
+      .out_data (row_item),
+      .count    ()
+  );
+
+  jnp_fifo #(
+      .WIDTH($bits(item_t)),
+      .DEPTH(2)
+  ) u_word_items (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (word_from_wgt ? wgt_item_valid : word_from_act && act_item_valid),
+      .in_ready (word_item_ready),
+      .in_data  (word_from_wgt ? wgt_item : act_item),
+      .out_valid(word_item_valid),
+      .out_ready(word_fetch_ready),
+      .out_data (word_item),
+      .count    ()
+  );
+
   // BROADCAST STREAM
   logic row_fetch_idle;
 
@@ -489,14 +559,14 @@ module jnp_seq
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .item_valid(row_from_act ? act_item_valid : row_from_wgt && wgt_item_valid),
-      .item_ready(row_item_ready),
-      .item_fetch(row_from_act ? act_item_fetch : wgt_item_fetch),
-      .item_addr (row_from_act ? act_item_addr : wgt_item_addr),
-      .item_prec (row_from_act ? act_item_prec : wgt_item_prec),
-      .item_widen(row_from_act ? act_item_widen : wgt_item_widen),
-      .item_part (row_from_act ? act_item_part : wgt_item_part),
-      .item_meta (row_from_act ? act_item_meta : wgt_item_meta),
+      .item_valid(row_item_valid),
+      .item_ready(row_fetch_ready),
+      .item_fetch(row_item.fetch),
+      .item_addr (row_item.addr),
+      .item_prec (row_item.prec),
+      .item_widen(row_item.widen),
+      .item_part (row_item.part),
+      .item_meta (row_item.meta),
       .spad      (spad_row),
       .out       (row_out),
       .idle      (row_fetch_idle)
@@ -509,14 +579,14 @@ module jnp_seq
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .item_valid(word_from_wgt ? wgt_item_valid : word_from_act && act_item_valid),
-      .item_ready(word_item_ready),
-      .item_fetch(word_from_wgt ? wgt_item_fetch : act_item_fetch),
-      .item_addr (word_from_wgt ? wgt_item_addr : act_item_addr),
-      .item_prec (word_from_wgt ? wgt_item_prec : act_item_prec),
-      .item_widen(word_from_wgt ? wgt_item_widen : act_item_widen),
-      .item_part (word_from_wgt ? wgt_item_part : act_item_part),
-      .item_meta (word_from_wgt ? wgt_item_meta : act_item_meta),
+      .item_valid(word_item_valid),
+      .item_ready(word_fetch_ready),
+      .item_fetch(word_item.fetch),
+      .item_addr (word_item.addr),
+      .item_prec (word_item.prec),
+      .item_widen(word_item.widen),
+      .item_part (word_item.part),
+      .item_meta (word_item.meta),
       .spad      (spad_word),
       .out       (word_out),
       .idle      (word_fetch_idle)
@@ -527,7 +597,8 @@ module jnp_seq
     if (!rst_n) ctl.seq_idle <= 1'b1;
     else
       ctl.seq_idle <= state == SEQ_IDLE && !act_valid && !wgt_valid && act_walk_idle
-        && wgt_walk_idle && row_fetch_idle && word_fetch_idle && !tile.valid && !ctl.start;
+        && wgt_walk_idle && !row_item_valid && !word_item_valid && row_fetch_idle
+        && word_fetch_idle && !tile.valid && !ctl.start;
   end
 
 endmodule
