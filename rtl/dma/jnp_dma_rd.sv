@@ -73,8 +73,11 @@ module jnp_dma_rd
   logic                 pick_desc;
   logic                 release_slot;
 
-  assign issue = live && !stop && (!m_axi_arvalid || m_axi_arready) &&
-      used < (RD_SLOT_W + 1)'(DMA_RD_BURSTS) && (desc_valid || burst_valid);
+  // A burst is issued only into an empty AR register, so arready reaches that register alone
+  // and not the wide issue logic behind it. A burst of two beats or more still issues every
+  // burst the R channel can take.
+  assign issue = live && !stop && !m_axi_arvalid && used < (RD_SLOT_W + 1)'(DMA_RD_BURSTS) &&
+      (desc_valid || burst_valid);
   assign pick_desc = desc_valid;
   assign desc_ready = issue && pick_desc;
   assign burst_ready = issue && !pick_desc;

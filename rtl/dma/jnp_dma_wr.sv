@@ -83,8 +83,9 @@ module jnp_dma_wr
   logic               close_open;
 
   assign room = !xfer_used[fill_ptr] || !xfer_closed[fill_ptr];
-  assign issue = live && !stop && (!m_axi_awvalid || m_axi_awready) && burst_valid && any_free &&
-      room;
+  // As on the read side, a burst is issued only into an empty AW register, which keeps awready
+  // off the issue logic.
+  assign issue = live && !stop && !m_axi_awvalid && burst_valid && any_free && room;
   assign burst_ready = issue;
 
   // In a drain the open transfer may end with no B left, and it is then dropped with the others.
