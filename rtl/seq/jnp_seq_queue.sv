@@ -13,29 +13,23 @@ module jnp_seq_queue
     output tile_rec_t head
 );
 
-  tile_rec_t       entry [2];
-  logic            rd;
-  logic            wr;
+  tile_rec_t       second;
   logic      [1:0] count;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      rd <= 1'b0;
-      wr <= 1'b0;
-      count <= '0;
-    end else begin
-      if (push) wr <= !wr;
-      if (pop) rd <= !rd;
-      count <= count + 2'(push) - 2'(pop);
-    end
+    if (!rst_n || flush) count <= '0;
+    else count <= count + 2'(push) - 2'(pop);
   end
 
+  // The head is a register of its own, so the walkers and the path select read it without a
+  // pointer mux. An empty head loads push_rec even without a push.
   always_ff @(posedge clk) begin
-    if (push) entry[wr] <= push_rec;
+    if (count == '0 || (pop && count == 2'd1)) head <= push_rec;
+    else if (pop) head <= second;
+    if (push && count == 2'd1 && !pop) second <= push_rec;
   end
 
   assign full  = count == 2'd2;
   assign valid = count != '0;
-  assign head  = entry[rd];
 
 endmodule
