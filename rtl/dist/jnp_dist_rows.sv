@@ -361,16 +361,17 @@ module jnp_dist_rows
 
   // The sums rotate by one place on every word, within the first group_size places, so the sum
   // of the current lane is always at the head. This keeps the lane mux off the adder and feeds
-  // the new sum to a few fixed places only. Sums saturate at 2^32-1, which only makes the bound
-  // looser.
+  // the new sum to a few fixed places only. The word is added before count_mag selects the
+  // result, which keeps the plan fields off the carry chain. Sums saturate at 2^32-1, which only
+  // makes the bound looser.
   logic [5:0] rotate_size;
   logic [32:0] mag_add;
   logic [31:0] mag_final;
   logic [31:0] mag_next[LANES];
 
   assign rotate_size = plan.depthwise ? 6'd1 : group_size;
-  assign mag_add = 33'(mag_acc[0]) + (count_mag ? 33'(row_in.word.mag_sum) : '0);
-  assign mag_final = mag_add[32] ? '1 : mag_add[31:0];
+  assign mag_add = 33'(mag_acc[0]) + 33'(row_in.word.mag_sum);
+  assign mag_final = !count_mag ? mag_acc[0] : mag_add[32] ? '1 : mag_add[31:0];
 
   always_comb begin
     for (int g = 0; g < LANES; g++) begin
