@@ -16,7 +16,6 @@ module jnp_dist
   // Words still inside the recoder pipeline when a flush starts are taken and dropped
   // before idle is reported, so none of them reaches the next layer.
   localparam int FLUSH_QUIET = 8;
-  localparam int ROW_BUFFER_WORDS = 32;
 
   feed_plan_t plan;
   logic       plan_ready;
@@ -35,37 +34,18 @@ module jnp_dist
       .plan (plan)
   );
 
-  // ROW WORD BUFFER
-  // Broadcast words wait here ahead of the transposer, so the last words of a super-tile
-  // pass the monitor while the ring still holds the tile before them.
-  localparam int ROW_ENTRY_W = $bits(slice_word_t) + $bits(word_meta_t);
-
-  jnp_slice_if row_buffered ();
-  logic row_buffer_ready;
+  // ROW PORT SPLIT
+  // The row port carries activations only in mode W and in a split depthwise patch, and
+  // depthwise layers never run in mode W.
+  jnp_slice_if row_words ();
   logic row_to_patch;  // odd patch rows of a split depthwise tile
   logic patch_row_ready;
 
-  // The row port carries activations only in mode W and in a split depthwise patch, and
-  // depthwise layers never run in mode W.
   assign row_to_patch = plan.depthwise && !row_in.meta.operand;
-
-  jnp_fifo #(
-      .WIDTH(ROW_ENTRY_W),
-      .DEPTH(ROW_BUFFER_WORDS)
-  ) u_row_buffer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (row_in.valid && !row_to_patch),
-      .in_ready (row_buffer_ready),
-      .in_data  ({row_in.word, row_in.meta}),
-      .out_valid(row_buffered.valid),
-      .out_ready(row_buffered.ready),
-      .out_data ({row_buffered.word, row_buffered.meta}),
-      .count    ()
-  );
-
-  assign row_in.ready = flush || (row_to_patch ? patch_row_ready : row_buffer_ready);
+  assign row_words.valid = row_in.valid && !row_to_patch;
+  assign row_words.word = row_in.word;
+  assign row_words.meta = row_in.meta;
+  assign row_in.ready = flush || (row_to_patch ? patch_row_ready : row_words.ready);
 
   // ROWS
   jnp_dist_rows u_rows (
@@ -75,7 +55,7 @@ module jnp_dist
       .start     (ctl.start),
       .plan_ready(plan_ready),
       .plan      (plan),
-      .row_in    (row_buffered.dst),
+      .buffer_in (row_words),
       .row_valid (ring.row_valid),
       .row       (ring.row),
       .ring_ok   (ring.ring_ok),
@@ -175,7 +155,7 @@ module jnp_dist
   always_ff @(posedge clk) begin
     if (!rst_n) ctl.dist_idle <= 1'b1;
     else if (flush) ctl.dist_idle <= quiet == 4'(FLUSH_QUIET);
-    else ctl.dist_idle <= rows_idle && !row_buffered.valid && patch_idle && !ctl.start;
+    else ctl.dist_idle <= rows_idle && patch_idle && !ctl.start;
   end
 
 endmodule

@@ -208,26 +208,38 @@ module jnp_seq
 
   // A held tile idles the array for the drain of its top round and the decision, so only
   // tiles whose lower passes take at least HOLD_MIN_CYCLES dense cycles hold. These cycles are
-  // 32 (N - 1) / N a block (mode A) or weight word (mode W) and tap. The plan fields settle in
-  // its first state, and the two stages here are done well before it is ready.
+  // 32 (N - 1) / N a block (mode A) or weight word (mode W) and tap, so the product of units
+  // and taps is compared with a threshold per slice count. Both thresholds are below 64, so
+  // the units saturate at 63 and the multiply is 6 by 6 bits. The plan fields settle in its
+  // first state, and the two stages here are done well before it is ready.
   localparam int HOLD_MIN_CYCLES = 512;
-  localparam int WORK_W = 24;
+  localparam int HOLD_FACTOR_W = 6;
+  localparam int HOLD_PRODUCT_W = 2 * HOLD_FACTOR_W;
+  localparam int HOLD_UNITS_FOUR = (HOLD_MIN_CYCLES + 23) / 24;  // four slice positions
+  localparam int HOLD_UNITS_FEWER = (HOLD_MIN_CYCLES + 15) / 16;
 
-  logic [WORK_W-1:0] units_taps_a;
-  logic [WORK_W-1:0] units_taps_w;
-  logic              worth_a;
-  logic              worth_w;
+  logic [HOLD_PRODUCT_W-1:0] units_taps_a;
+  logic [HOLD_PRODUCT_W-1:0] units_taps_w;
+  logic                      worth_a;
+  logic                      worth_w;
 
-  function automatic logic [WORK_W-1:0] lower_cycles(input logic [WORK_W-1:0] units_taps,
-                                                     input logic [2:0] streamed_elems_log2);
-    return top_position(streamed_elems_log2) == 2'd3 ? 24 * units_taps : 16 * units_taps;
+  function automatic logic [HOLD_FACTOR_W-1:0] saturated(input logic [DIM_W-1:0] value);
+    return value > DIM_W'(2 ** HOLD_FACTOR_W - 1) ? '1 : HOLD_FACTOR_W'(value);
+  endfunction
+
+  function automatic logic lower_worth(input logic [HOLD_PRODUCT_W-1:0] units_taps,
+                                       input logic [2:0] streamed_elems_log2);
+    logic [HOLD_PRODUCT_W-1:0] threshold;
+    threshold = top_position(streamed_elems_log2) == 2'd3 ? HOLD_PRODUCT_W'(HOLD_UNITS_FOUR) :
+        HOLD_PRODUCT_W'(HOLD_UNITS_FEWER);
+    return units_taps >= threshold;
   endfunction
 
   always_ff @(posedge clk) begin
-    units_taps_a <= WORK_W'(plan.blocks) * WORK_W'(plan.taps);
-    units_taps_w <= WORK_W'(plan.wgt_words) * WORK_W'(plan.taps);
-    worth_a <= lower_cycles(units_taps_a, plan.act_elems_log2) >= WORK_W'(HOLD_MIN_CYCLES);
-    worth_w <= lower_cycles(units_taps_w, plan.wgt_elems_log2) >= WORK_W'(HOLD_MIN_CYCLES);
+    units_taps_a <= saturated(plan.blocks) * plan.taps;
+    units_taps_w <= saturated(plan.wgt_words) * plan.taps;
+    worth_a <= lower_worth(units_taps_a, plan.act_elems_log2);
+    worth_w <= lower_worth(units_taps_w, plan.wgt_elems_log2);
   end
 
   // TILE RECORDS
@@ -491,8 +503,8 @@ module jnp_seq
 
   // SHARED ROW PORT
   // In a split depthwise tile the odd patch rows take the row port whenever no weight word
-  // asks for it, and an odd word that waits for the scratchpad keeps the port until it is
-  // taken, because a request must not change while it waits. The port closes the tile, and
+  // asks for it, and an odd word that is not taken at once keeps the port until it is, so
+  // the weight walker cannot slip in ahead of a word already offered. The port closes the tile, and
   // marks super_end, with whichever of the two walkers sends its last word there second.
   logic       row_pick_odd;
   logic       row_odd_waits;
@@ -542,6 +554,94 @@ module jnp_seq
     end
   end
 
+  // FETCH REQUESTS
+  // Each path passes its items through a two-entry queue, so the scratchpad sees requests from
+  // flops and its grant reaches neither the path select nor the walkers.
+  typedef struct packed {
+    logic                    fetch;
+    logic [SPAD_WADDR_W-1:0] addr;
+    prec_e                   prec;
+    logic [1:0]              widen;
+    logic [1:0]              part;
+    word_meta_t              meta;
+  } item_t;
+
+  item_t act_item;
+  item_t wgt_item;
+  item_t odd_item;
+  item_t row_wgt_item;
+  item_t row_item;
+  item_t word_item;
+  logic  row_item_valid;
+  logic  word_item_valid;
+  logic  row_fetch_ready;
+  logic  word_fetch_ready;
+
+  assign act_item = '{
+          fetch: act_item_fetch,
+          addr: act_item_addr,
+          prec: act_item_prec,
+          widen: act_item_widen,
+          part: act_item_part,
+          meta: act_item_meta
+      };
+  assign odd_item = '{
+          fetch: act_odd_fetch,
+          addr: act_odd_addr,
+          prec: act_item_prec,
+          widen: act_item_widen,
+          part: act_item_part,
+          meta: row_odd_meta
+      };
+  assign row_wgt_item = '{
+          fetch: wgt_item_fetch,
+          addr: wgt_item_addr,
+          prec: wgt_item_prec,
+          widen: wgt_item_widen,
+          part: wgt_item_part,
+          meta: row_wgt_meta
+      };
+  assign wgt_item = '{
+          fetch: wgt_item_fetch,
+          addr: wgt_item_addr,
+          prec: wgt_item_prec,
+          widen: wgt_item_widen,
+          part: wgt_item_part,
+          meta: wgt_item_meta
+      };
+
+  jnp_fifo #(
+      .WIDTH($bits(item_t)),
+      .DEPTH(2)
+  ) u_row_items (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (row_from_act ? act_item_valid : row_from_wgt && wgt_item_valid || row_pick_odd),
+      .in_ready (row_item_ready),
+      .in_data  (row_from_act ? act_item : row_pick_odd ? odd_item : row_wgt_item),
+      .out_valid(row_item_valid),
+      .out_ready(row_fetch_ready),
+      .out_data (row_item),
+      .count    ()
+  );
+
+  jnp_fifo #(
+      .WIDTH($bits(item_t)),
+      .DEPTH(2)
+  ) u_word_items (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (word_from_wgt ? wgt_item_valid : word_from_act && act_item_valid),
+      .in_ready (word_item_ready),
+      .in_data  (word_from_wgt ? wgt_item : act_item),
+      .out_valid(word_item_valid),
+      .out_ready(word_fetch_ready),
+      .out_data (word_item),
+      .count    ()
+  );
+
   // BROADCAST STREAM
   logic row_fetch_idle;
 
@@ -549,14 +649,14 @@ module jnp_seq
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .item_valid(row_from_act ? act_item_valid : row_from_wgt && wgt_item_valid || row_pick_odd),
-      .item_ready(row_item_ready),
-      .item_fetch(row_from_act ? act_item_fetch : row_pick_odd ? act_odd_fetch : wgt_item_fetch),
-      .item_addr (row_from_act ? act_item_addr : row_pick_odd ? act_odd_addr : wgt_item_addr),
-      .item_prec (row_from_act || row_pick_odd ? act_item_prec : wgt_item_prec),
-      .item_widen(row_from_act || row_pick_odd ? act_item_widen : wgt_item_widen),
-      .item_part (row_from_act || row_pick_odd ? act_item_part : wgt_item_part),
-      .item_meta (row_from_act ? act_item_meta : row_pick_odd ? row_odd_meta : row_wgt_meta),
+      .item_valid(row_item_valid),
+      .item_ready(row_fetch_ready),
+      .item_fetch(row_item.fetch),
+      .item_addr (row_item.addr),
+      .item_prec (row_item.prec),
+      .item_widen(row_item.widen),
+      .item_part (row_item.part),
+      .item_meta (row_item.meta),
       .spad      (spad_row),
       .out       (row_out),
       .idle      (row_fetch_idle)
@@ -569,14 +669,14 @@ module jnp_seq
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .item_valid(word_from_wgt ? wgt_item_valid : word_from_act && act_item_valid),
-      .item_ready(word_item_ready),
-      .item_fetch(word_from_wgt ? wgt_item_fetch : act_item_fetch),
-      .item_addr (word_from_wgt ? wgt_item_addr : act_item_addr),
-      .item_prec (word_from_wgt ? wgt_item_prec : act_item_prec),
-      .item_widen(word_from_wgt ? wgt_item_widen : act_item_widen),
-      .item_part (word_from_wgt ? wgt_item_part : act_item_part),
-      .item_meta (word_from_wgt ? wgt_item_meta : act_item_meta),
+      .item_valid(word_item_valid),
+      .item_ready(word_fetch_ready),
+      .item_fetch(word_item.fetch),
+      .item_addr (word_item.addr),
+      .item_prec (word_item.prec),
+      .item_widen(word_item.widen),
+      .item_part (word_item.part),
+      .item_meta (word_item.meta),
       .spad      (spad_word),
       .out       (word_out),
       .idle      (word_fetch_idle)
@@ -587,7 +687,8 @@ module jnp_seq
     if (!rst_n) ctl.seq_idle <= 1'b1;
     else
       ctl.seq_idle <= state == SEQ_IDLE && !act_valid && !wgt_valid && act_walk_idle
-        && wgt_walk_idle && row_fetch_idle && word_fetch_idle && !tile.valid && !ctl.start;
+        && wgt_walk_idle && !row_item_valid && !word_item_valid && row_fetch_idle
+        && word_fetch_idle && !tile.valid && !ctl.start;
   end
 
 endmodule
