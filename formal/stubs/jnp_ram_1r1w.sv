@@ -1,7 +1,8 @@
 // RAM stand-in whose read data is an undriven net, free in every cycle of a proof.
 module jnp_ram_1r1w #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 64
+    parameter int DEPTH = 64,
+    parameter bit READ_HOLD = 1'b1  // the free read data needs no hold
 ) (
     input  logic                     clk,
     input  logic                     we,

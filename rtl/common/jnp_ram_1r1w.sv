@@ -1,7 +1,8 @@
 // RAM with one write and one read port, built from flops or tiled from ASAP7 fakeregfile macros.
 module jnp_ram_1r1w #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 64
+    parameter int DEPTH = 64,
+    parameter bit READ_HOLD = 1'b1  // 0: rdata is valid only in the cycle after a read
 ) (
     input  logic                     clk,
     input  logic                     we,
@@ -133,9 +134,7 @@ module jnp_ram_1r1w #(
     logic [    WIDE_W-1:0] wide_wdata;
     logic [    WIDE_W-1:0] wide_rdata;
     logic [MACRO_BITS-1:0] tile_rdata  [TILES];
-    logic                  read_q;
     logic [     WIDTH-1:0] read_data;
-    logic [     WIDTH-1:0] hold_q;
 
     assign macro_waddr = MACRO_AW'(waddr);
     assign macro_raddr = MACRO_AW'(raddr);
@@ -229,7 +228,8 @@ module jnp_ram_1r1w #(
     end
 
     // READ HOLD
-    // The macro output is only defined after a read, so the last read word is kept here.
+    // The macro output is only defined after a read, so the last read word is kept here unless the
+    // reader takes every word in the cycle after its read.
     always_comb begin
       wide_rdata = '0;
       for (int tile = 0; tile < TILES; tile++) begin
@@ -242,12 +242,22 @@ module jnp_ram_1r1w #(
     assign read_data = wide_rdata[WIDTH-1:0];
 
     always_ff @(posedge clk) begin
-      read_q <= re;
       if (re) row_q <= read_row;
-      if (read_q) hold_q <= read_data;
     end
 
-    assign rdata = read_q ? read_data : hold_q;
+    if (READ_HOLD) begin : g_hold
+      logic             read_q;
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk) begin
+        read_q <= re;
+        if (read_q) hold_q <= read_data;
+      end
+
+      assign rdata = read_q ? read_data : hold_q;
+    end else begin : g_hold
+      assign rdata = read_data;
+    end
 
 `ifndef SYNTHESIS
     function automatic logic [WIDTH-1:0] peek(input logic [$clog2(DEPTH)-1:0] row_index);
