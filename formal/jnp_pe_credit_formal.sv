@@ -17,6 +17,10 @@ module jnp_pe_credit_formal
   localparam int CREDIT_W = 3;
 
   logic                q_valid;
+  logic [   LANES-1:0] q_nonzero;
+  logic [         1:0] q_row_live;
+  logic [         1:0] q_row_multiple;
+  logic                q_fault;
   logic                q_pop;
   logic                idle;
   logic [CREDIT_W-1:0] credit;
@@ -39,6 +43,14 @@ module jnp_pe_credit_formal
     else credit <= credit - CREDIT_W'(q_valid) + CREDIT_W'(q_pop);
   end
 
+  jnp_pe_decode u_decode (
+      .word        (q_word),
+      .nonzero     (q_nonzero),
+      .row_live    (q_row_live),
+      .row_multiple(q_row_multiple),
+      .fault       (q_fault)
+  );
+
   jnp_pe u_pe (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -47,6 +59,10 @@ module jnp_pe_credit_formal
       .row            (row),
       .q_valid        (q_valid),
       .q_word         (q_word),
+      .q_nonzero      (q_nonzero),
+      .q_row_live     (q_row_live),
+      .q_row_multiple (q_row_multiple),
+      .q_fault        (q_fault),
       .q_pop          (q_pop),
       .ring_room      (),
       .drain_req      (),

@@ -311,19 +311,19 @@ module tb_top #(
     endtask
 
     function automatic logic product_valid();
-      return g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_valid;
+      return g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s2_valid;
     endfunction
 
-    function automatic logic [255:0] product();
-      return g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
+    function automatic logic [383:0] product();
+      return g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s2_lane;
     endfunction
 
     task automatic force_product();
-      force g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product = forced_product[1];
+      force g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s2_lane = forced_product[1];
     endtask
 
     task automatic release_product();
-      release g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
+      release g_inst[1].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s2_lane;
     endtask
   end else begin : g_second
     function automatic void missing();
@@ -387,7 +387,7 @@ module tb_top #(
       return 1'b0;
     endfunction
 
-    function automatic logic [255:0] product();
+    function automatic logic [383:0] product();
       missing();
       return '0;
     endfunction

@@ -1,7 +1,7 @@
 // RESIDUE MISMATCH FROM A FORCED PRODUCT
-logic [255:0] forced_product[INSTANCES];
+logic [383:0] forced_product[INSTANCES];
 
-// Adds one to the lane 0 product of a PE for one cycle. The force is placed after the product register has
+// Adds one to the lane 0 pair sum of a PE for one cycle. The force is placed after the pair register has
 // loaded and released before the next edge, so the next stage takes the wrong value exactly once.
 task automatic force_product(int inst, int limit, output bit done);
   longint start = cycle;
@@ -9,17 +9,17 @@ task automatic force_product(int inst, int limit, output bit done);
   done = 1'b0;
   while (!done && cycle - start < limit) begin
     @(negedge clk);
-    if (inst == 0 && g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_valid === 1'b1) begin
-      forced_product[0] = g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
-      forced_product[0][7:0] = forced_product[0][7:0] + 8'd1;
-      force g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product = forced_product[0];
+    if (inst == 0 && g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s2_valid === 1'b1) begin
+      forced_product[0] = g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s2_lane;
+      forced_product[0][11:0] = forced_product[0][11:0] + 12'd1;
+      force g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s2_lane = forced_product[0];
       #1.0;
-      release g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s3_product;
+      release g_inst[0].u_dut.u_pe_array.g_pe[0].u_pe.u_mac.s2_lane;
       done = 1'b1;
     end
     if (inst == 1 && g_second.product_valid() === 1'b1) begin
       forced_product[1] = g_second.product();
-      forced_product[1][7:0] = forced_product[1][7:0] + 8'd1;
+      forced_product[1][11:0] = forced_product[1][11:0] + 12'd1;
       g_second.force_product();
       #1.0;
       g_second.release_product();

@@ -7,12 +7,16 @@ module jnp_pe
     input logic flush,
 
     // RING AND QUEUE FILL
-    input  logic        [1:0] row_valid,
-    input  ring_row_t   [1:0] row,
-    input  logic              q_valid,
-    input  queue_word_t       q_word,
-    output logic              q_pop,
-    output logic              ring_room,  // four free rows after this cycle's writes
+    input  logic        [      1:0] row_valid,
+    input  ring_row_t   [      1:0] row,
+    input  logic                    q_valid,
+    input  queue_word_t             q_word,
+    input  logic        [LANES-1:0] q_nonzero,       // decoded from q_word by jnp_pe_decode
+    input  logic        [      1:0] q_row_live,
+    input  logic        [      1:0] q_row_multiple,
+    input  logic                    q_fault,
+    output logic                    q_pop,
+    output logic                    ring_room,       // four free rows after this cycle's writes
 
     // DRAIN
     output logic                              drain_req,
@@ -45,7 +49,7 @@ module jnp_pe
   localparam int CURSOR_W = SLICE_IDX_W + 1;
 
   // A queue word with its skip map, the occupancy of its first two rows and its residue fault, all
-  // decoded on the way in.
+  // decoded before the word is routed to its PE.
   typedef struct packed {
     queue_word_t      word;
     logic [LANES-1:0] nonzero;
@@ -156,7 +160,11 @@ module jnp_pe
   // QUEUE STORAGE
   // The head word sits in its own register in front of QUEUE_DEPTH waiting words. A word returns
   // its credit when it enters the head, so the credits count only the waiting words.
-  assign in_entry = decode_word(q_word);
+  assign in_entry.word = q_word;
+  assign in_entry.nonzero = q_nonzero;
+  assign in_entry.row_live = q_row_live;
+  assign in_entry.row_multiple = q_row_multiple;
+  assign in_entry.fault = q_fault;
   assign next_entry = queue_count != '0 ? queue[queue_front] : in_entry;
   assign head_take = (!head_valid || word_done) && (queue_count != '0 || q_valid);
   assign bypass = (!head_valid || word_done) && queue_count == '0;
@@ -244,9 +252,12 @@ module jnp_pe
     end
   end
 
+  // The multipliers take the ring row straight from the macros in the cycle after the read, so the
+  // wrappers keep no copy of it.
   jnp_ram_1r1w #(
-      .WIDTH(ROW_W),
-      .DEPTH(BANK_ROWS)
+      .WIDTH    (ROW_W),
+      .DEPTH    (BANK_ROWS),
+      .READ_HOLD(1'b0)
   ) u_ring_even (
       .clk  (clk),
       .we   (even_we),
@@ -258,8 +269,9 @@ module jnp_pe
   );
 
   jnp_ram_1r1w #(
-      .WIDTH(ROW_W),
-      .DEPTH(BANK_ROWS)
+      .WIDTH    (ROW_W),
+      .DEPTH    (BANK_ROWS),
+      .READ_HOLD(1'b0)
   ) u_ring_odd (
       .clk  (clk),
       .we   (odd_we),
@@ -582,49 +594,6 @@ module jnp_pe
   // A high-first word holds one slice per entry, all of the same position.
   function automatic logic [1:0] queue_log(input logic word_high_first, input prec_e queue_prec);
     return word_high_first ? 2'd0 : prec_log(queue_prec);
-  endfunction
-
-  // NONZERO MAP
-  // In diagonal mode bit i stands for step i, the digit position i of every channel at once. A
-  // zero-marked slice with a nonzero residue was skipped although it may have carried a value,
-  // which is the word's residue fault.
-  function automatic queue_entry_t decode_word(input queue_word_t word);
-    logic [1:0] lg;
-    logic [1:0] mask;
-    logic [LANES-1:0] steps;
-    logic [LANES-1:0] span;
-    logic [7:0] rows_low;  // slices of rows 0 and 1, four places each
-    queue_entry_t entry;
-    lg = queue_log(word.mode.high_first, word.mode.queue_prec);
-    mask = {lg == 2'd2, lg != 2'd0};
-    steps = '0;
-    for (int s = 0; s < LANES; s++) begin
-      if (!word.zero_map[s]) steps[SLICE_IDX_W'(2'(s)&mask)] = 1'b1;
-    end
-    span = '1;
-    if ((32'(word.rows) << lg) < LANES) span = ~(LANES'('1) << (32'(word.rows) << lg));
-    entry.word = word;
-    entry.nonzero = word.mode.diagonal ? steps : ~word.zero_map & span;
-
-    // The first two rows lie in the low eight slices, so their occupancy is taken from the zero
-    // map and the row count rather than through the span shift.
-    case (lg)
-      2'd0: rows_low = {3'b000, ~word.zero_map[1], 3'b000, ~word.zero_map[0]};
-      2'd1: rows_low = {2'b00, ~word.zero_map[3:2], 2'b00, ~word.zero_map[1:0]};
-      default: rows_low = ~word.zero_map[7:0];
-    endcase
-    if (word.mode.diagonal) rows_low = {4'b0000, steps[3:0]};
-    if (word.rows == '0) rows_low[3:0] = '0;
-    if (word.rows < 6'd2) rows_low[7:4] = '0;
-    for (int r = 0; r < 2; r++) begin
-      entry.row_live[r] = rows_low[4*r+:4] != '0;
-      entry.row_multiple[r] = several(LANES'(rows_low[4*r+:4]));
-    end
-    entry.fault = 1'b0;
-    for (int s = 0; s < LANES; s++) begin
-      if (word.zero_map[s] && word.slice_res[s] != 2'd0) entry.fault = 1'b1;
-    end
-    return entry;
   endfunction
 
 endmodule

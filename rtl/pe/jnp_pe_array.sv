@@ -17,6 +17,10 @@ module jnp_pe_array
   // PE SIDE
   logic [NUM_PE-1:0] pe_q_valid;
   queue_word_t [NUM_PE-1:0] pe_q_word;
+  logic [NUM_PE-1:0][LANES-1:0] pe_q_nonzero;
+  logic [NUM_PE-1:0][1:0] pe_q_row_live;
+  logic [NUM_PE-1:0][1:0] pe_q_row_multiple;
+  logic [NUM_PE-1:0] pe_q_fault;
   logic [NUM_PE-1:0] pe_room;
   logic [NUM_PE-1:0] pe_req;
   logic [NUM_PE-1:0] pe_upper;
@@ -55,17 +59,45 @@ module jnp_pe_array
   // OUTPUT QUEUE
   logic [OUT_COUNT_W-1:0] out_count;
 
+  // QUEUE WORD DECODE
+  logic [QUEUE_LANES-1:0][LANES-1:0] lane_nonzero;
+  logic [QUEUE_LANES-1:0][1:0] lane_row_live;
+  logic [QUEUE_LANES-1:0][1:0] lane_row_multiple;
+  logic [QUEUE_LANES-1:0] lane_fault;
+
   assign flush = ctl.flush;
+
+  // QUEUE WORD DECODE
+  // Each lane word is decoded once here rather than in each of the 64 PEs it may reach. In every
+  // PE the decoded word meets its head register in the cycle it arrives, and behind the lane select
+  // of the routing the PE's own decode missed the clock in the timing of the whole block.
+  for (genvar l = 0; l < QUEUE_LANES; l++) begin : g_decode
+    jnp_pe_decode u_decode (
+        .word        (ring.q_word[l]),
+        .nonzero     (lane_nonzero[l]),
+        .row_live    (lane_row_live[l]),
+        .row_multiple(lane_row_multiple[l]),
+        .fault       (lane_fault[l])
+    );
+  end
 
   // QUEUE WORD ROUTING
   always_comb begin
     for (int p = 0; p < NUM_PE; p++) begin
-      pe_q_valid[p] = 1'b0;
-      pe_q_word[p]  = ring.q_word[0];
+      pe_q_valid[p]        = 1'b0;
+      pe_q_word[p]         = ring.q_word[0];
+      pe_q_nonzero[p]      = lane_nonzero[0];
+      pe_q_row_live[p]     = lane_row_live[0];
+      pe_q_row_multiple[p] = lane_row_multiple[0];
+      pe_q_fault[p]        = lane_fault[0];
       for (int l = 0; l < QUEUE_LANES; l++) begin
         if (ring.q_valid[l] && ring.q_pe[l] == PE_IDX_W'(p)) begin
-          pe_q_valid[p] = 1'b1;
-          pe_q_word[p]  = ring.q_word[l];
+          pe_q_valid[p]        = 1'b1;
+          pe_q_word[p]         = ring.q_word[l];
+          pe_q_nonzero[p]      = lane_nonzero[l];
+          pe_q_row_live[p]     = lane_row_live[l];
+          pe_q_row_multiple[p] = lane_row_multiple[l];
+          pe_q_fault[p]        = lane_fault[l];
         end
       end
     end
@@ -81,6 +113,10 @@ module jnp_pe_array
         .row            (ring.row),
         .q_valid        (pe_q_valid[p]),
         .q_word         (pe_q_word[p]),
+        .q_nonzero      (pe_q_nonzero[p]),
+        .q_row_live     (pe_q_row_live[p]),
+        .q_row_multiple (pe_q_row_multiple[p]),
+        .q_fault        (pe_q_fault[p]),
         .q_pop          (ring.q_pop[p]),
         .ring_room      (pe_room[p]),
         .drain_req      (pe_req[p]),

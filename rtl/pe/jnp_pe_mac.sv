@@ -6,7 +6,7 @@ module jnp_pe_mac
     input logic rst_n,
     input logic flush,
 
-    // POPPED SLICE, one cycle ahead of the ring data
+    // POPPED SLICE, in the cycle after the ring read
     input logic                       in_valid,
     input logic                       in_bank,
     input logic                       in_ring_bank,
@@ -20,7 +20,7 @@ module jnp_pe_mac
     // verilator lint_off UNUSEDSIGNAL
     // The row flags are not read here. Groups end by the queue words, and the scheduler keeps its
     // own copy of the pass ends.
-    input ring_row_t                  even_rdata,
+    input ring_row_t                  even_rdata,    // valid only in the cycle after the read
     input ring_row_t                  odd_rdata,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -44,66 +44,56 @@ module jnp_pe_mac
   localparam int PAIRS = LANES / 2;
   localparam int QUADS = LANES / 4;
   localparam int RES_PARTS = 8;
-  localparam int BYTES = ACC_W / 8;
+  localparam int HALF_W = ACC_W / 2;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [TERM_W-1:0] term_t;
-
-  // ROW CAPTURE
-  slice_t [LANES-1:0] even_slices;
-  slice_t [LANES-1:0] odd_slices;
-  logic [LANES-1:0][1:0] even_res;
-  logic [LANES-1:0][1:0] odd_res;
 
   // STAGE 2
   logic s2_valid;
   logic s2_close;
   logic s2_top;
   logic s2_bank;
-  logic s2_ring_bank;
   logic [1:0] s2_shift;
-  slice_t [LANES-1:0] s2_operand;
-  logic [LANES-1:0][1:0] s2_res;
   logic [1:0] s2_row_lg;
+  pair_t [LANES-1:0] s2_lane;
+  logic [RES_PARTS-1:0][1:0] s2_res;
 
   // STAGE 3
   logic s3_valid;
   logic s3_close;
   logic s3_top;
   logic s3_bank;
+  (* dont_touch *) logic [LANES-1:0] s3_lane_bank;  // copies of s3_bank, one per lane
+  logic s3_wide;
   logic [1:0] s3_shift;
-  logic [1:0] s3_row_lg;
-  product_t [LANES-1:0] s3_product;
-  logic [RES_PARTS-1:0][1:0] s3_res;
+  term_t [LANES-1:0] s3_term;
+  logic [1:0] s3_res;
 
   // STAGE 4
   logic s4_valid;
   logic s4_close;
   logic s4_top;
   logic s4_bank;
-  logic [1:0] s4_shift;
-  logic [1:0] s4_row_lg;
-  pair_t [LANES-1:0] s4_lane;
-  logic [1:0] s4_res;
+  (* dont_touch *) logic [LANES-1:0] s4_lane_bank;
+  logic s4_wide;
+  logic [LANES-1:0][HALF_W-1:0] s4_addend_high;
+  logic [LANES-1:0] s4_carry;  // carry out of the low half
 
   // STAGE 5
   logic s5_valid;
   logic s5_close;
   logic s5_top;
   logic s5_bank;
-  logic [LANES-1:0][BYTES-1:0] s5_lane_bank;  // copies of s5_bank, one per byte
   logic s5_wide;
-  logic [LANES-1:0][ACC_W-1:0] s5_addend;
-  logic [1:0] s5_res;
+  logic [LANES-1:0][1:0] s5_wrap;
 
-  // STAGE 6
-  logic s6_valid;
+  // CLOSE DELAY
   logic s6_close;
   logic s6_top;
   logic s6_bank;
   logic s6_wide;
-  logic [LANES-1:0][1:0] s6_wrap;
 
   // ACCUMULATOR BANKS
   logic [ACC_W-1:0] acc[2][LANES];
@@ -117,27 +107,15 @@ module jnp_pe_mac
   logic drain_beat;
 
   // COMBINATIONAL STAGE RESULTS
-  product_t [LANES-1:0] product;
   logic [RES_PARTS-1:0][1:0] res_part;
   pair_t [LANES-1:0] lane;
   term_t [LANES-1:0] term;
   logic [LANES-1:0][ACC_W-1:0] addend;
-  logic [ACC_W-1:0] sum[LANES];
+  logic [LANES-1:0][HALF_W:0] low_sum;
+  logic [LANES-1:0][HALF_W-1:0] high_sum;
   logic [LANES-1:0][1:0] wrap_step;
 
-  // ROW CAPTURE
-  // The RAM output goes straight into flops, and the bank is chosen in the next stage.
-  always_ff @(posedge clk) begin
-    if (in_valid && !in_ring_bank) begin
-      even_slices <= even_rdata.slices;
-      even_res    <= even_rdata.elem_res;
-    end
-    if (in_valid && in_ring_bank) begin
-      odd_slices <= odd_rdata.slices;
-      odd_res    <= odd_rdata.elem_res;
-    end
-  end
-
+  // STAGE FLAGS
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       s2_valid <= 1'b0;
@@ -148,7 +126,6 @@ module jnp_pe_mac
       s4_close <= 1'b0;
       s5_valid <= 1'b0;
       s5_close <= 1'b0;
-      s6_valid <= 1'b0;
       s6_close <= 1'b0;
     end else begin
       s2_valid <= in_valid;
@@ -159,7 +136,6 @@ module jnp_pe_mac
       s4_close <= s3_close;
       s5_valid <= s4_valid;
       s5_close <= s4_close;
-      s6_valid <= s5_valid;
       s6_close <= s5_close;
     end
   end
@@ -172,27 +148,24 @@ module jnp_pe_mac
     s6_top <= s5_top;
   end
 
-  always_ff @(posedge clk) begin
-    if (in_valid || in_close) begin
-      s2_bank      <= in_bank;
-      s2_ring_bank <= in_ring_bank;
-      s2_shift     <= in_shift;
-      s2_operand   <= in_operand;
-      s2_res       <= in_res;
-      s2_row_lg    <= in_row_lg;
-    end
-  end
-
-  // MULTIPLY
+  // MULTIPLY AND COMBINE PAIRS
+  // The ring row comes straight from the RAM macros. A 5x5 product and the pair add make a short
+  // tree, so they share the stage.
   always_comb begin
-    slice_t [LANES-1:0]      row_slices;
-    logic   [LANES-1:0][1:0] row_res;
-    logic   [LANES-1:0][1:0] res_term;
-    row_slices = s2_ring_bank ? odd_slices : even_slices;
-    row_res    = s2_ring_bank ? odd_res : even_res;
+    slice_t   [LANES-1:0]      row_slices;
+    logic     [LANES-1:0][1:0] row_res;
+    logic     [LANES-1:0][1:0] res_term;
+    product_t [LANES-1:0]      product;
+    row_slices = in_ring_bank ? odd_rdata.slices : even_rdata.slices;
+    row_res    = in_ring_bank ? odd_rdata.elem_res : even_rdata.elem_res;
     for (int l = 0; l < LANES; l++) begin
-      product[l]  = PRODUCT_W'(s2_operand[l] * row_slices[l]);
-      res_term[l] = (l < (LANES >> s2_row_lg)) ? mod3_mul(s2_res[l], row_res[l]) : 2'd0;
+      product[l]  = PRODUCT_W'(in_operand[l] * row_slices[l]);
+      res_term[l] = (l < (LANES >> in_row_lg)) ? mod3_mul(in_res[l], row_res[l]) : 2'd0;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (in_row_lg == 2'd0) lane[l] = PAIR_W'(product[l]);
+      else if (l < PAIRS) lane[l] = PAIR_W'(product[2*l]) + (PAIR_W'(product[2*l+1]) <<< 4);
+      else lane[l] = '0;
     end
     for (int k = 0; k < RES_PARTS; k++) begin
       res_part[k] = mod3_add(mod3_add(res_term[4*k], res_term[4*k+1]),
@@ -201,66 +174,77 @@ module jnp_pe_mac
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid || s2_close) begin
-      s3_bank    <= s2_bank;
-      s3_shift   <= s2_shift;
-      s3_row_lg  <= s2_row_lg;
-      s3_product <= product;
-      s3_res     <= res_part;
+    if (in_valid || in_close) begin
+      s2_bank   <= in_bank;
+      s2_shift  <= in_shift;
+      s2_row_lg <= in_row_lg;
+      s2_lane   <= lane;
+      s2_res    <= res_part;
     end
   end
 
-  // COMBINE PAIRS
+  // COMBINE QUADS
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      if (s3_row_lg == 2'd0) lane[l] = PAIR_W'(s3_product[l]);
-      else if (l < PAIRS) lane[l] = PAIR_W'(s3_product[2*l]) + (PAIR_W'(s3_product[2*l+1]) <<< 4);
-      else lane[l] = '0;
+      if (s2_row_lg != 2'd2) term[l] = TERM_W'(s2_lane[l]);
+      else if (l < QUADS) term[l] = TERM_W'(s2_lane[2*l]) + (TERM_W'(s2_lane[2*l+1]) <<< 8);
+      else term[l] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid || s2_close) begin
+      s3_bank      <= s2_bank;
+      s3_lane_bank <= {LANES{s2_bank}};
+      s3_wide      <= s2_row_lg == 2'd0;
+      s3_shift     <= s2_shift;
+      s3_term      <= term;
+      s3_res       <= mod3_sum((2 * LANES)'(s2_res));
+    end
+  end
+
+  // ACCUMULATE
+  // The accumulate takes two stages, the low half of every accumulator in the first and the high
+  // half with the low carry in the second. Each half is written only in its own stage, so
+  // back-to-back adds into one accumulator need no forwarding. A 32-bit add in one stage behind
+  // the bank mux was built as a ripple chain that missed the clock in the timing of the whole block.
+  // The bank select is copied per lane and the copies are kept apart, because synthesis joins
+  // equal registers, and one flop would drive the bank mux of every accumulator bit.
+  always_comb begin
+    for (int g = 0; g < LANES; g++) begin
+      logic [HALF_W-1:0] current;
+      addend[g]  = ACC_W'(s3_term[g]) << (4 * s3_shift);
+      current    = acc[s3_lane_bank[g]][g][HALF_W-1:0];
+      low_sum[g] = (HALF_W + 1)'(current) + (HALF_W + 1)'(addend[g][HALF_W-1:0]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_valid || s3_close) begin
-      s4_bank <= s3_bank;
-      s4_shift <= s3_shift;
-      s4_row_lg <= s3_row_lg;
-      s4_lane <= lane;
-      s4_res <= mod3_sum((2 * LANES)'(s3_res));
+      s4_bank      <= s3_bank;
+      s4_lane_bank <= {LANES{s3_bank}};
+      s4_wide      <= s3_wide;
+      for (int g = 0; g < LANES; g++) begin
+        s4_addend_high[g] <= addend[g][ACC_W-1:HALF_W];
+        s4_carry[g]       <= low_sum[g][HALF_W];
+      end
     end
   end
 
-  // COMBINE QUADS AND SHIFT
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      if (s4_row_lg != 2'd2) term[l] = TERM_W'(s4_lane[l]);
-      else if (l < QUADS) term[l] = TERM_W'(s4_lane[2*l]) + (TERM_W'(s4_lane[2*l+1]) <<< 8);
-      else term[l] = '0;
-      addend[l] = ACC_W'(term[l]) << (4 * s4_shift);
-    end
-  end
-
-  // The bank select is copied per accumulator byte, because one flop would drive the read mux of
-  // every accumulator bit in front of the adders.
-  always_ff @(posedge clk) begin
-    if (s4_valid || s4_close) begin
-      s5_bank      <= s4_bank;
-      s5_lane_bank <= {(LANES * BYTES) {s4_bank}};
-      s5_wide      <= s4_row_lg == 2'd0;
-      s5_addend    <= addend;
-      s5_res       <= s4_res;
-    end
-  end
-
-  // ACCUMULATE
-  // Every signed overflow is counted mod 3, because 2^32 = 1 (mod 3) keeps the residue check exact.
+  // Every signed overflow of the high half is counted mod 3, because 2^32 = 1 (mod 3) keeps the
+  // residue check exact.
   always_comb begin
     for (int g = 0; g < LANES; g++) begin
-      logic [ACC_W-1:0] current;
-      for (int k = 0; k < BYTES; k++) current[8*k+:8] = acc[s5_lane_bank[g][k]][g][8*k+:8];
-      sum[g] = current + s5_addend[g];
-      if (!current[ACC_W-1] && !s5_addend[g][ACC_W-1] && sum[g][ACC_W-1]) wrap_step[g] = 2'd1;
-      else if (current[ACC_W-1] && s5_addend[g][ACC_W-1] && !sum[g][ACC_W-1]) wrap_step[g] = 2'd2;
-      else wrap_step[g] = 2'd0;
+      logic [HALF_W-1:0] current;
+      current = acc[s4_lane_bank[g]][g][ACC_W-1:HALF_W];
+      high_sum[g] = current + s4_addend_high[g] + HALF_W'(s4_carry[g]);
+      if (!current[HALF_W-1] && !s4_addend_high[g][HALF_W-1] && high_sum[g][HALF_W-1]) begin
+        wrap_step[g] = 2'd1;
+      end else if (current[HALF_W-1] && s4_addend_high[g][HALF_W-1] && !high_sum[g][HALF_W-1]) begin
+        wrap_step[g] = 2'd2;
+      end else begin
+        wrap_step[g] = 2'd0;
+      end
     end
   end
 
@@ -269,19 +253,28 @@ module jnp_pe_mac
       for (int g = 0; g < LANES; g++) begin
         if (!rst_n || flush || bank_release[b]) acc[b][g] <= '0;
         else begin
-          for (int k = 0; k < BYTES; k++) begin
-            if (s5_valid && s5_lane_bank[g][k] == 1'(b)) acc[b][g][8*k+:8] <= sum[g][8*k+:8];
-          end
+          if (s3_valid && s3_lane_bank[g] == 1'(b)) acc[b][g][HALF_W-1:0] <= low_sum[g][HALF_W-1:0];
+          if (s4_valid && s4_lane_bank[g] == 1'(b)) acc[b][g][ACC_W-1:HALF_W] <= high_sum[g];
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s5_valid || s5_close) begin
+    if (s4_valid || s4_close) begin
+      s5_bank <= s4_bank;
+      s5_wide <= s4_wide;
+      s5_wrap <= s4_valid ? wrap_step : '0;
+    end
+  end
+
+  // A closed bank turns final one cycle after its last wrap count, which keeps the drain at the
+  // latency of the earlier pipeline with a one-stage accumulate. With the drain a cycle earlier, a
+  // layer with short lower passes ran faster without speculation than with it.
+  always_ff @(posedge clk) begin
+    if (s5_close) begin
       s6_bank <= s5_bank;
       s6_wide <= s5_wide;
-      s6_wrap <= s5_valid ? wrap_step : '0;
     end
   end
 
@@ -304,8 +297,8 @@ module jnp_pe_mac
           res_fault[b]  <= 1'b0;
           bank_final[b] <= 1'b0;
         end else begin
-          if (s5_valid && s5_bank == 1'(b)) lane_res[b] <= mod3_add(lane_res[b], s5_res);
-          if (s6_valid && s6_bank == 1'(b)) wrap_res[b] <= mod3_add(wrap_res[b], mod3_sum(s6_wrap));
+          if (s3_valid && s3_bank == 1'(b)) lane_res[b] <= mod3_add(lane_res[b], s3_res);
+          if (s5_valid && s5_bank == 1'(b)) wrap_res[b] <= mod3_add(wrap_res[b], mod3_sum(s5_wrap));
           if (in_fault && in_bank == 1'(b)) res_fault[b] <= 1'b1;
           if (s6_close && s6_bank == 1'(b)) begin
             bank_final[b] <= 1'b1;
@@ -341,7 +334,7 @@ module jnp_pe_mac
   end
 
   assign busy = s2_valid || s2_close || s3_valid || s3_close || s4_valid || s4_close || s5_valid ||
-      s5_close || s6_valid || s6_close || bank_final != '0;
+      s5_close || s6_close || bank_final != '0;
 
   // MOD 3 HELPERS
   // A residue code of 3 counts as 0.

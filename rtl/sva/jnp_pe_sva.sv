@@ -212,8 +212,8 @@ module jnp_pe_mac_sva (
     input logic       clk,
     input logic       rst_n,
     input logic       flush,
-    input logic       s5_valid,
-    input logic       s5_bank,
+    input logic       add_valid,
+    input logic       add_bank,
     input logic [1:0] bank_final,
     input logic       drain_req,
     input logic       drain_take
@@ -222,7 +222,7 @@ module jnp_pe_mac_sva (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || flush); a_no_add_after_final :
-  assert property (s5_valid |-> !bank_final[s5_bank])
+  assert property (add_valid |-> !bank_final[add_bank])
   else begin
     jnp_sva_pkg::failures++;
     $error("accumulate into a bank that is already final");
@@ -430,8 +430,8 @@ bind jnp_pe_mac jnp_pe_mac_sva u_mac_sva (
     .clk       (clk),
     .rst_n     (rst_n),
     .flush     (flush),
-    .s5_valid  (s5_valid),
-    .s5_bank   (s5_bank),
+    .add_valid (s3_valid),
+    .add_bank  (s3_bank),
     .bank_final(bank_final),
     .drain_req (drain_req),
     .drain_take(drain_take)
