@@ -879,19 +879,34 @@ Pipelining
 ----------
 
 No stage holds more than one 32-bit add. The combine tree and the accumulate are separate stages, the
-requantization multiply is split into partial products reduced over several stages, RAM outputs are
-registered before any logic, and the SECDED decode has its own stage. No divide operator is used on signals.
+requantization multiply is split into partial products reduced over several stages, and the SECDED decode
+has its own stage. RAM outputs are registered before any logic, but for the PE rings, whose rows the
+multipliers take straight from the register-file macros. No divide operator is used on signals.
 
 The 16 by 19-bit multiply of descriptor validation is split into two registered partial products, which are
 summed in the next stage. The products whose results feed later ones are issued first, so validation takes as
-many cycles as before. In the PE, the skip map and residue fault of a queue word are decoded as the word is
-written, the scheduler reads the head word from a register, and the two ring rows it may free are tested with
-slice masks that move with the row count. The accumulate stage receives its addend already shifted and a copy
-of the bank select per accumulator byte. The monitor shifts its partial products and divisor by one place a
-step instead of by the step number, and it picks the operand of each estimate a cycle ahead. Its dense count,
-nonzero count and scaled estimate, and the gains and margin sum of the mode choice, are added in two halves,
-with the carry or borrow of the lower half reaching the upper half a cycle later. This adds two cycles to the
-estimates of a super-tile and one to each decision.
+many cycles as before. The skip map and residue fault of a queue word are decoded in the PE array, once for
+each of the eight queue lanes, before the word is routed to its PE. Decoded in each PE behind the lane select
+of the routing, they missed the clock in the timing of the whole block. In the PE, the scheduler reads the
+head word from a register, and the two ring rows it may free are tested with slice masks that move with the
+row count.
+
+The slice products and the pair adds of a PE share one stage, and the quad adds take the next. The accumulate
+is split over two stages. The low 16 bits of every accumulator are added in the first and the high 16 bits,
+with the carry of the low half, in the second. Each half is written only in its own stage, so back-to-back
+adds into one accumulator need no forwarding. Each of the two stages has its own copy of the bank select per
+lane, and the copies are kept apart in synthesis. A 32-bit accumulate in one stage met the clock in
+``jnp_pe`` alone, but synthesis built it as a ripple chain behind one joined bank select register, and it
+missed the clock in the timing of the whole block. A closed bank turns final one cycle after its last add, so
+a PE drains at the same latency as before the pair and product stages were joined. With the drain a cycle
+earlier, the speculating run of ``top_spec_cycles_two_blocks`` took more cycles than the run without
+speculation.
+
+The monitor shifts its partial products and divisor by one place a step instead of by the step number, and it
+picks the operand of each estimate a cycle ahead. Its dense count, nonzero count and scaled estimate, and the
+gains and margin sum of the mode choice, are added in two halves, with the carry or borrow of the lower half
+reaching the upper half a cycle later. This adds two cycles to the estimates of a super-tile and one to each
+decision.
 
 The ready of the streamed word port is decoded from flops alone. The patch buffer registers its empty flag and
 a credit flag per PE rather than decoding them, and a direct mode W word waits a cycle in a register before it
@@ -951,13 +966,15 @@ Instance            Cells       Registers   Macros   Area (um2)   Share
 other instances     33,674      5,729       0        4,067        0.5%
 =================== =========== =========== ======== ============ ======
 
-A PE holds 6,849 registers (``make synth TOP=jnp_pe``): 2,048 in its two accumulator banks, 1,232 in its
-queue of four words, 1,024 in the shifted addends, 448 that hold the last read word of its two ring banks,
-256 in the slice products and most of the rest in the row and operand registers. The accumulators and the
-queue are read and written every cycle across all lanes or are four rows deep, so no register-file macro fits
-them. We see two ways to save flops in the array without a macro. The slice product can be made in the stage
-that adds the pairs, which removes 16,384 flops, and the ring banks could drop their read hold if the PE read
-its ring on every cycle, which removes 28,672. The largest flop memory outside the array is the row buffer of
+A PE holds 5,243 registers (``make synth TOP=jnp_pe``): 2,048 in its two accumulator banks, 1,232 in its
+queue of four words, 271 in its head word, 384 in the quad sums, 320 in the pair sums, 256 in the high
+halves of the shifted addends and most of the rest in the operand, residue and bank select registers. The
+accumulators and the queue are read and written every cycle across all lanes or are four rows deep, so no
+register-file macro fits them. The multipliers take the ring row from the macros in the cycle after the
+read, so the ring banks keep no copy of the last read word (``READ_HOLD`` of ``jnp_ram_1r1w``), and the
+slice products are added in pairs in the stage that makes them. Before these changes a PE held 6,917
+registers in 32,059 cells and 5,313 um2, and it now takes 26,852 cells and 4,568 um2, without the queue word
+decode that moved to the array. The largest flop memory outside the array is the row buffer of
 the distribution network (358 bits by 32 words). It takes one push and one pop a cycle and would fit eight
 fakeregfile_32x46 macros behind a FIFO that reads a cycle ahead. In the post-processor no flop store fits a
 macro, because its parameter store is 16 arrays of 8 by 70 bits and its operand slots and write queue take
