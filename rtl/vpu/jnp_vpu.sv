@@ -79,6 +79,7 @@ module jnp_vpu
   prec_e                    out_prec;
   logic  [       DIM_W-1:0] out_c;
   logic  [       DIM_W-1:0] out_w;
+  logic  [       DIM_W-1:0] out_h;
   logic  [       DIM_W-1:0] in_h;
   logic  [       DIM_W-1:0] in_w;
   logic  [SPAD_WADDR_W-1:0] out_words;
@@ -95,6 +96,8 @@ module jnp_vpu
   logic                     pool_max;
   logic  [             1:0] pool_size;
   logic  [             1:0] pool_stride;
+  logic  [       DIM_W-1:0] pool_span_h;  // output rows past the first window
+  logic  [       DIM_W-1:0] pool_span_w;
   logic  [       DIM_W-1:0] pooled_h;
   logic  [       DIM_W-1:0] pooled_w;
   logic  [ POOL_ADDR_W-1:0] pool_groups;
@@ -110,6 +113,7 @@ module jnp_vpu
     out_prec <= ctl.cfg.out_prec;
     out_c <= ctl.cfg.out_c;
     out_w <= ctl.cfg.out_w;
+    out_h <= ctl.cfg.out_h;
     in_h <= ctl.cfg.in_h;
     in_w <= ctl.cfg.in_w;
     out_words <= words_per_group(ctl.cfg.out_c, ctl.cfg.out_prec);
@@ -126,9 +130,17 @@ module jnp_vpu
     pool_max <= ctl.cfg.pool_mode == POOL_MAX;
     pool_size <= ctl.cfg.pool_size;
     pool_stride <= ctl.cfg.pool_stride;
-    pooled_h             <= ((ctl.cfg.out_h - DIM_W'(ctl.cfg.pool_size)) >> (ctl.cfg.pool_stride == 2'd2)) + 1'b1;
-    pooled_w             <= ((ctl.cfg.out_w - DIM_W'(ctl.cfg.pool_size)) >> (ctl.cfg.pool_stride == 2'd2)) + 1'b1;
     pool_groups <= POOL_ADDR_W'(({1'b0, ctl.cfg.out_c} + 17'd15) >> 4);
+  end
+
+  // POOLED SHAPE
+  // The pooled shape is formed from the registered fields, one add a stage, because the layer
+  // fields come late from the command processor. The first pooled beat comes long after.
+  always_ff @(posedge clk) begin
+    pool_span_h <= out_h - DIM_W'(pool_size);
+    pool_span_w <= out_w - DIM_W'(pool_size);
+    pooled_h <= (pool_span_h >> (pool_stride == 2'd2)) + 1'b1;
+    pooled_w <= (pool_span_w >> (pool_stride == 2'd2)) + 1'b1;
     pool_row_entries <= POOL_ADDR_W'(pooled_w * pool_groups);
   end
 
