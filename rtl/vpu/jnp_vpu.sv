@@ -171,6 +171,7 @@ module jnp_vpu
   logic                                      reads_empty;
   logic [ WRITE_PORTS-1:0]                   written_valid;
   logic [ WRITE_PORTS-1:0][ SPAD_BANK_W-1:0] written_bank;
+  logic [  SPAD_BANKS-1:0]                   write_banks;
 
   assign layer_clear = ctl.flush || finished;
 
@@ -181,6 +182,7 @@ module jnp_vpu
       .clear           (layer_clear),
       .written_valid   (written_valid),
       .written_bank    (written_bank),
+      .write_banks     (write_banks),
       .param_valid     (param_req_valid),
       .param_addr      (param_req_addr),
       .param_take      (param_take),
@@ -447,6 +449,7 @@ module jnp_vpu
       .req_ready    ({spad_wr1.req_ready, spad_wr.req_ready}),
       .written_valid(written_valid),
       .written_bank (written_bank),
+      .next_banks   (write_banks),
       .layer_done   (layer_done),
       .busy         (write_busy)
   );

@@ -39,6 +39,7 @@ module jnp_vpu_read
     // WRITES ACCEPTED TWO CYCLES AGO
     input logic [WRITE_PORTS-1:0]                  written_valid,
     input logic [WRITE_PORTS-1:0][SPAD_BANK_W-1:0] written_bank,
+    input logic [ SPAD_BANKS-1:0]                  write_banks,    // may be written next cycle
 
     output logic quiet,  // no request held or in flight
     output logic empty,  // no request held
@@ -96,8 +97,7 @@ module jnp_vpu_read
   assign port1.req_wmask = '0;
 
   // OPERAND CANDIDATES
-  // The oldest words of both operands come first, in an order that alternates, so either
-  // port can serve either operand.
+  // The oldest words of both operands come first, so either port can serve either operand.
   logic [CANDIDATES-1:0] cand_valid;
   logic [CANDIDATES-1:0] cand_second;  // of the second operand
   logic [CANDIDATES-1:0] cand_index;  // oldest or next
@@ -112,14 +112,14 @@ module jnp_vpu_read
     for (int i = 0; i < READ_PORTS; i++) begin
       act_req[i]         = '{dest: READ_ACT, slot: act_slot[i], addr: act_addr[i]};
       second_req[i]      = '{dest: READ_SECOND, slot: second_slot[i], addr: second_addr[i]};
-      cand[2*i]          = act_first ? act_req[i] : second_req[i];
-      cand[2*i+1]        = act_first ? second_req[i] : act_req[i];
-      cand_bank[2*i]     = act_first ? act_bank[i] : second_bank[i];
-      cand_bank[2*i+1]   = act_first ? second_bank[i] : act_bank[i];
-      cand_valid[2*i]    = act_first ? act_valid[i] : second_valid[i];
-      cand_valid[2*i+1]  = act_first ? second_valid[i] : act_valid[i];
-      cand_second[2*i]   = !act_first;
-      cand_second[2*i+1] = act_first;
+      cand[2*i]          = act_req[i];
+      cand[2*i+1]        = second_req[i];
+      cand_bank[2*i]     = act_bank[i];
+      cand_bank[2*i+1]   = second_bank[i];
+      cand_valid[2*i]    = act_valid[i];
+      cand_valid[2*i+1]  = second_valid[i];
+      cand_second[2*i]   = 1'b0;
+      cand_second[2*i+1] = 1'b1;
       cand_index[2*i]    = 1'(i);
       cand_index[2*i+1]  = 1'(i);
     end
@@ -166,6 +166,7 @@ module jnp_vpu_read
   // cycle belongs to the write-back. A read offered next cycle therefore avoids the banks
   // written two cycles ago, as far as the candidates allow.
   logic [CANDIDATES-1:0] cand_clear;
+  logic [CANDIDATES-1:0] cand_free;  // also clear of the writes offered next cycle
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -173,6 +174,7 @@ module jnp_vpu_read
       for (int w = 0; w < WRITE_PORTS; w++) begin
         if (written_valid[w] && written_bank[w] == cand_bank[c]) cand_clear[c] = 1'b0;
       end
+      cand_free[c] = cand_clear[c] && !write_banks[cand_bank[c]];
     end
   end
 
@@ -183,68 +185,99 @@ module jnp_vpu_read
   for (genvar k = 0; k < FREE_CASES; k++) begin : g_case
     localparam logic [READ_PORTS-1:0] CASE_FREE = READ_PORTS'(k);
 
-    logic  [ CAND_IDX_W-1:0] first;
-    logic  [ READ_PORTS-1:0] first_ok;
-    logic  [ CAND_IDX_W-1:0] next;
-    logic                    next_found;
-    logic                    busy_valid;
-    logic  [SPAD_BANK_W-1:0] busy_bank;
-    logic  [ CANDIDATES-1:0] cand_next_ok;
-    pick_t                   result;
+    logic                                   port0_pick;
+    logic  [READ_PORTS-1:0]                 first_ok;
+    logic  [READ_PORTS-1:0][CAND_IDX_W-1:0] option_next;
+    logic  [READ_PORTS-1:0]                 option_found;
+    logic  [READ_PORTS-1:0][           2:0] option_score;
+    logic  [CAND_IDX_W-1:0]                 first;
+    logic  [CAND_IDX_W-1:0]                 next;
+    logic                                   next_found;
+    pick_t                                  result;
 
-    // The first pick is an oldest word, clear of the written banks and of a read still held
-    // on port 1 when one is.
+    assign port0_pick = CASE_FREE[0] && !service_valid && first_found;
+
+    // An oldest word may go to port 0 when it is clear of the written banks and of a read still
+    // held on port 1.
     always_comb begin
-      first = '0;
-      for (int c = READ_PORTS - 1; c >= 0; c--) begin
+      for (int c = 0; c < READ_PORTS; c++) begin
         first_ok[c] = cand_valid[c] && cand_clear[c] &&
             !(!CASE_FREE[1] && cand_bank[c] == held_bank[1]);
-        if (cand_valid[c]) first = CAND_IDX_W'(c);
-      end
-      for (int c = READ_PORTS - 1; c >= 0; c--) begin
-        if (first_ok[c]) first = CAND_IDX_W'(c);
       end
     end
 
-    // The next pick avoids the bank of the first pick or of a read still held on port 0.
-    always_comb begin
-      busy_valid = 1'b0;
-      busy_bank  = '0;
-      if (CASE_FREE[0] && !service_valid && first_found) begin
-        busy_valid = 1'b1;
-        busy_bank  = cand_bank[first];
-      end else if (CASE_FREE[0] && service_valid) begin
-        busy_valid = 1'b1;
-        busy_bank  = spad_bank(service_addr);
-      end else if (!CASE_FREE[0]) begin
-        busy_valid = 1'b1;
-        busy_bank  = held_bank[0];
-      end
-    end
+    // Each oldest word is tried on port 0, and port 1 takes the best word left beside it, in
+    // another bank. The pair that starts the most reads clear of the writes wins.
+    for (genvar f = 0; f < READ_PORTS; f++) begin : g_option
+      logic                   busy_valid;
+      logic [SPAD_BANK_W-1:0] busy_bank;
+      logic [ CANDIDATES-1:0] cand_next_ok;
 
-    always_comb begin
-      for (int c = 0; c < CANDIDATES; c++) begin
-        cand_next_ok[c] = cand_valid[c] && !(busy_valid && cand_bank[c] == busy_bank) &&
-            (cand_index[c] == 1'b0 || (cand_second[c] == cand_second[first] &&
-            cand_index[first] == 1'b0 && CASE_FREE[0] && !service_valid));
-      end
-      if (CASE_FREE[0] && !service_valid) cand_next_ok[first] = 1'b0;
-      next = '0;
-      next_found = 1'b0;
-      for (int c = CANDIDATES - 1; c >= 0; c--) begin
-        if (cand_next_ok[c]) begin
-          next = CAND_IDX_W'(c);
-          next_found = 1'b1;
+      always_comb begin
+        busy_valid = 1'b0;
+        busy_bank  = '0;
+        if (port0_pick) begin
+          busy_valid = 1'b1;
+          busy_bank  = cand_bank[f];
+        end else if (CASE_FREE[0] && service_valid) begin
+          busy_valid = 1'b1;
+          busy_bank  = spad_bank(service_addr);
+        end else if (!CASE_FREE[0]) begin
+          busy_valid = 1'b1;
+          busy_bank  = held_bank[0];
         end
       end
-      for (int c = CANDIDATES - 1; c >= 0; c--) begin
-        if (cand_next_ok[c] && cand_clear[c]) next = CAND_IDX_W'(c);
+
+      always_comb begin
+        for (int c = 0; c < CANDIDATES; c++) begin
+          cand_next_ok[c] = cand_valid[c] && !(busy_valid && cand_bank[c] == busy_bank) &&
+              (cand_index[c] == 1'b0 || (cand_second[c] == cand_second[f] && port0_pick));
+        end
+        if (port0_pick) cand_next_ok[f] = 1'b0;
+        option_next[f]  = '0;
+        option_found[f] = 1'b0;
+        for (int c = CANDIDATES - 1; c >= 0; c--) begin
+          if (cand_next_ok[c]) begin
+            option_next[f]  = CAND_IDX_W'(c);
+            option_found[f] = 1'b1;
+          end
+        end
+        for (int c = CANDIDATES - 1; c >= 0; c--) begin
+          if (cand_next_ok[c] && cand_clear[c]) option_next[f] = CAND_IDX_W'(c);
+        end
+        for (int c = CANDIDATES - 1; c >= 0; c--) begin
+          if (cand_next_ok[c] && cand_free[c]) option_next[f] = CAND_IDX_W'(c);
+        end
       end
+
+      // Two points for a read clear of the written banks, one more when it also misses the
+      // writes offered next cycle.
+      always_comb begin
+        option_score[f] = '0;
+        if (port0_pick && first_ok[f]) option_score[f] = cand_free[f] ? 3'd3 : 3'd2;
+        if (CASE_FREE[1] && (cand_next_ok & cand_free) != '0) begin
+          option_score[f] = option_score[f] + 3'd3;
+        end else if (CASE_FREE[1] && (cand_next_ok & cand_clear) != '0) begin
+          option_score[f] = option_score[f] + 3'd2;
+        end
+      end
+    end
+
+    // The operands take turns on a tie, and an empty candidate never goes to port 0.
+    always_comb begin
+      first = '0;
+      if (!cand_valid[0]) first = CAND_IDX_W'(1);
+      else if (cand_valid[1] && option_score[1] > option_score[0]) first = CAND_IDX_W'(1);
+      else if (cand_valid[1] && option_score[1] == option_score[0] && !act_first) begin
+        first = CAND_IDX_W'(1);
+      end
+      next       = option_next[first[0]];
+      next_found = option_found[first[0]];
     end
 
     always_comb begin
       result = '0;
-      if (CASE_FREE[0] && !service_valid && first_found) begin
+      if (port0_pick) begin
         result.valid[0] = 1'b1;
         result.cand[0]  = first;
       end

@@ -27,6 +27,7 @@ module jnp_vpu_write
     input  logic [WRITE_PORTS-1:0]                      req_ready,
     output logic [WRITE_PORTS-1:0]                      written_valid,  // two cycles ago
     output logic [WRITE_PORTS-1:0][    SPAD_BANK_W-1:0] written_bank,
+    output logic [ SPAD_BANKS-1:0]                      next_banks,     // may be written next cycle
 
     output logic layer_done,
     output logic busy
@@ -129,6 +130,7 @@ module jnp_vpu_write
   logic [WRITE_PORTS-1:0] held;  // offered last cycle and not accepted
 
   word_t words[WORD_QUEUE_DEPTH];
+  logic [SPAD_BANK_W-1:0] word_bank[WORD_QUEUE_DEPTH];
 
   assign low_any = |pack_entry.mask[SPAD_WORD_BYTES-1:0];
   assign high_any = |pack_entry.mask[PACK_BYTES-1:SPAD_WORD_BYTES];
@@ -159,10 +161,13 @@ module jnp_vpu_write
 
   always_ff @(posedge clk) begin
     if (push_count == 2'd2) begin
-      words[tail]      <= low_word;
-      words[tail+1'b1] <= high_word;
+      words[tail]          <= low_word;
+      words[tail+1'b1]     <= high_word;
+      word_bank[tail]      <= spad_bank(low_word.addr);
+      word_bank[tail+1'b1] <= spad_bank(high_word.addr);
     end else if (push_count == 2'd1) begin
-      words[tail] <= high_any ? high_word : low_word;
+      words[tail]     <= high_any ? high_word : low_word;
+      word_bank[tail] <= spad_bank(high_any ? high_word.addr : low_word.addr);
     end
   end
 
@@ -294,6 +299,49 @@ module jnp_vpu_write
     for (int p = 0; p < WRITE_PORTS; p++) begin
       if (load[p]) port_word[p] <= load_word[p];
     end
+  end
+
+  // NEXT BANKS
+  // The read picks of a cycle steer clear of the banks that the writes may offer in the next
+  // cycle: the port words held in this cycle and the two queue words that would replace them.
+  // The mask is formed a cycle ahead for each case of free ports and registered, so the
+  // readies only pick one of them. Words pushed meanwhile are left out, which matters only to
+  // a nearly empty queue.
+  localparam int AHEAD = 4;
+  localparam int FREE_CASES = 1 << WRITE_PORTS;
+
+  logic [WRITE_PORTS-1:0][SPAD_BANK_W-1:0] port_bank;
+  logic [      AHEAD-1:0][SPAD_BANK_W-1:0] ahead_bank;  // queue words from the head on
+  logic [ FREE_CASES-1:0][ SPAD_BANKS-1:0] case_banks;
+
+  always_comb begin
+    for (int j = 0; j < AHEAD; j++) ahead_bank[j] = word_bank[head+PTR_W'(j)];
+  end
+
+  for (genvar k = 0; k < FREE_CASES; k++) begin : g_case
+    localparam logic [WRITE_PORTS-1:0] CASE_FREE = WRITE_PORTS'(k);
+
+    logic [1:0] case_pops;
+
+    always_comb begin
+      case_pops = '0;
+      if (CASE_FREE[0] && count != '0) case_pops = 2'd1;
+      if (CASE_FREE[1] && count > COUNT_W'(case_pops)) case_pops = case_pops + 1'b1;
+      case_banks[k] = '0;
+      for (int p = 0; p < WRITE_PORTS; p++) begin
+        if (!CASE_FREE[p] && port_valid[p]) case_banks[k][port_bank[p]] = 1'b1;
+      end
+      for (int j = 0; j < AHEAD; j++) begin
+        if (j < int'(case_pops) + 2 && count > COUNT_W'(j)) case_banks[k][ahead_bank[j]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < WRITE_PORTS; p++) begin
+      if (load[p]) port_bank[p] <= p == 1 && load[0] ? ahead_bank[1] : ahead_bank[0];
+    end
+    next_banks <= case_banks[free];
   end
 
   // WRITE HISTORY
