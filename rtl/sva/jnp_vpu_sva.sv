@@ -79,7 +79,13 @@ module jnp_vpu_sva
     input logic                  pool_merge,         // an update at the merge stage
     input logic [      1:0]      pool_halves,
     input logic [      1:0][3:0] pool_count,
-    input logic [      3:0]      pool_window_pixels
+    input logic [      3:0]      pool_window_pixels,
+
+    // PARTIAL OUTPUT WORDS
+    input logic [3:0]                      hold_valid,
+    input logic [3:0][   SPAD_WADDR_W-1:0] hold_addr,
+    input logic [3:0][SPAD_WORD_BYTES-1:0] hold_mask,
+    input logic                            last_push    // the last word of the layer is queued
 );
 
   localparam int OPERAND_SLOTS = 16;
@@ -354,6 +360,24 @@ module jnp_vpu_sva
     else fail("window counts more pixels than it holds");
   end
 
+  // PARTIAL OUTPUT WORDS
+  // A held word has some bytes and misses others, no two held words share an address, and the
+  // last word of a layer is queued only after every held word.
+  for (genvar h = 0; h < 4; h++) begin : g_hold
+    a_hold_partial :
+    assert property (hold_valid[h] |-> hold_mask[h] != '0 && hold_mask[h] != '1)
+    else fail("held output word is empty or full");
+    for (genvar g = h + 1; g < 4; g++) begin : g_other
+      a_hold_apart :
+      assert property (hold_valid[h] && hold_valid[g] |-> hold_addr[h] != hold_addr[g])
+      else fail("two held output words at one address");
+    end
+  end
+
+  a_last_after_hold :
+  assert property (last_push |-> hold_valid == '0)
+  else fail("last word queued while output words are held");
+
 endmodule
 
 bind jnp_vpu jnp_vpu_sva u_vpu_sva (
@@ -430,5 +454,9 @@ bind jnp_vpu jnp_vpu_sva u_vpu_sva (
     .pool_merge          (u_pool.step_valid[5] && u_pool.step[5].update),
     .pool_halves         (u_pool.step[5].halves),
     .pool_count          (u_pool.merged.count),
-    .pool_window_pixels  (u_pool.window_pixels)
+    .pool_window_pixels  (u_pool.window_pixels),
+    .hold_valid          (u_write.hold_valid),
+    .hold_addr           (u_write.hold_addr),
+    .hold_mask           (u_write.hold_mask),
+    .last_push           (u_write.last_push)
 );

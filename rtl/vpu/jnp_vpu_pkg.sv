@@ -27,6 +27,7 @@ package jnp_vpu_pkg;
   localparam int PACK_BYTES = PACK_W / 8;
   localparam int WRITE_PORTS = 2;
   localparam int WORD_QUEUE_DEPTH = 16;
+  localparam int HOLD_ENTRIES = 4;  // partial output words waiting for their other bytes
 
   // ELEMENTWISE OPERANDS
   localparam int READ_PORTS = 2;

@@ -147,27 +147,142 @@ module jnp_vpu_write
           last: pack_entry.last
       };
 
+  // PARTIAL WORDS
+  // A beat that fills part of one word waits here for the beats that fill the rest, so that
+  // the word leaves as one full write. A partial write is a read-modify-write in its bank,
+  // whose write-back takes a RAM cycle from the fetch ports. Every output byte is written
+  // once a layer, so the writes of different words may leave in any order. A word leaves
+  // once it is full, when its entry is needed for another word, or before the last beat of
+  // the layer, which waits until every entry has left.
+  localparam int HOLD_IDX_W = $clog2(HOLD_ENTRIES);
+
+  word_t single;  // the only word of a beat that touches one
+  logic partial;  // it may wait for its other bytes
+  logic step;  // the pack register hands its beat on
+  logic [HOLD_ENTRIES-1:0] hold_valid;
+  logic [HOLD_ENTRIES-1:0][SPAD_WADDR_W-1:0] hold_addr;
+  logic [HOLD_ENTRIES-1:0][SPAD_WORD_W-1:0] hold_data;
+  logic [HOLD_ENTRIES-1:0][SPAD_WORD_BYTES-1:0] hold_mask;
+  logic [HOLD_ENTRIES-1:0] hold_hit;  // same word, other bytes
+  logic [HOLD_ENTRIES-1:0] hold_clash;  // same word, a byte in common
+  logic hit_any;
+  logic free_any;
+  logic [HOLD_IDX_W-1:0] hit_index;
+  logic [HOLD_IDX_W-1:0] free_index;
+  logic [HOLD_IDX_W-1:0] victim;
+  logic [HOLD_IDX_W-1:0] fill_index;
+  word_t merged;
+  word_t victim_word;
+  logic hold_drain;  // the last beat waits for them
+  logic last_push;  // the last word of the layer
+
+  assign single = high_any ? high_word : low_word;
+  assign partial = pack_valid && !(low_any && high_any) && single.mask != '0 &&
+      single.mask != '1 && !pack_entry.last;
+  assign hold_drain = pack_valid && pack_entry.last && hold_valid != '0;
+
+  always_comb begin
+    hit_index  = '0;
+    free_index = '0;
+    victim     = '0;
+    for (int h = HOLD_ENTRIES - 1; h >= 0; h--) begin
+      hold_hit[h] = hold_valid[h] && hold_addr[h] == single.addr &&
+          (hold_mask[h] & single.mask) == '0;
+      hold_clash[h] = hold_valid[h] && hold_addr[h] == single.addr &&
+          (hold_mask[h] & single.mask) != '0;
+      if (hold_hit[h]) hit_index = HOLD_IDX_W'(h);
+      if (!hold_valid[h]) free_index = HOLD_IDX_W'(h);
+      if (hold_valid[h]) victim = HOLD_IDX_W'(h);
+    end
+    for (int h = HOLD_ENTRIES - 1; h >= 0; h--) begin
+      if (hold_clash[h]) victim = HOLD_IDX_W'(h);
+    end
+    hit_any = hold_hit != '0;
+    free_any = hold_valid != '1 && hold_clash == '0;
+    fill_index = free_any ? free_index : victim;
+    merged = '{
+        addr: single.addr,
+        data: hold_data[hit_index] | single.data,
+        mask: hold_mask[hit_index] | single.mask,
+        last: 1'b0
+    };
+    victim_word = '{
+        addr: hold_addr[victim],
+        data: hold_data[victim],
+        mask: hold_mask[victim],
+        last: 1'b0
+    };
+  end
+
   // A beat without bytes still pushes its first word, so that the last beat of a layer is
   // always seen.
+  word_t push_first;
+  word_t push_second;
+
+  assign step = advance && pack_valid;
+
   always_comb begin
-    push_count = '0;
-    if (advance && pack_valid && !flush) push_count = low_any && high_any ? 2'd2 : 2'd1;
+    push_count  = '0;
+    push_first  = single;
+    push_second = high_word;
+    if (hold_drain) begin
+      if (count <= COUNT_W'(WORD_QUEUE_DEPTH - 2)) push_count = 2'd1;
+      push_first = victim_word;
+    end else if (step && partial) begin
+      if (hit_any) begin
+        push_count = merged.mask == '1 ? 2'd1 : 2'd0;
+        push_first = merged;
+      end else if (!free_any) begin
+        push_count = 2'd1;
+        push_first = victim_word;
+      end
+    end else if (step) begin
+      push_count = low_any && high_any ? 2'd2 : 2'd1;
+      push_first = low_any && high_any ? low_word : single;
+    end
+    if (flush) push_count = '0;
+  end
+
+  assign last_push = push_count != '0 && (push_count == 2'd2 ? push_second.last : push_first.last);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      hold_valid <= '0;
+    end else if (hold_drain) begin
+      if (push_count != '0) hold_valid[victim] <= 1'b0;
+    end else if (step && partial) begin
+      if (hit_any) hold_valid[hit_index] <= merged.mask != '1;
+      else hold_valid[fill_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!hold_drain && step && partial) begin
+      if (hit_any) begin
+        hold_data[hit_index] <= merged.data;
+        hold_mask[hit_index] <= merged.mask;
+      end else begin
+        hold_addr[fill_index] <= single.addr;
+        hold_data[fill_index] <= single.data;
+        hold_mask[fill_index] <= single.mask;
+      end
+    end
   end
 
   // The stages before the queue are cleared by a flush and by the reset themselves, so the
   // advance looks at neither, which keeps both off the take.
   assign drop    = clear && held == '0;
-  assign advance = count <= COUNT_W'(WORD_QUEUE_DEPTH - 2);
+  assign advance = count <= COUNT_W'(WORD_QUEUE_DEPTH - 2) && !hold_drain;
 
   always_ff @(posedge clk) begin
     if (push_count == 2'd2) begin
-      words[tail]          <= low_word;
-      words[tail+1'b1]     <= high_word;
-      word_bank[tail]      <= spad_bank(low_word.addr);
-      word_bank[tail+1'b1] <= spad_bank(high_word.addr);
+      words[tail]          <= push_first;
+      words[tail+1'b1]     <= push_second;
+      word_bank[tail]      <= spad_bank(push_first.addr);
+      word_bank[tail+1'b1] <= spad_bank(push_second.addr);
     end else if (push_count == 2'd1) begin
-      words[tail]     <= high_any ? high_word : low_word;
-      word_bank[tail] <= spad_bank(high_any ? high_word.addr : low_word.addr);
+      words[tail]     <= push_first;
+      word_bank[tail] <= spad_bank(push_first.addr);
     end
   end
 
@@ -388,6 +503,6 @@ module jnp_vpu_write
     end
   end
 
-  assign busy = pack_valid || count != '0 || port_valid != '0;
+  assign busy = pack_valid || hold_valid != '0 || count != '0 || port_valid != '0;
 
 endmodule
