@@ -76,6 +76,7 @@ module tb_acc;
   int mag_late;  // cycles between the end of one set and the next
   int mag_pause;
   int owed_waits;  // cycles a high-first beat waited for sets owed to ended tiles
+  int full_cycles;  // cycles with three ended tiles owing their sets
   int decisions;
   int dropped_total;
   int tile_sent;
@@ -525,6 +526,7 @@ module tb_acc;
       dropped_total += int'(stats_if.groups_dropped);
       if (u_acc.u_spec.beat_hold && u_acc.u_spec.tile.high_first && u_acc.u_spec.sums_owed != '0)
         owed_waits++;
+      if (u_acc.u_spec.sums_owed == 2'd3) full_cycles++;
       drain_ready_q = drain_if.ready;
       if (out_if.valid && out_if.ready) check_out(out_if.beat);
       ce_total += int'(stats_if.acc_ce);
@@ -592,6 +594,7 @@ module tb_acc;
     mag_sets         = 0;
     mag_pause        = 0;
     owed_waits       = 0;
+    full_cycles      = 0;
     if (!$value$plusargs("mag_late=%d", mag_late)) mag_late = 0;
     mag_count         = 0;
     decisions         = 0;
@@ -642,9 +645,11 @@ module tb_acc;
       "high_first": begin
         int aprec;
         int w_pct;
+        int hf_pct;
         if (!$value$plusargs("act_prec=%d", aprec)) aprec = 1;
         if (!$value$plusargs("w_pct=%d", w_pct)) w_pct = 0;
-        add_layer(12, 10, 72, 1, 1, 1'b0, 1'b1, -1, -1, aprec, w_pct, 60);
+        if (!$value$plusargs("hf_pct=%d", hf_pct)) hf_pct = 60;
+        add_layer(12, 10, 72, 1, 1, 1'b0, 1'b1, -1, -1, aprec, w_pct, hf_pct);
         out_ready_pct = 70;
         drain_pct = 80;
       end
@@ -789,6 +794,11 @@ module tb_acc;
     $display("tiles %0d: %0d through the SRAM, %0d bypassed, %0d cycles", tiles.size(), sram_tiles,
              bypass_tiles, cycle);
     $display("%0d cycles of high-first beats held for sets owed to ended tiles", owed_waits);
+    $display("%0d cycles with three ended tiles owing their sets", full_cycles);
+    if ($test$plusargs("expect_full") && full_cycles == 0) begin
+      $error("no three ended tiles owed their sets at once");
+      errors++;
+    end
     if ($test$plusargs("expect_owed") && owed_waits == 0) begin
       $error("no high-first beat met a set owed to an ended tile");
       errors++;
