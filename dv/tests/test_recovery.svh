@@ -138,6 +138,10 @@ task automatic test_err_watchdog_acc();
     for (int lead = -1; lead < 10 && !reached && !passed; lead += (lead < 0 ? 3 : 1)) begin
       string what = $sformatf("watchdog %0d, flips from %0d cycles before the drain", limit, lead);
 
+      // Verilator builds freed a conditional string argument of the timed call in the fork below twice,
+      // so the label is set here.
+      if (lead < 0) what = $sformatf("watchdog %0d alone", limit);
+
       expected = expect_error(ERR_WATCHDOG, entry_addr(0, ring_head[0]));
       expected.other_code = ERR_ACC_DED;
       put_layer(0, ring_head[0], layer);
@@ -154,7 +158,7 @@ task automatic test_err_watchdog_acc();
             release_acc_output(0);
           end
         end
-        wait_job(0, expected, outcome, lead < 0 ? $sformatf("watchdog %0d alone", limit) : what);
+        wait_job(0, expected, outcome, what);
       join
       if (lead < 0) begin
         if (outcome.code != ERR_WATCHDOG)
