@@ -66,6 +66,12 @@ VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 VERILATOR_ONE_INSTANCE := -GINSTANCES=1
 VERILATOR_COVERAGE_OPTS := --coverage-line --coverage-user
 VERILATOR_COVERAGE := verilator_coverage
+# The top-level tests run at 110 to 520 cycles per CPU second on the one-instance coverage build, far
+# slower than in the simulator. top_perf_conv took 520 s of CPU and 1,694 s of wall time on a loaded
+# machine, past the 900 s limit that suits the simulator.
+ifeq ($(SIM),$(VERILATOR))
+TEST_TIMEOUT ?= 7200
+endif
 
 # EQUIVALENCE
 # The mutant flow runs eqy only for the rows of dv/mutants/proofs.tsv, and checks for it then.
