@@ -691,6 +691,13 @@ Packing places the lanes of a beat in one word, or two at INT16, and zeroes the 
 channel of a pixel. The words enter a queue of 16, from which the two write ports take up to two words a
 cycle in order, each word on whichever port is free. INT16 outputs therefore leave at one beat a cycle.
 
+A beat that fills only part of a word (16 INT4 outputs, or 8 INT8 outputs of a layer with INT16 weights)
+waits in one of four hold entries for the beats that fill the rest, and the full word then leaves as one
+write. A partial write is a read-modify-write in its bank, and its write-back takes a RAM cycle from the
+fetch ports. A held word also leaves when its entry is needed for another word, and the last beat of a
+layer waits until every held word has been queued. Every output byte is written once a layer, so writes to
+different words may leave in any order. This halves the writes of INT4 outputs.
+
 An elementwise add reads both operands itself. The two read ports are shared by the parameter reads, which
 use port 0 only so that they return in order, and by the words of both operands. Every operand word gets one
 of 16 slots of its operand when its address is made, so responses can land in any order and the two ports
@@ -711,10 +718,14 @@ which lets an operand that lost a bank conflict catch up.
 
 At one beat a cycle the operand reads of an INT8 add use both read ports every cycle, so a read that waits
 for its bank is a cycle lost for good. The picks are therefore steered away from conflicts we can see. The
-second read of a cycle avoids the bank of the first, a read avoids the bank of a write the post-processor
-made two cycles before (that bank gives its RAM cycle to the write-back when the read would start), and a
-new write waits a cycle when its bank is read in the same cycle and the write queue is less than half full.
-Output writes of an INT8 add have a spare port and make up such a cycle.
+second read of a cycle avoids the bank of the first. A read avoids the bank of a write the post-processor
+made two cycles before (that bank gives its RAM cycle to the write-back when the read would start), and
+then, where the candidates allow, the banks of the writes it may offer in the same cycle (the port words
+held and the two queue words behind them). The write unit forms that mask a cycle ahead for each case of
+free write ports and registers it. Each of the two oldest operand words is tried on port 0 with the best
+word port 1 can take beside it, and the pair with more reads clear of the writes is taken. A new write
+waits a cycle when its bank is read in the same cycle and the write queue is less than half full. Output
+writes of an INT8 add have a spare port and make up such a cycle.
 
 The scratchpad readies leave the bank arbiters late in the cycle, and rst_n arrives late too, with a 40%
 input delay. We keep both off long paths:
@@ -728,8 +739,10 @@ input delay. We keep both off long paths:
   and two takes ahead, so that only a mux follows the takes.
 
 Synthesized alone (``make synth TOP=jnp_vpu``), the post-processor meets timing with a worst slack of
-+59.8 ps before buffering and +126 ps with the layout estimate (283,902 cells, 57,433 registers,
-49,171 um2). The worst paths are now in the divide by nine of average pooling, and the lanes have +252 ps.
++69.6 ps before buffering and +47 ps with the layout estimate (289,095 cells, 58,210 registers,
+49,842 um2). The worst paths are in the divide by nine of average pooling. The pooled output shape is
+formed from registered copies of the layer fields over two stages, because the layer fields arrive late
+from the command processor.
 With products of 16 by 8 bits the lanes had missed by up to 87 ps (266,449 cells, 46,660 um2), so the
 faster lanes cost 5% of the unit's area. In the whole block the readies of the post-processor's ports
 arrive late from the scratchpad arbiters, so the write ports form their next words, the queue head and
@@ -738,8 +751,9 @@ free-or-held case ahead, and the readies only pick among them.
 
 An add of two 32x32x64 INT8 tensors runs at 0.99 beats a cycle in ``make test T=top_perf_vpu_add``. With
 INT16 outputs the same add uses all four ports every cycle, and ``make test T=top_perf_vpu_int16`` measures
-0.93 beats a cycle against the 0.95 it asks for. A write queue of 32 words instead of 16 gave 0.92, so the
-cycles are lost to bank conflicts rather than to buffering. In that test a 1x1 convolution with INT16 outputs
+0.958 beats a cycle against the 0.95 it asks for, where it was 0.929 before the reads steered clear of the
+writes offered in the same cycle. Reads and writes both use their ports every cycle at one beat a cycle, so
+a lost cycle cannot be made up later, and only avoiding the collision helps. In that test a 1x1 convolution with INT16 outputs
 holds back the accumulator unit on 2.5% of its beats.
 
 Bias responses
@@ -844,7 +858,9 @@ burst owns a reorder-buffer slot, and beats drain in issue order through a byte 
 scratchpad write ports, two words a beat. Writes read the scratchpad ahead, one 32-byte chunk a cycle on two
 read ports (even words on one, odd words on the other), each with its own request queue, credits and landing
 queue. A small queue of chunk records puts the words back in order before the realigner, and the engine
-issues up to 16 bursts with WSTRB marking unaligned ends. On flush the engine issues no new address, accepts every R beat
+issues up to 16 bursts with WSTRB marking unaligned ends. A burst address is issued only into an empty AR
+or AW register, so the AXI readies reach no issue logic. This allows one address every two cycles, which
+bursts of two beats or more never notice. On flush the engine issues no new address, accepts every R beat
 and B response, and sends the W beats of bursts already addressed with WSTRB zero.
 
 Descriptor fetch
@@ -938,6 +954,11 @@ a credit flag per PE rather than decoding them, and a direct mode W word waits a
 reaches its queue lane. The word fetch of the sequencer keeps two output words and reads them through a mux,
 so the ready from the recoder moves only a pointer and a count. The patch buffer also forms the first word of
 a queue group and the lane offset of each bank at the issue, which leaves one add in front of the RAM address.
+Each fetch path of the sequencer queues its items in two flops ahead of its fetch port, and the tile queue
+presents its head from a register, so the scratchpad sees sequencer requests from flops and no bank grant
+runs back into a walker. The magnitude sums of the rows unit rotate by one place on every word, so the adder
+reads a fixed register and not a 32-way lane mux, and the magnitude of a word is added before the count
+selects the result.
 
 The 64-bit counters of the register file never chain the low add into the high word. JOB_CYCLES takes the carry
 from a flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the carry out of the low word in a

@@ -1128,25 +1128,47 @@ Gate level
 
 ``tb_top`` reaches into the design's hierarchy (the scratchpad backdoor, the idle flags of internal
 interfaces, a PE's product) and builds its instances with INSTANCE_ID 1 and 2, so it cannot be built
-around the netlist of ``make synth``, which has none of those names and INSTANCE_ID 0.
-``dv/gate/tb_gate.sv`` is a top-level testbench that uses the block's ports alone. Every flop and macro
-of the netlist starts unknown. The testbench holds rst_n low for four cycles and requires every control
-output (irq, fault and each valid and ready of both AXI ports) to be low from the first reset edge on
-and known at every edge after it. Through the AXI4-Lite host of ``tb_top`` it then reads the ID register
-and the reset values of six registers, checks that an unmapped read answers SLVERR with data 0, waits
-for INIT_DONE, checks byte lanes and a write mask, and raises and clears the doorbell-ignored interrupt.
-Expected values are those of the register map in the specification. The memory port is held idle and
-no job runs.
+around the netlist of ``make synth``, which has none of those names and INSTANCE_ID 0. Two testbenches in
+``dv/gate`` use the block's ports alone, with the AXI4-Lite host and the AXI4 port model of ``tb_top``,
+and build around the RTL and the netlist alike. Every flop and macro of the netlist starts unknown. Both
+benches hold rst_n low for four cycles and require every control output (irq, fault and each valid and
+ready of both AXI ports) to be low from the first reset edge on and known at every edge after it.
+
+- ``tb_gate`` reads the ID register and the reset values of six registers, checks that an unmapped read
+  answers SLVERR with data 0, waits for INIT_DONE, checks byte lanes and a write mask, and raises and
+  clears the doorbell-ignored interrupt. Expected values are those of the register map in the
+  specification. The memory port is held idle.
+- ``tb_ports`` runs one job, a dense INT8 3x3 convolution of 8x8x16 to 16 channels with padding 1. The
+  job's own transfers load the activations, weights and requantization entries from the memory model
+  into the scratchpad and store the outputs back. The memory model applies random latency, reordering
+  and backpressure. After the interrupt the bench compares every byte that the design or the reference
+  model stored, and checks STATUS, ERR_CODE, ERR_ADDR, RING_HEAD, IRQ_STATUS, FAULT_STATUS, both
+  correctable-error counters, JOB_CYCLES against the interrupt, and the skip, tile and monitor registers
+  against the model's choices. On the RTL it is the test ``top_ports_conv`` of ``make test``.
 
 The cell models change a flop's output in the same time step as the clock edge, so the netlist is
 clocked 0.2 ns after the testbench and its inputs arrive 0.5 ns after the testbench drives them. The
-testbench then samples settled outputs, as it does on the RTL, where it also passes.
+testbench then samples settled outputs, as it does on the RTL. The cells have zero delay.
 
-``make gates`` passed on the netlist of a ``make synth`` run of this design (2,977,083 cells, 624,522
-registers). Every control output was low from the first reset edge and known after it, INIT_DONE was
-set 2,052 cycles after reset, and the test ended at cycle 2,119. The whole netlist fits the simulator (3.9 GB), and the run took
-72 s of wall time with compilation on the loaded machine, so no unit netlist was needed. A copy of the
-netlist whose cells were cut from rst_n failed the run with every control output unknown in reset, which
-shows that the netlist ran rather than the RTL. No job runs at gate level. The routed netlists of ``make
-pnr`` were not simulated. Each is proved equal to its RTL instead.
+We ran ``make gates`` on the netlist of a ``make synth`` run of the design before the timing and area
+changes of the PE array, the distribution network, the sequencer, the DMA engine and the post-processor
+(3,103,473 cells, 637,203 registers), with one simulator thread, on a machine loaded 20 to 60 processes
+deep. The netlist of the current design has not been simulated.
 
+=============== ========== ======== ================= ============= ========================
+Bench           Design     Cycles   Simulation        With compile  Rate
+=============== ========== ======== ================= ============= ========================
+``tb_gate``     netlist    2,119                      118 s
+``tb_ports``    netlist    3,167    118 s, 68 s CPU   215 s         47 cycles per CPU second
+``tb_ports``    RTL        3,167    8 s CPU           9 s           378 cycles per CPU second
+=============== ========== ======== ================= ============= ========================
+
+Both benches pass. The job ends 986 cycles after the doorbell on the netlist, as on the RTL, and with
+another seed of the memory model (961 cycles) it does the same. The netlist run takes 4.2 GB. A copy of
+the netlist with the inverter that drives bit 3 of ``m_axi_wdata`` turned into a buffer failed the job
+run with 26 stored bytes wrong and W beats that changed before their handshake, and a copy of
+``tb_gate``'s netlist whose cells were cut from rst_n failed with every control output unknown in reset,
+which shows that the netlist ran rather than the RTL.
+
+No other test runs at gate level, because the other top-level tests use the hierarchy. The routed
+netlists of ``make pnr`` were not simulated. Each is proved equal to its RTL instead.

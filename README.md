@@ -51,7 +51,7 @@ The specification of the ports and registers is `doc/interface.rst`. The microar
 The test command is:
 
 ```
-make lint test elab
+make -j3 lint test elab
 ```
 
 | Target | What it does | In CI |
