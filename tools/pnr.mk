@@ -72,6 +72,7 @@ pnr-%: FORCE
 	    echo "clock: ['clk']"; \
 	    echo "hints: ['in/stages']"; \
 	    echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	    echo "threads: $(PNR_CORES)"; \
 	  } > $(PNR_DIR)/$*/eq/job.yaml; \
 	  cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo $$? > eq.rc; \
 	fi
