@@ -1,9 +1,3 @@
-# Every macro is moved by less than one track pitch, so that the edge that carries its pins lies on an
-# M5 track and its pin centers lie on M4 tracks. The pins of fakeregfile_128x64 end 24 nm from the
-# macro's own M4 power straps, and a pin via that is off the edge breaks M4 spacing to them.
-set block [ord::get_db_block]
-set tech [ord::get_db_tech]
-
 proc track_pattern {block layer_name axis} {
   set grid [$block findTrackGrid [[ord::get_db_tech] findLayer $layer_name]]
   if {$axis eq "x"} {
@@ -22,6 +16,11 @@ proc shift_to_track {value origin pitch} {
   return [expr {-$offset}]
 }
 
+# PIN TRACKS
+# Every macro is moved by less than one track pitch, so that the edge that carries its pins lies on an
+# M5 track and its pin centers lie on M4 tracks. The pins of fakeregfile_128x64 end 24 nm from the
+# macro's own M4 power straps, and a pin via off that edge breaks M4 spacing to them.
+set block [ord::get_db_block]
 lassign [track_pattern $block M5 x] m5_origin m5_pitch
 lassign [track_pattern $block M4 y] m4_origin m4_pitch
 
