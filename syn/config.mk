@@ -29,11 +29,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
 # The DMA engine gets a larger core, because at 40% utilization detailed routing left 1,432 violations
-# beside the pins of its reorder buffer macros and some nets unrouted. Its macros also get 6 um of halo
-# left and right, because every fakeregfile_128x64 takes 210 pins out of one 33.6 um edge, and 2 um
-# between neighbors left violations among the pin vias.
+# beside the pins of its reorder buffer macros and some nets unrouted.
 ifeq ($(DESIGN_NAME),jnp_dma)
 export CORE_UTILIZATION ?= 25
+endif
+
+# Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
+# 210 pins out of one 33.6 um edge, and 2 um between neighbors left violations among the pin vias.
+ifneq ($(filter $(DESIGN_NAME),jnp_dma jnp_dist jnp_vpu),)
 export MACRO_PLACE_HALO = 6 2
 endif
 export CORE_UTILIZATION ?= 40
