@@ -212,7 +212,7 @@ What is not checked yet:
   with SPEC_EN 1 and once with SPEC_EN 0 on the same data. Both runs must match the model and each other,
   and at least four layers of each test must drop groups in the model. ``make model-check`` compares the
   model's drop counts with a second implementation of the rule in NumPy on 48 random layers.
-- Layout passes for 6 of the 11 units (Layout and gate level).
+- Layout passes for 8 of the 11 units (Layout and gate level).
 
 Speculation cases
 ~~~~~~~~~~~~~~~~~
@@ -977,37 +977,59 @@ margin on top of it ran hold repair out of buffers on ``jnp_recoder``, ``jnp_cmd
 Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
 40% detailed routing left more violations (below).
 
+After macro placement, ``syn/macro_tracks.tcl`` moves every macro by less than one track pitch, so that
+the edge that carries its pins lies on an M5 track and its pin centers lie on M4 tracks. The router
+reaches the pins of ``fakeregfile_128x64`` with a via from M5, and those pins end 24 nm from the macro's
+own M4 power straps and 76 nm from its M4 obstruction. With the pin edge off the track, the via's M4
+shape came too close to either, and the router could not clear the violations. Each of these macros
+also takes 210 pins out of one 33.6 um edge, so the units that hold them (``jnp_dma``, ``jnp_dist`` and
+``jnp_vpu``) give them 6 um of halo on the left and right instead of 2 um.
+
 Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the configuration as committed, while the
 8 cores carried a load average of 50 to 70. Slack is in ps, at the slow (WC) and fast (BC) corners, and
 areas are in um2. Cells and cell area count every cell but fill, tap and decap cells.
 
-=============== ====== ========= ======== ======== ======= ======== ======= === ======== =========== =======
-Unit            Cells  Cell area Die area WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
-=============== ====== ========= ======== ======== ======= ======== ======= === ======== =========== =======
-``jnp_recoder`` 7,268  934       2,359    351.5    45.2    403.2    9.0     0   0        proved      pass
-``jnp_regs``    5,075  607       1,491    340.3    9.9     395.5    9.7     0   0        proved      pass
-``jnp_monitor`` 6,562  950       2,436    284.2    48.0    891.4    10.8    0   0        proved      pass
-``jnp_seq``     22,816 2,804     6,834    231.7    18.8    346.0    12.7    0   0        proved      pass
-``jnp_cmd``     28,710 4,704     11,069   264.9    28.4    888.1    7.9     0   0        proved      pass
-``jnp_pe``      37,975 5,688     12,883   145.2    34.6    306.2    8.2     0   0        proved      pass
-=============== ====== ========= ======== ======== ======= ======== ======= === ======== =========== =======
+=============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
+Unit            Cells   Cell area Die area WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
+=============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
+``jnp_recoder`` 7,268   934       2,359    351.5    45.2    403.2    9.0     0   0        proved      pass
+``jnp_regs``    5,075   607       1,491    340.3    9.9     395.5    9.7     0   0        proved      pass
+``jnp_monitor`` 6,562   950       2,436    284.2    48.0    891.4    10.8    0   0        proved      pass
+``jnp_seq``     22,816  2,804     6,834    231.7    18.8    346.0    12.7    0   0        proved      pass
+``jnp_cmd``     28,710  4,704     11,069   264.9    28.4    888.1    7.9     0   0        proved      pass
+``jnp_pe``      37,975  5,688     12,883   145.2    34.6    306.2    8.2     0   0        proved      pass
+``jnp_acc``     223,291 57,707    134,935  80.5     32.0    271.7    3.2     0   0        proved      pass
+``jnp_dma``     73,551  13,926    47,743   227.8    28.8    341.2    1.6     0   0        proved      pass
+=============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
 
-Five units did not pass or were not run:
+``jnp_acc`` and ``jnp_dma`` were run later, at a load average of 30 to 45, ``jnp_acc`` before the macro
+move was added and ``jnp_dma`` with the move and the 6 um halo. ``jnp_acc`` holds eight ``fakeram7_2048x39`` and eight ``fakeregfile_64x64`` macros, and
+its layout took 20 minutes. Its first equivalence check, with no thread count given to the checker,
+left 10 compare points undecided after 3,600 s (four bits of a beat counter in the intake and four of
+the dropped-group count in the speculation stage). Run again on two threads, it passed in 11 minutes,
+so ``make pnr`` now gives the checker ``PNR_CORES`` threads. ``jnp_dma`` (49,891 cells and 15
+``fakeregfile_128x64`` macros after unit synthesis) took 11 minutes of layout and 1 minute of
+equivalence checking.
 
-- ``jnp_dma`` misses after two attempts. Detailed routing left 1,432 DRC violations at 40% utilization
-  (with unrouted nets, so the flow stopped) and 906 at 25%, 807 of them on M4 and 645 against VDD or VSS.
-  They lie along the pin edges of its 15 ``fakeregfile_128x64`` macros (the read reorder buffer). The
-  flow's final report then refused to extract parasitics from the faulty layout, so no slack was
-  measured after routing. The routed netlist of the second attempt was proved equal to the RTL.
+Three units did not pass or were not run:
+
+- ``jnp_vpu`` (269,111 cells and 30 ``fakeregfile_128x64`` macros after unit synthesis) was laid out
+  with the macro move and the 2 um halo. Detailed routing ended with 61 violations and some nets
+  unrouted, so the flow stopped after 62 minutes without a final report or an equivalence check. Every
+  violation lies at the pin edge of a macro that faces its neighbor 2.2 um away, mostly M5 end-of-line
+  and V4 cut spacing among the pin vias. After global routing it had 109.1 ps of setup slack at WC and
+  0.2 ps of hold slack at BC. It has not been run with the 6 um halo.
 - ``jnp_dist`` (32 ``fakeregfile_128x64`` macros, 130,000 cells after unit synthesis) reached detailed
-  routing once, with 2,137 violations left after five iterations, and was stopped there for lack of
-  time. Its violations were not examined.
-- ``jnp_spad`` (64 ``fakeram7_2048x39`` macros, 114,000 cells) was stopped in global placement for lack
-  of time, so it has no layout figure. Its unit synthesis estimate misses 2,500 ps by 418 ps on the path
-  from the DMA write request address to a bank's operand register, which takes 40% of the cycle as input
-  delay.
-- ``jnp_acc`` (170,000 cells) and ``jnp_vpu`` (243,000 cells) were not run, for lack of time on the
-  shared machine. The unit synthesis estimate of ``jnp_vpu`` misses 2,500 ps by 70 ps.
+  routing once, before the macro move, with 2,137 violations left after five iterations, and was
+  stopped there for lack of time. It has not been run since.
+- ``jnp_spad`` (113,484 cells and 64 ``fakeram7_2048x39`` macros after unit synthesis, a core of
+  577,000 um2) was stopped in clock tree synthesis after 13 minutes of layout, because it could no
+  longer pass. Its clock tree has an insertion delay of 1,303 to 1,343 ps, and the port delays of the
+  block's constraints count from the ideal clock edge, so paths from the inputs lost that much hold
+  margin and paths to the outputs that much setup margin. After the tree the worst setup slack was -1,067 ps on 1,344 endpoints, led by the port
+  readies (``dma_wr1.req_ready``), and hold repair faced -1,104 ps on 3,116 endpoints and had added
+  31,681 buffers when it was stopped. The unit synthesis estimate already misses 2,500 ps by 301 ps, on
+  the combinational path from ``dma_rd.req_wmask`` to ``vpu_wr.req_ready``.
 
 Gate level
 ~~~~~~~~~~
