@@ -1003,15 +1003,15 @@ Unit            Cells   Cell area Die area WC setup WC hold BC setup BC hold DRC
 =============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
 
 ``jnp_acc`` and ``jnp_dma`` were run later, at a load average of 30 to 45, ``jnp_acc`` before the macro
-move was added and ``jnp_dma`` with the move and the 6 um halo. ``jnp_acc`` holds eight ``fakeram7_2048x39`` and eight ``fakeregfile_64x64`` macros, and
-its layout took 20 minutes. Its first equivalence check, with no thread count given to the checker,
-left 10 compare points undecided after 3,600 s (four bits of a beat counter in the intake and four of
-the dropped-group count in the speculation stage). Run again on two threads, it passed in 11 minutes,
-so ``make pnr`` now gives the checker ``PNR_CORES`` threads. ``jnp_dma`` (49,891 cells and 15
-``fakeregfile_128x64`` macros after unit synthesis) took 11 minutes of layout and 1 minute of
-equivalence checking.
+move was added and ``jnp_dma`` with the move and the 6 um halo. ``jnp_acc`` holds eight
+``fakeram7_2048x39`` and eight ``fakeregfile_64x64`` macros, and its layout took 20 minutes. Its first
+equivalence check, with no thread count given to the checker, left 10 compare points undecided after
+3,600 s (four bits of a beat counter in the intake and four of the dropped-group count in the speculation
+stage). Run again on two threads, it passed in 11 minutes, so ``make pnr`` now gives the checker
+``PNR_CORES`` threads. ``jnp_dma`` (49,891 cells and 15 ``fakeregfile_128x64`` macros after unit
+synthesis) took 11 minutes of layout and 1 minute of equivalence checking.
 
-Three units did not pass or were not run:
+Three units did not pass:
 
 - ``jnp_vpu`` (269,111 cells and 30 ``fakeregfile_128x64`` macros after unit synthesis) was laid out
   with the macro move and the 2 um halo. Detailed routing ended with 61 violations and some nets
@@ -1019,17 +1019,21 @@ Three units did not pass or were not run:
   violation lies at the pin edge of a macro that faces its neighbor 2.2 um away, mostly M5 end-of-line
   and V4 cut spacing among the pin vias. After global routing it had 109.1 ps of setup slack at WC and
   0.2 ps of hold slack at BC. It has not been run with the 6 um halo.
-- ``jnp_dist`` (32 ``fakeregfile_128x64`` macros, 130,000 cells after unit synthesis) reached detailed
-  routing once, before the macro move, with 2,137 violations left after five iterations, and was
-  stopped there for lack of time. It has not been run since.
-- ``jnp_spad`` (113,484 cells and 64 ``fakeram7_2048x39`` macros after unit synthesis, a core of
-  577,000 um2) was stopped in clock tree synthesis after 13 minutes of layout, because it could no
-  longer pass. Its clock tree has an insertion delay of 1,303 to 1,343 ps, and the port delays of the
-  block's constraints count from the ideal clock edge, so paths from the inputs lost that much hold
-  margin and paths to the outputs that much setup margin. After the tree the worst setup slack was -1,067 ps on 1,344 endpoints, led by the port
-  readies (``dma_wr1.req_ready``), and hold repair faced -1,104 ps on 3,116 endpoints and had added
-  31,681 buffers when it was stopped. The unit synthesis estimate already misses 2,500 ps by 301 ps, on
-  the combinational path from ``dma_rd.req_wmask`` to ``vpu_wr.req_ready``.
+- ``jnp_dist`` (161,706 cells and 192 ``fakeregfile_128x64`` macros after unit synthesis) was laid out
+  with the macro move and the 6 um halo. Detailed routing gave up after 6 minutes with 7,676 violations
+  and some nets unrouted, so the flow stopped after 18 minutes without a final report or an equivalence
+  check. Of the 7,613 violations in the report, 6,556 lie within 1 um of a macro's pin edge, mostly V4
+  cut spacing (2,509) and M4 and M5 end-of-line rules. After global routing it had 75.5 ps of setup slack
+  at WC and 9.9 ps of hold slack at BC. An earlier run, before the macro move and with the 2 um halo, was
+  stopped with 2,137 violations left after five iterations.
+- ``jnp_spad`` (113,484 cells and 64 ``fakeram7_2048x39`` macros after unit synthesis, a core of 577,000
+  um2) was stopped in clock tree synthesis after 13 minutes of layout, because it could no longer pass.
+  Its clock tree has an insertion delay of 1,303 to 1,343 ps, and the port delays of the block's
+  constraints count from the ideal clock edge, so paths from the inputs lost that much hold margin and
+  paths to the outputs that much setup margin. After the tree the worst setup slack was -1,067 ps on
+  1,344 endpoints, led by the port readies (``dma_wr1.req_ready``), and hold repair faced -1,104 ps on
+  3,116 endpoints and had added 31,681 buffers when it was stopped. The unit synthesis estimate already
+  misses 2,500 ps by 301 ps, on the combinational path from ``dma_rd.req_wmask`` to ``vpu_wr.req_ready``.
 
 Gate level
 ~~~~~~~~~~
