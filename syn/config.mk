@@ -19,6 +19,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(JNP_ROOT)/syn/macro_tracks.tcl
 
 # CORNERS
 export CORNER = WC
@@ -31,6 +32,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # beside the pins of its reorder buffer macros and some nets unrouted.
 ifeq ($(DESIGN_NAME),jnp_dma)
 export CORE_UTILIZATION ?= 25
+endif
+
+# Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
+# 210 pins out of one 33.6 um edge, and 2 um between neighbors left violations among the pin vias.
+ifneq ($(filter $(DESIGN_NAME),jnp_dma jnp_dist jnp_vpu),)
+export MACRO_PLACE_HALO = 6 2
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
