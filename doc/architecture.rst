@@ -139,8 +139,8 @@ A depthwise tile must fetch its whole patch (100 words for an 8x8 tile of a 3x3 
 cycles of its queue fill, which one port cannot do, so a patch of two rows or more is fetched on both
 ports. The activation walker then has a second cursor. The first one walks the even rows of every
 stride plane onto the word port, and the second walks the odd rows onto the row port, which it shares with
-the weight walker of the same tile. A weight word goes first, and an odd-row word that waits for its bank
-keeps the port until it is taken, because a scratchpad request must not change while it waits. The row
+the weight walker of the same tile. A weight word goes first, but an odd-row word that the item queue of the port
+did not take at once keeps its place until it is taken, which breaks the tie in its favour for that word. The row
 port ends the tile, and marks ``super_end``, with the last word of whichever walker finishes there second.
 In the distribution network the activation words of a depthwise layer leave the row port for a second
 write path of the patch buffer, which keeps its own plane, row and column counters and its own half. A

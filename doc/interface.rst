@@ -941,9 +941,9 @@ After the first error the block stops issuing work and drains:
 
 When no AXI transaction is outstanding and every unit is idle, RING_HEAD becomes the job's tail, STATE becomes
 FAILED and IRQ_STATUS.FAILED is set. The block then accepts the next doorbell without a reset. With a memory
-whose latency is at most L cycles and that accepts W beats without stalling, STATE reads FAILED at most
-``L + 786`` cycles after the error was detected, and an abort ends the job within the same time after the
-write to ABORT. At the 300 cycles of the performance target this is 1,086 cycles, within the target of
+whose latency is at most L cycles, that accepts addresses and W beats without stalling and that returns the
+beats of a read burst one a cycle, STATE reads FAILED at most ``L + 786`` cycles after the error was
+detected, and an abort ends the job within the same time after the write to ABORT. At the 300 cycles of the performance target this is 1,086 cycles, within the target of
 2,000. A memory that never answers cannot be drained, and only a reset recovers.
 
 Fault. Every detection of a double-bit error (scratchpad or accumulator) or a residue mismatch sets its flag

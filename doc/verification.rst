@@ -813,8 +813,8 @@ cycles, 1,086 at the specification's 300 cycles, within its 2,000. This part of 
 the RTL and the memory, not a proof.
 
 ``jnp_drain_sva`` states each limit as an assertion on the top level, the DMA's as 396 cycles after the
-port has had no burst open or offered, and asserts that no flush lasts more than 1,997 cycles (the
-specification's 2,000 less the report and the register). ``make test`` with the checker bound ran every
+port has had no burst open or offered, and asserts that no flush lasts more than 1,994 cycles (the
+specification's 2,000 less the six cycles of the bound ``U + 6`` that are not flush). ``make test`` with the checker bound ran every
 ``top_err_*`` test, ``cmd``, ``top_modes_high_first_errors``, ``top_spec_errors``,
 ``top_reset_mid_traffic`` and ``top_regs_reset`` (22 tests), and none of the assertions fired. ``cmd`` also
 passed under Verilator. With the distribution network's limit set to 15 in a copy of the checker,

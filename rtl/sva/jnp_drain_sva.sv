@@ -7,7 +7,7 @@ module jnp_drain_sva #(
     parameter int ACC_LIMIT = 1,
     parameter int VPU_LIMIT = 34,
     parameter int DMA_QUIET_LIMIT = 396,  // counted from the cycle the AXI port went quiet
-    parameter int FAIL_LIMIT = 1997  // last flush cycle of a failed job
+    parameter int FAIL_LIMIT = 1994  // last flush cycle of a failed job
 ) (
     input logic clk,
     input logic rst_n,
@@ -116,8 +116,8 @@ module jnp_drain_sva #(
   end
 
   // FAILURE
-  // One cycle from the report to flush and two from the last flush cycle to STATE FAILED
-  // leave 1,997 cycles of flush within the specification's 2,000.
+  // STATE reads FAILED at most six cycles more than the flush after the detection (report,
+  // flush, last flush cycle and register), so 1,994 cycles of flush stay within 2,000.
   a_state_after_fail :
   assert property (job_done && job_failed |=> state_failed)
   else begin
