@@ -207,3 +207,54 @@ the reset stages. The review showed these two.
      - low
      - The specification states the bound (Errors and recovery, bank wait).
      - ``make formal`` (``jnp_spad_arb.client``) and ``spad_traffic``
+
+Review of the fetch split, the timing and area changes and the error bound
+--------------------------------------------------------------------------
+
+The depthwise fetch on both ports, the item queues of the sequencer, the row buffer in register files, the PE
+pipeline without ring read hold, the AR and AW issue into empty registers, the hold entries of the
+post-processor and the bound from an error to STATE FAILED were reviewed against the requirements, the
+architecture notes and the RTL changes by a reviewer who had no part in them. Cases worked through and found
+sound include the shared row port at tile boundaries and at a flush, both write paths of the patch buffer on
+one bank, the read-ahead of the row buffer across a flush, the PE multipliers after a cycle without a read,
+back-to-back adds into one split accumulator, and the hold entries at a layer end, an error and a pooled
+layer. The review showed these faults, none of them a data corruption or a hang.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A memory of 300 cycles latency that accepts W beats at once but returns an R beat every fourth
+       cycle. The DMA drains up to 384 open read beats, which then take 1,836 cycles, and STATE reads
+       FAILED about 2,238 cycles after the detection, against the stated ``L + 786``.
+     - medium
+     - The specification states that the bound needs a memory that accepts addresses at once and returns
+       the beats of a read burst one a cycle. A slower memory is a known issue.
+     - None. The tests' memory returns beats back to back in a drain.
+   * - The bound checker allowed a flush of 1,997 cycles, which puts STATE FAILED at 2,003 cycles after the
+       detection.
+     - low
+     - The checker's limit is 1,994 cycles, the 2,000 of the specification less the six cycles of the bound
+       that are not flush.
+     - Every ``top_err_*`` test with ``jnp_drain_sva`` bound
+   * - A depthwise 3x3 layer with stride 2. An 8x8 tile reads a 17x17 patch of 289 words, 153 on the word
+       port and 145 with the weights on the row port, against 72 cycles of queue fill, so the layer runs at
+       about 12% of the INT8 MAC rate and not the quarter the notes give.
+     - low
+     - The known issues state the stride 2 rate.
+     - Not measured. ``top_perf_feed`` runs stride 1 only.
+   * - The area notes still called the distribution network's row buffer the largest flop memory outside
+       the array, and listed the timing failures that the PE and DMA changes removed.
+     - low
+     - The area notes are written again from the ``make synth`` run of the changed design.
+     - ``make synth``
+   * - The notes gave "a scratchpad request must not change while it waits" as the reason an odd patch word
+       keeps the row port, but the item queue now sits between the port choice and the scratchpad, and the
+       rule holds back a weight word that the notes say goes first.
+     - low
+     - The notes state the rule as a tie rule for a word the item queue did not take at once.
+     - ``feed`` and ``top_perf_feed``
