@@ -34,8 +34,8 @@ module jnp_seq_fetch
   } slot_t;
 
   // RESERVED SLOTS
-  slot_t                     slot_mem   [FETCH_DEPTH];
-  logic  [  SPAD_WORD_W-1:0] data_mem   [FETCH_DEPTH];
+  slot_t                     slot_mem                               [FETCH_DEPTH];
+  logic  [  SPAD_WORD_W-1:0] data_mem                               [FETCH_DEPTH];
   logic  [        PTR_W-1:0] slot_wr;
   logic  [        PTR_W-1:0] slot_rd;
   logic  [FETCH_COUNT_W-1:0] slot_count;
@@ -44,6 +44,8 @@ module jnp_seq_fetch
   logic  [FETCH_COUNT_W-1:0] data_count;
   logic  [FETCH_COUNT_W-1:0] in_flight;
   logic                      live;
+  logic                      held;  // request offered and not taken
+  logic  [ SPAD_WADDR_W-1:0] held_addr;
   logic                      has_room;
   logic                      take;
   logic                      pop;
@@ -56,12 +58,13 @@ module jnp_seq_fetch
   end
 
   // A slot is reserved when the word is requested, so read data always has a place
-  // to land although the scratchpad cannot be stalled. A request still open when a flush
-  // starts stays valid for that cycle, and its data is dropped like any other in flight.
+  // to land although the scratchpad cannot be stalled. A request the scratchpad has not
+  // taken stays offered until it is taken, also after a flush has emptied the item queue,
+  // because a port must not withdraw a request. Its data is dropped like any other in flight.
   assign has_room = slot_count < FETCH_COUNT_W'(FETCH_DEPTH) && live;
-  assign spad.req_valid = item_valid && item_fetch && has_room;
+  assign spad.req_valid = held || item_valid && item_fetch && has_room;
   assign spad.req_write = 1'b0;
-  assign spad.req_addr = item_addr;
+  assign spad.req_addr = held ? held_addr : item_addr;
   assign spad.req_wdata = '0;
   assign spad.req_wmask = '0;
   assign item_ready = has_room && (!item_fetch || spad.req_ready);
@@ -69,6 +72,15 @@ module jnp_seq_fetch
   assign fetched = spad.rsp_valid && !flush;
 
   assign head = slot_mem[slot_rd];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held <= 1'b0;
+    else held <= spad.req_valid && !spad.req_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (spad.req_valid && !spad.req_ready) held_addr <= spad.req_addr;
+  end
 
   always_ff @(posedge clk) begin
     if (take) begin
@@ -175,6 +187,6 @@ module jnp_seq_fetch
   assign out.prec = out_mem[out_rd].prec;
   assign out.meta = out_mem[out_rd].meta;
 
-  assign idle = slot_count == '0 && in_flight == '0 && out_count == '0;
+  assign idle = slot_count == '0 && in_flight == '0 && out_count == '0 && !held;
 
 endmodule
