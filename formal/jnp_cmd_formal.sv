@@ -4,7 +4,7 @@ module jnp_cmd_formal
 #(
     parameter string CHECK = "sequence",  // property group: sequence or bound
     parameter int DMA_LIMIT = 12,  // flush cycles until each unit reports idle, for bound
-    parameter int SEQ_LIMIT = 7,
+    parameter int SEQ_LIMIT = 39,
     parameter int MONITOR_LIMIT = 2,
     parameter int DIST_LIMIT = 16,
     parameter int PE_LIMIT = 1,

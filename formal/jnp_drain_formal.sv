@@ -12,8 +12,8 @@ module jnp_drain_formal
     input logic [1:0] ready   // readies from the network or the scratchpad
 );
 
-  localparam int RUN_W = 5;
-  localparam int SEQ_LIMIT = 7;
+  localparam int RUN_W = 6;
+  localparam int SEQ_LIMIT = 39;  // a read still waiting for its bank, then its answer
   localparam int SEQ_OUT_LIMIT = 1;  // no word offered to the recoders
   localparam int RECODER_LIMIT = 7;  // no slice word offered to the network
   localparam int DIST_LIMIT = 16;
@@ -90,6 +90,23 @@ module jnp_drain_formal
 
     assign spad_row.rsp_valid  = row_pipe[SPAD_RD_LATENCY-1];
     assign spad_word.rsp_valid = word_pipe[SPAD_RD_LATENCY-1];
+
+    // A waiting read is taken within the client wait of 32 cycles that jnp_spad_arb.client
+    // proves. The fetch units keep a read offered across a flush until it is taken.
+    logic [5:0] row_wait;
+    logic [5:0] word_wait;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !spad_row.req_valid || spad_row.req_ready) row_wait <= '0;
+      else row_wait <= row_wait + 1'b1;
+      if (!rst_n || !spad_word.req_valid || spad_word.req_ready) word_wait <= '0;
+      else word_wait <= word_wait + 1'b1;
+    end
+
+    m_row_wait :
+    assume property (@(posedge clk) row_wait < 6'd31 || spad_row.req_ready);
+    m_word_wait :
+    assume property (@(posedge clk) word_wait < 6'd31 || spad_word.req_ready);
 
     a_seq_out :
     assert property (@(posedge clk) !rst_n || !flush || flush_run < RUN_W'(SEQ_OUT_LIMIT) ||

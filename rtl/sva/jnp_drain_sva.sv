@@ -1,6 +1,6 @@
 // Drain bounds of the units of jnp_top, counted from the rise of flush.
 module jnp_drain_sva #(
-    parameter int SEQ_LIMIT = 7,
+    parameter int SEQ_LIMIT = 39,
     parameter int MONITOR_LIMIT = 2,
     parameter int DIST_LIMIT = 16,
     parameter int PE_LIMIT = 1,
