@@ -420,6 +420,12 @@ The Verilator build differs from the simulator's in a few points:
   words, which is why ``monitor_choice`` reached the watchdog under Verilator alone. The monitor bench now
   drops valid only in a cycle that carries no word. Other benches may hold the same pattern, where it
   thins the stimulus without failing a test.
+- A string argument given as a conditional expression to a timed task in a fork branch was freed twice by
+  the C++ coroutine of a Verilator build, and ``top_err_watchdog_acc`` ended with a double free (exit code
+  134). The test now sets the string before the fork.
+- The tasks of the accumulator, PE array and scratchpad benches are marked ``no_inline_task`` as well.
+  Inlined, each bench gave Verilator one C++ file of 340,000 to 485,000 lines, which took up to 8 GB and a
+  quarter of an hour to compile. The largest file of each is now under 18,000 lines.
 
 ``make coverage`` builds the tests with ``--coverage-line --coverage-user`` (no toggle coverage) in
 ``build/verilator/coverage/``, runs them, merges the data with ``verilator_coverage`` and prints line and
@@ -494,9 +500,10 @@ Results
 ``make coverage`` (the CI form, every unit test) ran whole on a machine that ran the mutant table beside it,
 in 14.5 minutes of wall time on 8 cores. Every unit test passed under Verilator, and the target passed: after
 89 points were excluded by 11 exclusions, 1,293 of 1,304 lines (99.2%) and 1,880 of 1,894 branches (99.3%)
-were hit, and 50 of 51 cover points. ``c_sums_full`` is listed in ``dv/coverage_exclusions.list`` as not
-hit, because no test ends three tiles while their magnitude sum sets are still owed. ``c_high_first_owed`` is
-hit by ``acc_owed_hf``.
+were hit, and 50 of 51 cover points. That run was made before ``acc_sums_full`` was added, which spaces the
+magnitude sum sets 1,500 cycles apart so that three ended tiles owe their sets at once and hits
+``c_sums_full``. A coverage run pieced together from two parts of the unit tests then gave 99.2% of lines,
+99.2% of branches and 51 of 51 cover points. ``c_high_first_owed`` is hit by ``acc_owed_hf``.
 
 ======= ===================== =====================
 Unit    Lines hit             Branches hit
@@ -516,11 +523,15 @@ vpu     243 of 243 (100.0%)   353 of 354 (99.7%)
 all     1293 of 1304 (99.2%)  1880 of 1894 (99.3%)
 ======= ===================== =====================
 
-Verilator gives ``jnp_top`` no points, because it holds only instances and wiring. The top-level tests were
-run under Verilator once, piecewise, on an earlier state of the design: of the 41 run, 36 passed, and the
-others are listed in ``dv/xfail_verilator.list`` with their reasons. The other 32 top-level tests have not
-run under Verilator, ``top_perf_*``, ``top_pool_int*``, ``top_random_ring_*`` and the random speculation
-tests among them. ``make coverage-full``, which adds them, has not been run whole.
+Verilator gives ``jnp_top`` no points, because it holds only instances and wiring. The 36 top-level tests
+that had not run under Verilator were run on the one-instance coverage build (``make test SIM=verilator
+COVERAGE=1``), on the design before the changes of this release. The 31 one-instance tests pass,
+``top_err_watchdog_acc`` after the testbench change above, in 4,657 s of CPU (110 to 570 cycles per CPU
+second). ``top_modes_int4_sparse`` passed there and fails in the simulator, because the random operands
+differ. The five two-instance tests (``top_dual_instance``, ``top_pool_types``, ``top_random_ring_s1`` to
+``_s3``) have not run. The coverage data of the 31 tests, merged with that of the unit tests, hits no
+further line or branch: 1,294 of 1,305 lines (99.2%), 1,880 of 1,894 branches (99.3%) and 50 of 51 cover
+points. ``make coverage-full`` has not run whole.
 
 The feed bench used to run in two builds, with the held patch and the weight buffer left out (``feed_*``)
 and built (``feed_hold_*``). Only the second is shipped, so the ``feed_*`` tests now run it, and the six
@@ -636,12 +647,13 @@ counts as a known failure in the same way as a test in ``dv/xfail.list``.
      - abc pdr, unbounded
    * - ``jnp_cmd.bound``
      - as above, with each unit idle after its drain limit (below)
-     - the job fails at most 36 cycles after the first report, and STATE leaves BUSY at most 38 cycles
+     - the job fails at most 41 cycles after the first report, and STATE leaves BUSY at most 43 cycles
        after the first report or a write to ABORT
      - abc pdr, unbounded
    * - ``jnp_drain.seq``
-     - ``jnp_seq``, a scratchpad that takes requests at will and answers each read 5 cycles later
-     - no word offered to the recoders from the second cycle of a flush; idle from cycle 7 of a flush
+     - ``jnp_seq``, a scratchpad that takes a waiting request within 32 cycles and answers each read
+       5 cycles later
+     - no word offered to the recoders from the second cycle of a flush; idle from cycle 39 of a flush
      - abc pdr, unbounded
    * - ``jnp_drain.recoder``
      - ``jnp_recoder``, no word offered after the first flush cycle and every slice word taken in a flush
@@ -776,7 +788,9 @@ reports idle until flush falls, counting the cycle flush rises as 0. The flag si
 ============================= ======= ====================================================================
 Unit                          Limit   Source
 ============================= ======= ====================================================================
-sequencer                     7       ``jnp_drain.seq``, reads answered 5 cycles after they are taken
+sequencer                     39      ``jnp_drain.seq``: a read on offer when flush rises stays until it is
+                                      taken, within the client wait of 32 cycles (assumed), and is
+                                      answered 5 cycles later
 recoders                      6       ``jnp_drain.recoder``, last slice word offered in cycle 6
 distribution network          16      ``jnp_drain.dist``: the last slice word in cycle 6, then 8 quiet
                                       cycles (``FLUSH_QUIET``) and the flag register
@@ -797,16 +811,16 @@ DMA, any memory               Q + 396 the RTL: after the last response (Q cycles
 after the first cycle with flush held three cycles and every unit idle. A report is an error of a unit, a
 failed validation, a descriptor read error, a watchdog expiry or an abort from the register file, which
 passes a write to ABORT on one cycle later. ``jnp_cmd.bound`` assumes the limits of the table, with 12 for
-the DMA, and proves that the job fails at most 36 cycles after the first report of the job and that STATE
-leaves BUSY at most 38 cycles after the first report or ABORT write. Both are unbounded proofs by abc pdr
+the DMA, and proves that the job fails at most 41 cycles after the first report of the job and that STATE
+leaves BUSY at most 43 cycles after the first report or ABORT write. Both are unbounded proofs by abc pdr
 and hold for every ring, descriptor outcome and register access. STATE is set one cycle after the command
 processor ends the job. An error reaches the command processor 3 cycles after an AXI error response
 arrives, 2 cycles after a residue failure found together with a double-bit error, and 1 cycle after a
 double-bit error or an ABORT write. So STATE reads FAILED at most ``U + 6`` cycles after the detection,
 where U is the largest limit, or 3 if that is smaller.
 
-With a memory that answers at once, at the sizes of the abort task, U is 34 (the post-processor) and the
-bound is 40 cycles. With a memory latency L, we take Q as at most ``L + 384`` cycles, because up to 24 read
+With a memory that answers at once, at the sizes of the abort task, U is 39 (the sequencer) and the
+bound is 45 cycles. With a memory latency L, we take Q as at most ``L + 384`` cycles, because up to 24 read
 bursts of 16 beats are open and RREADY stays high in a drain (drain task), and the up to 256 W beats of 16
 open write bursts leave one a cycle before their B responses come back. This gives ``U = L + 780`` and a bound of ``L + 786``
 cycles, 1,086 at the specification's 300 cycles, within its 2,000. This part of the bound is reasoning on
