@@ -1146,7 +1146,10 @@ Three units did not pass:
   unrouted, so the flow stopped after 62 minutes without a final report or an equivalence check. Every
   violation lies at the pin edge of a macro that faces its neighbor 2.2 um away, mostly M5 end-of-line
   and V4 cut spacing among the pin vias. After global routing it had 109.1 ps of setup slack at WC and
-  0.2 ps of hold slack at BC. It has not been run with the 6 um halo.
+  0.2 ps of hold slack at BC. A second run, on the RTL of this release (with the post-processor's hold
+  entries and read picks) and with the 6 um halo, ended detailed routing with 48 violations (24 end-of-line
+  keep-out, 10 cut spacing, 6 end-of-line spacing, 4 metal spacing and 4 shorts), so the flow again
+  stopped without a final report. Its routed netlist was proved equal to the RTL.
 - ``jnp_dist`` (161,706 cells and 192 ``fakeregfile_128x64`` macros after unit synthesis) was laid out
   with the macro move and the 6 um halo. Detailed routing gave up after 6 minutes with 7,676 violations
   and some nets unrouted, so the flow stopped after 18 minutes without a final report or an equivalence
@@ -1190,10 +1193,13 @@ The cell models change a flop's output in the same time step as the clock edge, 
 clocked 0.2 ns after the testbench and its inputs arrive 0.5 ns after the testbench drives them. The
 testbench then samples settled outputs, as it does on the RTL. The cells have zero delay.
 
-We ran ``make gates`` on the netlist of a ``make synth`` run of the design before the timing and area
+We first ran ``make gates`` on the netlist of a ``make synth`` run of the design before the timing and area
 changes of the PE array, the distribution network, the sequencer, the DMA engine and the post-processor
 (3,103,473 cells, 637,203 registers), with one simulator thread, on a machine loaded 20 to 60 processes
-deep. The netlist of the current design has not been simulated.
+deep (the table). We then ran it on the netlist of the ``make synth`` run of this release (2,782,003
+cells, 525,088 registers), made before the fetch units kept a waiting read across a flush. Both benches
+passed there too: ``tb_ports`` ended its job 986 cycles after the doorbell with every stored byte equal to
+the model, in 100 s of simulation and 65 s of CPU (49 cycles per CPU second), and 155 s with compilation.
 
 =============== ========== ======== ================= ============= ========================
 Bench           Design     Cycles   Simulation        With compile  Rate

@@ -99,8 +99,8 @@ architecture's budget where that is said.
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues) | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +51.0 ps with the layout estimate; -17.2 ps before buffering (4 endpoints, in the DMA engine's store row walker and the post-processor's average pooling); 2,782,003 cells, 525,088 registers, 748,027 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 8 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc`, `jnp_dma`), with at least 80.5 ps of setup slack (`jnp_acc`, WC) and 1.6 ps of hold slack (`jnp_dma`, BC); `jnp_vpu`, `jnp_dist` and `jnp_spad` fail (known issues) | `make pnr PNR_UNITS=<unit>` |
-| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,119 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model (3,167 cycles, 47 cycles per CPU second), on the netlist of an earlier run (known issues) | `make gates` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 8 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc`, `jnp_dma`), with at least 80.5 ps of setup slack (`jnp_acc`, WC) and 1.6 ps of hold slack (`jnp_dma`, BC); `jnp_vpu` fails with 48 DRC violations, `jnp_dist` and `jnp_spad` in the known issues | `make pnr PNR_UNITS=<unit>` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,119 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,167 cycles, 49 cycles per CPU second) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 17 of 17 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer, recoder, distribution network and monitor) | `make formal` |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 65 rows: 62 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -123,8 +123,8 @@ The PE ring banks keep no read hold and the PE adds its slice products in pairs 
 them, and the distribution network keeps its row buffer in six `fakeregfile_32x46` macros. Against the
 previous `make synth` run (3,104,341 cells, 637,203 registers, 795,499 um2) the block lost 112,115
 registers and 47,472 um2. The synthesis run was made before the sequencer's fetch units kept a waiting
-read across a flush, which adds a register and an address per fetch port. The layout figures come from
-the RTL before the changes of this run, and the gate-level figures from an earlier netlist
+read across a flush, which adds a register and an address per fetch port. `make gates` ran on the netlist of this run. The
+layout figures of the units that pass come from the RTL before the timing and area changes
 (`doc/verification.rst`).
 
 `.ci/run` on a clean clone with an empty HOME passed in 1,586 s (26.4 minutes) on 8 cores, on the design
@@ -228,8 +228,8 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   cycle, so no register-file macro fits them.
 - `make pnr` passes for 8 of the 11 units, on the RTL before the timing and area changes of the PE array,
   the distribution network, the sequencer, the DMA engine and the post-processor. `jnp_vpu` ended with 61
-  DRC violations at the pin edges of macros 2.2 um apart and was not run again with the 6 um macro halo that
-  cleared `jnp_dma`. `jnp_dist` (192 macros) ended with 7,676 violations, most within 1 um of a macro pin
+  DRC violations at the pin edges of macros 2.2 um apart, and with 48 in a second run on the current RTL
+  with the 6 um macro halo that cleared `jnp_dma`. `jnp_dist` (192 macros) ended with 7,676 violations, most within 1 um of a macro pin
   edge, and needs more room or a macro whose straps clear its pins. `jnp_spad` misses setup and hold by
   about 1 ns after clock tree synthesis, because its clock tree adds about 1.3 ns on a 760 um core that the
   port delays of the constraints do not allow for, and a path runs from a request input to a ready output.
@@ -237,9 +237,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   flow now gives the check the flow's threads), and `jnp_cmd`, `jnp_pe` and `jnp_acc` were laid out before
   macros were aligned to the routing tracks.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only `top_ports_conv`, one 3x3 INT8
-  convolution job driven at the ports, runs on the netlist of `make synth`, at about 47 cycles per CPU
-  second. Error recovery, the second instance and long layers are not run at gate level, gate-level timing
-  is not simulated, and the netlist of the last `make synth` run has not been simulated.
+  convolution job driven at the ports, runs on the netlist of `make synth`, at about 49 cycles per CPU
+  second. Error recovery, the second instance and long layers are not run at gate level, and gate-level
+  timing is not simulated. The netlist was made before the fetch units kept a waiting read across a flush.
 - `make coverage` runs the unit tests only, because the top-level tests take hours of CPU under Verilator.
   `make coverage-full` adds them outside CI and has not run whole. The coverage data of the 31 one-instance
   top-level tests that ran under Verilator, merged with that of the unit tests, hit no further line or
