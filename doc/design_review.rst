@@ -175,6 +175,13 @@ Each is fixed in the design and the specification.
        specification).
      - ``feed_mode_w_perf`` (a layer that fetches its weights stays in mode A), ``monitor_*`` and
        ``top_modes_wgt_sparse``
+   * - An abort inside a high-first tile while a word fetch of the sequencer waits for its bank. The item
+       queue ahead of the fetch port empties on the flush, so the read is withdrawn before the scratchpad
+       takes it, against the scratchpad's request rule.
+     - medium
+     - The fetch unit keeps a waiting read and its address on offer until it is taken, drops its data,
+       and reports idle only after that. The sequencer's drain limit grows from 7 to 39 cycles.
+     - ``top_modes_high_first_errors`` (the scratchpad checker), ``jnp_drain.seq`` and ``jnp_cmd.bound``
 
 Review of the later changes
 ---------------------------
