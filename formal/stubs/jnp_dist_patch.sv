@@ -13,6 +13,11 @@ module jnp_dist_patch
 
     jnp_slice_if.dst word_in,
 
+    input  logic        odd_valid,
+    output logic        odd_ready,
+    input  slice_word_t odd_word,
+    input  logic        odd_last,
+
     output logic        [QUEUE_LANES-1:0]               q_valid,
     output logic        [QUEUE_LANES-1:0][PE_IDX_W-1:0] q_pe,
     output queue_word_t [QUEUE_LANES-1:0]               q_word,
@@ -25,6 +30,7 @@ module jnp_dist_patch
 
   // Undriven nets take one free value a cycle in the proof.
   wire free_ready;
+  wire free_odd_ready;
   wire [QUEUE_LANES-1:0] free_q_valid;
   wire [QUEUE_LANES-1:0][PE_IDX_W-1:0] free_q_pe;
   wire queue_word_t [QUEUE_LANES-1:0] free_q_word;
@@ -33,6 +39,7 @@ module jnp_dist_patch
   wire free_idle;
 
   assign word_in.ready = free_ready;
+  assign odd_ready = free_odd_ready;
   assign q_valid = free_q_valid;
   assign q_pe = free_q_pe;
   assign q_word = free_q_word;

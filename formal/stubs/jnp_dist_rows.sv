@@ -10,7 +10,7 @@ module jnp_dist_rows
     input logic       plan_ready,
     input feed_plan_t plan,
 
-    jnp_slice_if.dst row_in,
+    jnp_slice_if.dst buffer_in,
 
     output logic      [1:0] row_valid,
     output ring_row_t [1:0] row,
@@ -35,7 +35,7 @@ module jnp_dist_rows
   wire free_mag_last;
   wire free_idle;
 
-  assign row_in.ready = free_ready;
+  assign buffer_in.ready = free_ready;
   assign row_valid = free_row_valid;
   assign row = free_row;
   assign mag_valid = free_mag_valid;
