@@ -987,29 +987,27 @@ Area
 ----
 
 ``make synth`` reports the cells, registers, macros and area of every instance of ``jnp_top``. The figures
-below are from a scratch merge of this design with the weight buffer of the distribution network built in,
-the shipped configuration (3,108,163 cells, 796,042 um2). The reset stages take one flop each.
+below are from the run of this release (2,782,003 cells, 525,088 registers, 748,027 um2). The reset stages
+take one flop each.
 
-That run misses 400 MHz by 425.5 ps before buffering and meets it with 0 ps to spare with the layout
-estimate. Of its 9,332 failing endpoints, 6,994 lie in the accumulate stage of the PEs (worst -155.5 ps,
-from the bank select copies, which synthesis joins into one register), 1,168 in the DMA engine (worst
--271.1 ps, mostly from ``m_axi_arready``), 624 in the accumulator unit, 97 in the sequencer and 17 in the
-scratchpad. The 432 in the post-processor (worst -425.5 ps) all start at a register of the sequencer and
-reach the post-processor through the scratchpad arbiters as late readies. A run without the weight buffer,
-and with the reset stages still joined into one flop, gave -197.0 ps and -66 ps.
+That run meets 400 MHz with 51.0 ps to spare with the layout estimate and misses it by 17.2 ps before
+buffering, on four endpoints: the 40-bit address add of the DMA engine's store row walker and the divide by
+nine of the post-processor's average pooling. An earlier run of the design before the PE, distribution
+network, sequencer and DMA changes missed by 332.6 ps before buffering on 5,251 endpoints, and the same RTL
+has given figures that differ by more than 100 ps between runs.
 
 =================== =========== =========== ======== ============ ======
 Instance            Cells       Registers   Macros   Area (um2)   Share
 =================== =========== =========== ======== ============ ======
-``u_pe_array``      2,216,903   445,479     640      359,084      45.1%
-``u_spad``          99,315      20,415      64       228,782      28.7%
-``u_dist``          163,825     37,457      192      76,728       9.6%
-``u_acc``           201,497     43,333      16       57,641       7.2%
-``u_vpu``           286,163     57,936      30       49,491       6.2%
-``u_dma``           57,271      15,721      15       12,633       1.6%
-``u_cmd``           28,389      7,897       6        4,684        0.6%
-``u_seq``           21,126      4,105       0        2,931        0.4%
-other instances     33,674      5,729       0        4,067        0.5%
+``u_pe_array``      1,909,588   338,343     640      313,303      41.9%
+``u_spad``          100,364     20,575      64       228,919      30.6%
+``u_dist``          140,217     30,878      198      73,751       9.9%
+``u_acc``           196,664     42,285      16       57,026       7.6%
+``u_vpu``           289,314     58,173      30       49,897       6.7%
+``u_dma``           56,996      15,722      15       12,627       1.7%
+``u_cmd``           28,316      7,897       6        4,682        0.6%
+``u_seq``           23,245      4,587       0        3,239        0.4%
+other instances     37,299      6,628       0        4,579        0.6%
 =================== =========== =========== ======== ============ ======
 
 A PE holds 5,243 registers (``make synth TOP=jnp_pe``): 2,048 in its two accumulator banks, 1,232 in its
@@ -1020,8 +1018,9 @@ register-file macro fits them. The multipliers take the ring row from the macros
 read, so the ring banks keep no copy of the last read word (``READ_HOLD`` of ``jnp_ram_1r1w``), and the
 slice products are added in pairs in the stage that makes them. Before these changes a PE held 6,917
 registers in 32,059 cells and 5,313 um2, and it now takes 26,852 cells and 4,568 um2, without the queue word
-decode that moved to the array. The largest flop memory outside the array is the row buffer of
-the distribution network (358 bits by 32 words). It takes one push and one pop a cycle and would fit eight
-fakeregfile_32x46 macros behind a FIFO that reads a cycle ahead. In the post-processor no flop store fits a
+decode that moved to the array. The broadcast word buffer of the distribution network keeps the 260 bits
+that the transposer reads in six fakeregfile_32x46 macros, with two head words in flops that reads fill a
+cycle ahead. A word that finds the buffer empty goes straight to the head, so it behaves as the 32-word
+flop FIFO it replaced, with 7,067 fewer registers. In the post-processor no flop store fits a
 macro, because its parameter store is 16 arrays of 8 by 70 bits and its operand slots and write queue take
 two words a cycle.
