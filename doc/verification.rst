@@ -109,6 +109,11 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        rings, two instances at once, reset in mid-traffic, every layer type and precision pairing,
        post-processing, transfer patterns, every error code with its drain, head and recovery, the
        performance targets
+   * - ports alone
+     - ``top_ports_conv``
+     - a 3x3 INT8 convolution job driven at the ports of one ``jnp_top`` with no reference into the
+       hierarchy, every stored byte and job register against the model, every control output known from
+       the first reset edge; the same bench runs on the netlist in ``make gates``
 
 .. list-table::
    :header-rows: 1
@@ -117,16 +122,16 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - Measured
      - Test
    * - MAC utilization of the dense INT8 3x3 conv 56x56x64 to 64, at least 85%
-     - 99.9% (226,073 cycles)
+     - 99.9% (226,088 cycles)
      - ``make test T=top_perf_conv``
    * - same layer with half the activation slices zero, at most 65% of the dense cycles
-     - 53.7%
+     - 55.7%
      - ``make test T=top_perf_conv_half_zero``
    * - DMA read from a 300-cycle memory, at least 10 GB/s
      - 12.5 GB/s (top level), 12.3 GB/s (unit)
      - ``make test T=top_perf_dma_read``, ``make test T=dma_bandwidth``
    * - detection of an error to STATE FAILED, at most 2,000 cycles
-     - 459 cycles at most (abort with reads outstanding)
+     - 439 cycles at most (abort with reads outstanding)
      - ``make test T=top_err_abort`` and the other ``top_err_*`` tests
 
 Random ring test
@@ -300,7 +305,9 @@ the same scenario: ``acc_spec_built_hf``, ``_w``, ``_hf_w`` and ``_abort`` into 
 ``acc_owed_hf`` runs the high-first scenario of ``tb_acc`` with every magnitude sum set 400 cycles after
 the one before, so merged tiles end before their sets arrive, and it fails unless a high-first beat is
 held while sets are owed to ended tiles. The bench forwards no biases, so it checks the wait and the
-outputs but not the bound that the tile reads.
+outputs but not the bound that the tile reads. ``acc_sums_full`` spaces the sets 1,500 cycles apart, so
+that three ended tiles owe their sets at once, the most the accumulator unit can owe, and fails unless it
+sees such a cycle (it saw 24).
 
 ``top_spec_hold`` took its shape from the 1x1 INT16 layer of ``top_spec_relu_a`` that hung while the
 sequencer let a waiting tile go on an earlier tile's decision. With 24 input channels, as in that layer,
@@ -371,11 +378,23 @@ We measured these runs of ``make test`` on 8 cores:
      - 520 s
      - 3,909 s
 
-The last ``.ci/run`` on a clean clone with an empty HOME, alone on the 8-core machine, passed in 1,586 s:
-``make test`` 520 s, ``make formal`` 71 s, ``make coverage`` 705 s, and lint, elaboration, the installs and
-the mutant table 290 s. Neither ``make test`` nor the whole of ``.ci/run`` has been run on 2 cores. From the
-CPU times (3,909 s for ``make test``, about 60 minutes for the coverage builds and runs, about 30 minutes
-for the mutants) we estimate ``.ci/run`` at 70 to 90 minutes on 2 cores.
+A ``.ci/run`` on a clean clone with an empty HOME, alone on the 8-core machine, passed in 1,586 s on the
+design before the changes of this release: ``make test`` 520 s, ``make formal`` 71 s, ``make coverage``
+705 s, and lint, elaboration, the installs and the mutant table 290 s. The same content took 84.8 minutes
+under ``taskset -c 0,1`` while the other six cores ran builds, simulations and layouts of other work:
+``make test`` 2,210 s, ``make coverage`` 2,031 s and ``make formal`` 134 s. Most of the coverage time went to
+three unit benches whose inlined tasks gave Verilator C++ files of 340,000 to 485,000 lines. They no longer
+inline their tasks, and their largest file is now under 18,000 lines (the accumulator bench built in about
+2.5 minutes instead of a quarter of an hour). A later 2-core run of this release's tests, before the fix of
+the withdrawn fetch request, took 2,354 s for ``make test`` and stopped on that test, so ``.ci/run`` has not
+been measured whole on 2 cores since.
+
+The last ``.ci/run`` on a clean clone with an empty HOME, alone on the 8-core machine, passed in 1,551 s on
+this release. ``make -j3 lint test elab`` ran 158 simulations and the model cross-check with lint and
+elaboration beside them, and ``make test`` took 616 s of wall time and 4,544 s of simulator CPU (157 passed,
+1 known failure). ``make formal`` took 211 s, ``make coverage`` 503 s (81 unit tests, 99.2% of lines and of
+branches, 51 of 51 cover points), and the installs and the mutant table (65 rows, 62 killed, 3 proved) the
+remaining 221 s. The test command thus takes about 10.5 minutes on 8 cores, above the 10 we aim at.
 
 Simulators and coverage
 -----------------------
@@ -877,7 +896,12 @@ Task                     Result     Wall (s)  CPU (s)
 
 Earlier runs of the 11 tasks took 203 s of wall time and 149 s of CPU time on 8 cores with the load average
 between 60 and 75, and 230 s and 171 s on 2 cores (``taskset -c 0,1 make formal NPROC=2``) with the load
-average near 60. The time on an idle machine has not been measured.
+average near 60.
+
+The sequencer's drain proof later gained the assumption that a waiting read is taken within 32 cycles,
+because the fetch units now keep a waiting read on offer across a flush. In the last ``.ci/run`` on a clean
+clone, alone on 8 cores, ``make formal`` took 211 s of wall time, and ``jnp_drain.seq`` 208 s of it, the
+longest task by far.
 
 Each job has a time limit of 120 to 900 s in its ``.sby`` file.
 

@@ -127,12 +127,13 @@ read across a flush, which adds a register and an address per fetch port. `make 
 layout figures of the units that pass come from the RTL before the timing and area changes
 (`doc/verification.rst`).
 
-`.ci/run` on a clean clone with an empty HOME passed in 1,586 s (26.4 minutes) on 8 cores, on the design
-before the changes of this release. Its `make test` ran 156 simulations and the model cross-check (678 cases)
-in 520 s of wall time and 3,909 s of simulator CPU, `make formal` took 71 s and `make coverage` 705 s. The
-same run took 84.8 minutes on 2 cores (`taskset -c 0,1`) while the other cores of the machine were busy:
-`make test` 2,210 s, `make coverage` 2,031 s and `make formal` 134 s. The figures of the current design and
-what was run are in `doc/verification.rst`.
+`.ci/run` on a clean clone with an empty HOME passed in 1,551 s (25.9 minutes) on 8 cores. Its `make test`
+ran 158 simulations (157 passed, 1 known failure) and the model cross-check (678 cases) in 616 s of wall
+time and 4,544 s of simulator CPU, beside lint and elaboration. `make formal` took 211 s, `make coverage`
+503 s, and the installs and the mutant table the remaining 221 s. On 2 cores `.ci/run` took 84.8 minutes
+on the content before this release, while the other cores of the machine were busy (`make test` 2,210 s,
+`make coverage` 2,031 s, `make formal` 134 s). It has not been measured whole on 2 cores since. The figures
+and what was run are in `doc/verification.rst`.
 
 ## Known issues
 
@@ -250,10 +251,13 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   cycles against 2,700 dense) before the hold entries of the post-processor, because the two simulators
   draw other random operands, and a Verilator run reports it as an unexpected pass.
 - `.ci/run` took 84.8 minutes on 2 cores (`taskset -c 0,1`, on a machine whose other cores ran seven
-  builds and simulations), of which `make test` took 37 minutes and `make coverage` 34. Since then the
-  accumulator, PE array and scratchpad benches no longer inline their tasks under Verilator, whose largest
-  C++ file of 340,000 to 485,000 lines took up to 8 GB and a quarter of an hour to compile. The run on
-  2 cores is inside CI's 120 minutes but not well under 100.
+  builds and simulations) on the content before this release, of which `make test` took 37 minutes and
+  `make coverage` 34. Since then the accumulator, PE array and scratchpad benches no longer inline their
+  tasks under Verilator, whose largest C++ file of 340,000 to 485,000 lines took up to 8 GB and a quarter of
+  an hour to compile, and `make coverage` went from 705 s to 503 s on 8 cores. The run on 2 cores is inside
+  CI's 120 minutes but not well under 100, and it has not been measured whole since.
+- The test command `make -j3 lint test elab` takes about 10.5 minutes on 8 cores (`make test` 616 s), above
+  the 10 minutes we aim at. `jnp_drain.seq` takes 208 of the 211 s of `make formal`.
 - The bound checkers take about a quarter of the simulator's CPU time. On a machine loaded far beyond its
   cores the simulator often restarts a long test from its first cycle after an internal fault, which loses
   the CPU time spent and can exceed the 900 s `TEST_TIMEOUT`.
