@@ -16,6 +16,10 @@ SIM_RANDOM_INIT := --two-state=random:7 --two-state-module jnp_top
 SIM_ONE_INSTANCE := -GINSTANCES=1
 # The simulator compiles C sources named in a file list with these flags.
 SIM_ENV    := CFLAGS=-O2 CXXFLAGS=-O2 LDFLAGS=
+# The reference model is compiled once into a shared library, which the simulator loads for every
+# top-level test. It takes the path without the .so suffix. The DPI header comes with Verilator.
+SIM_DPI_LIB := -sv_lib
+SIM_DPI_INCLUDE = $(shell $(LINT) --getenv VERILATOR_ROOT)/include/vltstd
 
 # LINT
 # Verilator looks for an include only in the folders it is given, unlike the other tools.
