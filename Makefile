@@ -129,17 +129,34 @@ test-run: $(foreach name,$(SELECTED),$(TEST_DIR)/$(name).log)
 CPU_SECONDS := NR == 2 { split($$1, user_time, /[ms]/); split($$2, system_time, /[ms]/); \
                          printf "%.1f\n", 60 * user_time[1] + user_time[2] + 60 * system_time[1] + system_time[2] }
 
-# The recipe never fails, so every test runs. The summary judges the log and the exit code.
+# REFERENCE MODEL
+# Built once for the simulator, which would otherwise compile it again for every top-level test.
+MODEL_SOURCES := dv/model/jnp_model.c dv/model/jnp_model_dpi.c
+MODEL_LIB     := build/model/libjnp_model.so
+MODEL_CFLAGS  := -std=c99 -O2 -fPIC -shared
+
+$(MODEL_LIB): $(MODEL_SOURCES) dv/model/jnp_model.h
+	@mkdir -p $(@D)
+	$(CC) $(MODEL_CFLAGS) -I$(SIM_DPI_INCLUDE) -o $@ $(MODEL_SOURCES)
+
+# The recipe never fails, so every test runs. The summary judges the log and the exit code. A file list
+# that names every model source at its own level runs without them and loads the model library instead.
 ifneq ($(SIM),$(VERILATOR))
 TEST_XFAIL := $(XFAIL_LIST)
+MODEL_MATCH := $(addprefix -e ,$(MODEL_SOURCES))
 
-$(TEST_DIR)/%.log: FORCE
+$(TEST_DIR)/%.log: FORCE $(MODEL_LIB)
 	@set -- $$(awk -v name='$*' '$$1 == name' $(TESTS_LIST)); \
 	list=$$2; top=$$3; shift 3; \
 	echo "run $*"; \
 	start=$$(date +%s%N); \
 	extra=; case " $$* " in *" +random_init "*) extra="$(SIM_RANDOM_INIT)";; esac; \
 	case " $$* " in *" +one_instance "*) extra="$$extra $(SIM_ONE_INSTANCE)";; esac; \
+	if [ "$$(grep -c -x -F $(MODEL_MATCH) $$list)" = $(words $(MODEL_SOURCES)) ]; then \
+	  grep -v -x -F $(MODEL_MATCH) $$list > $(TEST_DIR)/$*.f; \
+	  list=$(TEST_DIR)/$*.f; \
+	  extra="$$extra $(SIM_DPI_LIB) $(basename $(MODEL_LIB))"; \
+	fi; \
 	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_THREADS) $(SIM_CACHE) $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
 	  > $@ 2>&1; \
 	echo $$? > $(TEST_DIR)/$*.rc; \
@@ -251,7 +268,7 @@ coverage-full:
 	@$(MAKE) --no-print-directory coverage COVERAGE_TESTS="$(ALL_TESTS)"
 
 clean:
-	rm -rf build/test build/lint build/elab build/verilator build/formal $(SIM_CACHE_DIR)
+	rm -rf build/test build/lint build/elab build/verilator build/formal build/model $(SIM_CACHE_DIR)
 
 # MUTANTS
 # Runs the rows of the units in MUTANT_UNITS, or every row when it is not set.

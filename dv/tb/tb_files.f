@@ -5,5 +5,3 @@ dv/tb/tb_layer_pkg.sv
 dv/tb/tb_axi_port.sv
 dv/tb/tb_axil_host.sv
 dv/tb/tb_top.sv
-dv/model/jnp_model.c
-dv/model/jnp_model_dpi.c
