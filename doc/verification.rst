@@ -327,9 +327,16 @@ them set the tail of a run on 8 cores: ``top_perf_conv_mode_w``, ``top_perf_conv
 
 We found the time in these places:
 
-- Every top-level test builds ``tb_top`` again, because the simulator keeps no build of a bench that holds
-  DPI-C code. A run that stops after 2,000 cycles took 7 s of CPU time with one instance of ``jnp_top`` and
-  12 s with two, 2 s of it in compiling the reference model.
+- Every top-level test builds ``tb_top`` again, because the simulator keeps no build of a design that
+  imports a DPI-C function, whether the C code comes as sources or as a loaded library (we checked this on
+  a one-line import). A run that stops after 2,000 cycles took 7 s of CPU time with one instance of
+  ``jnp_top`` and 12 s with two.
+- The reference model is compiled once into ``build/model/libjnp_model.so``, which the simulator loads in
+  every test whose file list names the model sources at its own level (``dv/tb/tb.f``). Before, the
+  simulator compiled the sources again in each test. ``top_regs_first_cycle`` took 15.9 s of CPU time with
+  the library and 17.9 s with the sources, so the 76 tests of ``tb_top`` save about 150 s.
+  Verilator still compiles the sources from the list, and ``top_ports_conv`` (``dv/gate``) still gives
+  them to the simulator.
 - The unit benches are built once for each set of sources and options and shared by their tests, through
   the simulator's build cache in ``build/``. A build took 0.1 to 2.6 s (``tb_feed`` the longest).
 - The bound checkers take about a quarter of the simulator's time. They stay on.
@@ -349,7 +356,9 @@ none whose checks another test makes in full.
 - ``top_random_init`` runs one instance of ``jnp_top`` instead of two.
 
 The random ring tests keep their budget of 100,000 cycles, because at 40,000 cycles seeds 101 and 202 ran
-no dropped group or no layer with held weights, which the test requires of every seed.
+no dropped group or no layer with held weights, which the test requires of every seed. At 70,000 cycles
+(``make test T=top_random_ring_s1`` and so on) the same two seeds failed that check again (88,951 and 81,893 cycles, 207 s and 208 s of CPU time), while
+seed 303 passed in 76,347 cycles and 143 s.
 
 We measured these runs of ``make test`` on 8 cores:
 
@@ -395,6 +404,49 @@ elaboration beside them, and ``make test`` took 616 s of wall time and 4,544 s o
 1 known failure). ``make formal`` took 211 s, ``make coverage`` 503 s (81 unit tests, 99.2% of lines and of
 branches, 51 of 51 cover points), and the installs and the mutant table (65 rows, 62 killed, 3 proved) the
 remaining 221 s. The test command thus takes about 10.5 minutes on 8 cores, above the 10 we aim at.
+
+Since that run the reference model is loaded as a library (about 150 s of CPU time less). Neither ``make test`` nor
+``.ci/run`` has run whole since, so the figures above are the latest for the whole suite. These are the
+CPU times that ``make test T=<test>`` wrote for single tests with the library, on a machine whose load
+average was 25 to 40:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - CPU time
+   * - ``top_pool_int8``
+     - 121,035
+     - 150.5 s
+   * - ``top_spec_pool_w``
+     - 112,552
+     - 87.4 s
+   * - ``top_spec_pool_a``
+     - 111,997
+     - 85.0 s
+   * - ``top_spec_relu_w``
+     - 91,308
+     - 74.1 s
+   * - ``top_modes_precision_w``
+     - 68,855
+     - 66.0 s
+   * - ``top_dual_instance`` (two instances)
+     - 5,408
+     - 35.0 s
+   * - ``top_random_init``
+     - 20,437
+     - 21.8 s
+   * - ``top_job_doorbell``
+     - 5,720
+     - 15.9 s
+   * - ``top_regs_first_cycle``
+     - 5,138
+     - 15.4 s
+
+The long one-instance tests ran 800 to 1,300 cycles per CPU second. ``top_perf_feed`` took 155.1 s for
+99,776 cycles before the change. The longest single tests stay the four performance tests named above,
+whose sizes are fixed.
 
 Simulators and coverage
 -----------------------
@@ -902,6 +954,13 @@ The sequencer's drain proof later gained the assumption that a waiting read is t
 because the fetch units now keep a waiting read on offer across a flush. In the last ``.ci/run`` on a clean
 clone, alone on 8 cores, ``make formal`` took 211 s of wall time, and ``jnp_drain.seq`` 208 s of it, the
 longest task by far.
+
+We tried the plan stand-in of the distribution network's proof in this proof as well. Its free outputs
+cover every plan the unit can compute, so the proof would lose nothing, but it saved no time. With the
+load average between 25 and 40, ``make build/formal/jnp_drain.seq.result`` took 136 s of CPU time with the
+real plan, and 123 s and 153 s in two runs with the stand-in (the process time that SymbiYosys reports), so
+the real plan stays. Under the heavier load of an earlier run the task with the real plan reached the
+limit of 600 s of wall time of its job.
 
 Each job has a time limit of 120 to 900 s in its ``.sby`` file.
 
