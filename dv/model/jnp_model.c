@@ -1041,20 +1041,45 @@ static int spec_outputs_build(const jnp_desc_t *d, const uint8_t *spad, unsigned
     return 0;
 }
 
+/* SUPER-TILE GEOMETRY */
+typedef struct {
+    unsigned act_bits, wgt_bits;
+    unsigned e_a, e_w;
+    unsigned act_cw, wgt_cw;
+    unsigned tile_w, tile_h;
+    unsigned blocks_h, blocks_w;
+    unsigned taps;
+    unsigned first, channels; /* output channels of the super-tile's range */
+} tile_geometry_t;
+
+static void tile_geometry(const jnp_desc_t *d, unsigned width_log2, unsigned range, tile_geometry_t *g)
+{
+    g->act_bits = jnp_prec_bits(d->act_prec);
+    g->wgt_bits = jnp_prec_bits(d->wgt_prec);
+    g->e_a = 128u / g->act_bits;
+    g->e_w = 128u / g->wgt_bits;
+    g->act_cw = jnp_channel_words(d->in_c, g->act_bits);
+    g->wgt_cw = jnp_channel_words(d->in_c, g->wgt_bits);
+    g->tile_w = 1u << width_log2;
+    g->tile_h = 64u >> width_log2;
+    g->blocks_h = (d->out_h + g->tile_h - 1u) / g->tile_h;
+    g->blocks_w = (d->out_w + g->tile_w - 1u) / g->tile_w;
+    g->taps = d->kernel_h * d->kernel_w;
+    g->first = 64u * range;
+    g->channels = d->out_c - g->first < 64u ? d->out_c - g->first : 64u;
+}
+
 /* PE group of an output pixel: the pixel itself in mode A, and in mode W its 64-pixel block and the run of
  * E_a pixels inside the block. */
-static unsigned long spec_group_of(const jnp_desc_t *d, unsigned y, unsigned x, unsigned mode_w,
-                                   unsigned width_log2, unsigned act_elems)
+static unsigned long spec_group_of(const jnp_desc_t *d, const tile_geometry_t *g, unsigned y, unsigned x,
+                                   unsigned mode_w)
 {
-    unsigned tile_w = 1u << width_log2;
-    unsigned tile_h = 64u >> width_log2;
-    unsigned blocks_w = (d->out_w + tile_w - 1u) / tile_w;
-    unsigned long block = (unsigned long)(y / tile_h) * blocks_w + x / tile_w;
-    unsigned index = (y % tile_h) * tile_w + x % tile_w;
+    unsigned long block = (unsigned long)(y / g->tile_h) * g->blocks_w + x / g->tile_w;
+    unsigned index = (y % g->tile_h) * g->tile_w + x % g->tile_w;
 
     if (!mode_w)
         return (unsigned long)y * d->out_w + x;
-    return block * (64u / act_elems) + index / act_elems;
+    return block * (64u / g->e_a) + index / g->e_a;
 }
 
 /* Irrelevant outputs of one mode and tile width. A max-pooling window decides a drop only when it lies
@@ -1062,7 +1087,7 @@ static unsigned long spec_group_of(const jnp_desc_t *d, unsigned y, unsigned x, 
 static void spec_irrelevant(const jnp_desc_t *d, const spec_outputs_t *s, unsigned mode_w, unsigned width_log2,
                             unsigned char *irrelevant)
 {
-    unsigned act_elems = 128u / jnp_prec_bits(d->act_prec);
+    tile_geometry_t g;
     unsigned out_h = d->out_h, out_w = d->out_w, out_c = d->out_c;
     unsigned size = d->pool_size, step = d->pool_stride;
     unsigned pooled_h = 0, pooled_w = 0;
@@ -1071,12 +1096,13 @@ static void spec_irrelevant(const jnp_desc_t *d, const spec_outputs_t *s, unsign
     memcpy(irrelevant, s->relu, (size_t)out_h * out_w * out_c);
     if (d->pool_mode != 1u)
         return;
+    tile_geometry(d, width_log2, 0, &g);
     pooled_h = (out_h - size) / step + 1u;
     pooled_w = (out_w - size) / step + 1u;
 
     for (y = 0; y < out_h; y++) {
         for (x = 0; x < out_w; x++) {
-            unsigned long group = spec_group_of(d, y, x, mode_w, width_log2, act_elems);
+            unsigned long group = spec_group_of(d, &g, y, x, mode_w);
 
             for (o = 0; o < out_c; o++) {
                 size_t i = ((size_t)y * out_w + x) * out_c + o;
@@ -1099,7 +1125,7 @@ static void spec_irrelevant(const jnp_desc_t *d, const spec_outputs_t *s, unsign
                             for (wx = px * step; wx < px * step + size; wx++) {
                                 size_t j = ((size_t)wy * out_w + wx) * out_c + o;
 
-                                if (spec_group_of(d, wy, wx, mode_w, width_log2, act_elems) != group)
+                                if (spec_group_of(d, &g, wy, wx, mode_w) != group)
                                     inside = 0;
                                 if (j != i && s->qualified[j] && s->partial[j] - s->bound[j] >= upper)
                                     dominated = 1;
@@ -1122,50 +1148,44 @@ static void spec_super_tile(const jnp_desc_t *d, const uint8_t *spad, const unsi
                             unsigned mode_w, unsigned width_log2, unsigned by, unsigned bx, unsigned range,
                             uint64_t *groups, uint64_t *lower)
 {
-    unsigned act_bits = jnp_prec_bits(d->act_prec);
-    unsigned wgt_bits = jnp_prec_bits(d->wgt_prec);
-    unsigned e_a = 128u / act_bits;
-    unsigned e_w = 128u / wgt_bits;
-    unsigned tile_w = 1u << width_log2;
-    unsigned tile_h = 64u >> width_log2;
-    unsigned taps = d->kernel_h * d->kernel_w;
-    unsigned act_cw = jnp_channel_words(d->in_c, act_bits);
-    unsigned wgt_cw = jnp_channel_words(d->in_c, wgt_bits);
-    unsigned first = 64u * range;
-    unsigned last = d->out_c - first < 64u ? d->out_c : first + 64u;
+    tile_geometry_t g;
+    unsigned last;
     unsigned out_w = d->out_w, out_c = d->out_c;
     unsigned i, o, tap, word, tile;
+
+    tile_geometry(d, width_log2, range, &g);
+    last = g.first + g.channels;
 
     *groups = 0;
     *lower = 0;
     if (!mode_w) {
         for (i = 0; i < 64u; i++) {
-            unsigned y = by * tile_h + (i >> width_log2);
-            unsigned x = bx * tile_w + (i & (tile_w - 1u));
+            unsigned y = by * g.tile_h + (i >> width_log2);
+            unsigned x = bx * g.tile_w + (i & (g.tile_w - 1u));
             uint64_t pixel_lower = 0;
             int counted = 0;
 
             if (y >= d->out_h || x >= out_w)
                 continue;
-            for (tile = first; tile < last; tile += e_w) {
+            for (tile = g.first; tile < last; tile += g.e_w) {
                 unsigned all = 1;
 
-                for (o = tile; o < tile + e_w && o < last; o++)
+                for (o = tile; o < tile + g.e_w && o < last; o++)
                     all &= irrelevant[((size_t)y * out_w + x) * out_c + o];
                 if (!all)
                     continue;
                 if (!counted) {
-                    for (tap = 0; tap < taps; tap++) {
+                    for (tap = 0; tap < g.taps; tap++) {
                         long iy = (long)y * d->stride + (long)(tap / d->kernel_w) - (long)d->pad_top;
                         long ix = (long)x * d->stride + (long)(tap % d->kernel_w) - (long)d->pad_left;
                         int padded = iy < 0 || iy >= (long)d->in_h || ix < 0 || ix >= (long)d->in_w;
 
-                        for (word = 0; word < act_cw; word++)
-                            pixel_lower += padded ? (act_bits / 4u - 1u) * e_a
+                        for (word = 0; word < g.act_cw; word++)
+                            pixel_lower += padded ? (g.act_bits / 4u - 1u) * g.e_a
                                                   : lower_zero_slices(spad + d->act_base +
-                                                                          (((uint64_t)iy * d->in_w + ix) * act_cw +
+                                                                          (((uint64_t)iy * d->in_w + ix) * g.act_cw +
                                                                            word) * 16u,
-                                                                      act_bits);
+                                                                      g.act_bits);
                     }
                     counted = 1;
                 }
@@ -1176,19 +1196,19 @@ static void spec_super_tile(const jnp_desc_t *d, const uint8_t *spad, const unsi
         return;
     }
 
-    for (o = first; o < last; o++) {
+    for (o = g.first; o < last; o++) {
         uint64_t channel_lower = 0;
 
-        for (tap = 0; tap < taps; tap++)
-            for (word = 0; word < wgt_cw; word++)
+        for (tap = 0; tap < g.taps; tap++)
+            for (word = 0; word < g.wgt_cw; word++)
                 channel_lower += lower_zero_slices(
-                    spad + d->wgt_base + (((uint64_t)o * taps + tap) * wgt_cw + word) * 16u, wgt_bits);
-        for (tile = 0; tile < 64u / e_a; tile++) {
+                    spad + d->wgt_base + (((uint64_t)o * g.taps + tap) * g.wgt_cw + word) * 16u, g.wgt_bits);
+        for (tile = 0; tile < 64u / g.e_a; tile++) {
             unsigned all = 1, held = 0;
 
-            for (i = tile * e_a; i < (tile + 1u) * e_a; i++) {
-                unsigned y = by * tile_h + (i >> width_log2);
-                unsigned x = bx * tile_w + (i & (tile_w - 1u));
+            for (i = tile * g.e_a; i < (tile + 1u) * g.e_a; i++) {
+                unsigned y = by * g.tile_h + (i >> width_log2);
+                unsigned x = bx * g.tile_w + (i & (g.tile_w - 1u));
 
                 if (y >= d->out_h || x >= out_w)
                     continue;
@@ -1208,8 +1228,7 @@ static void spec_super_tile(const jnp_desc_t *d, const uint8_t *spad, const unsi
 long jnp_spec_groups_dropped(const jnp_desc_t *d, const uint8_t *spad, unsigned mode_w, unsigned width_log2)
 {
     unsigned streamed_bits = jnp_prec_bits(mode_w ? d->wgt_prec : d->act_prec);
-    unsigned tile_w = 1u << width_log2;
-    unsigned tile_h = 64u >> width_log2;
+    tile_geometry_t g;
     spec_outputs_t outputs;
     unsigned char *irrelevant;
     unsigned by, bx, range;
@@ -1225,8 +1244,9 @@ long jnp_spec_groups_dropped(const jnp_desc_t *d, const uint8_t *spad, unsigned 
         return -1;
     }
     spec_irrelevant(d, &outputs, mode_w, width_log2, irrelevant);
-    for (by = 0; by < (d->out_h + tile_h - 1u) / tile_h; by++)
-        for (bx = 0; bx < (d->out_w + tile_w - 1u) / tile_w; bx++)
+    tile_geometry(d, width_log2, 0, &g);
+    for (by = 0; by < g.blocks_h; by++)
+        for (bx = 0; bx < g.blocks_w; bx++)
             for (range = 0; range < (d->out_c + 63u) / 64u; range++) {
                 uint64_t groups, lower;
 
@@ -1373,32 +1393,26 @@ void jnp_modes_clear(int owner)
 static void conv_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsigned width_log2, unsigned by,
                             unsigned bx, unsigned range, super_tile_t *s)
 {
-    unsigned act_bits = jnp_prec_bits(d->act_prec);
-    unsigned wgt_bits = jnp_prec_bits(d->wgt_prec);
-    unsigned e_a = 128u / act_bits;
-    unsigned e_w = 128u / wgt_bits;
-    unsigned tile_w = 1u << width_log2;
-    unsigned tile_h = 64u >> width_log2;
-    unsigned taps = d->kernel_h * d->kernel_w;
-    unsigned blocks = jnp_channel_words(d->in_c, act_bits);
-    unsigned wgt_cw = jnp_channel_words(d->in_c, wgt_bits);
-    unsigned per_block = e_a > e_w ? e_a / e_w : 1u;
-    unsigned act_per_wgt = e_w > e_a ? e_w / e_a : 1u;
-    unsigned first = 64u * range;
-    unsigned channels = d->out_c - first < 64u ? d->out_c - first : 64u;
-    unsigned tiles = (channels + e_w - 1u) / e_w;
-    unsigned patch_h = (tile_h - 1u) * d->stride + d->kernel_h;
-    unsigned patch_w = (tile_w - 1u) * d->stride + d->kernel_w;
-    long y0 = (long)(by * tile_h);
-    long x0 = (long)(bx * tile_w);
+    tile_geometry_t g;
+    unsigned per_block, act_per_wgt, tiles, patch_h, patch_w;
+    long y0, x0;
     uint64_t one_tile = 0;
     uint64_t skip_tile = 0;
     unsigned py, px, block, o, tap, part, p, word;
 
+    tile_geometry(d, width_log2, range, &g);
+    per_block = g.e_a > g.e_w ? g.e_a / g.e_w : 1u;
+    act_per_wgt = g.e_w > g.e_a ? g.e_w / g.e_a : 1u;
+    tiles = (g.channels + g.e_w - 1u) / g.e_w;
+    patch_h = (g.tile_h - 1u) * d->stride + d->kernel_h;
+    patch_w = (g.tile_w - 1u) * d->stride + d->kernel_w;
+    y0 = (long)(by * g.tile_h);
+    x0 = (long)(bx * g.tile_w);
+
     memset(s, 0, sizeof(*s));
     s->tiles_a = tiles;
-    s->tiles_w = 64u / e_a;
-    s->dense = 32u * (uint64_t)tiles * blocks * taps;
+    s->tiles_w = 64u / g.e_a;
+    s->dense = 32u * (uint64_t)tiles * g.act_cw * g.taps;
 
     /* mode A activations, one tile */
     for (py = 0; py < patch_h; py++)
@@ -1406,75 +1420,75 @@ static void conv_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsigned w
             long iy = y0 * d->stride - (long)d->pad_top + py;
             long ix = x0 * d->stride - (long)d->pad_left + px;
 
-            for (block = 0; block < blocks; block++)
+            for (block = 0; block < g.act_cw; block++)
                 one_tile += (iy < 0 || iy >= (long)d->in_h || ix < 0 || ix >= (long)d->in_w)
                                 ? 32u
-                                : word_zeros(spad, d->act_base, ((uint64_t)iy * d->in_w + ix) * blocks + block,
-                                             act_bits);
+                                : word_zeros(spad, d->act_base, ((uint64_t)iy * d->in_w + ix) * g.act_cw + block,
+                                             g.act_bits);
         }
     s->act_h_zeros = one_tile;
-    s->act_h_words = (uint64_t)patch_h * patch_w * blocks;
+    s->act_h_words = (uint64_t)patch_h * patch_w * g.act_cw;
     s->act_a_zeros = one_tile * tiles;
     s->act_a_words = s->act_h_words * tiles;
 
     /* mode A weights */
-    for (o = first; o < first + tiles * e_w; o++)
-        for (tap = 0; tap < taps; tap++)
-            for (block = 0; block < blocks; block++)
+    for (o = g.first; o < g.first + tiles * g.e_w; o++)
+        for (tap = 0; tap < g.taps; tap++)
+            for (block = 0; block < g.act_cw; block++)
                 for (part = 0; part < per_block; part++) {
-                    word = e_a > e_w ? block * per_block + part : block * e_a / e_w;
-                    s->wgt_a_zeros += (o >= d->out_c || word >= wgt_cw)
+                    word = g.e_a > g.e_w ? block * per_block + part : block * g.e_a / g.e_w;
+                    s->wgt_a_zeros += (o >= d->out_c || word >= g.wgt_cw)
                                           ? 32u
-                                          : word_zeros(spad, d->wgt_base, ((uint64_t)o * taps + tap) * wgt_cw + word,
-                                                       wgt_bits);
+                                          : word_zeros(spad, d->wgt_base,
+                                                       ((uint64_t)o * g.taps + tap) * g.wgt_cw + word, g.wgt_bits);
                 }
-    s->wgt_a_words = (uint64_t)tiles * e_w * blocks * taps * per_block;
+    s->wgt_a_words = (uint64_t)tiles * g.e_w * g.act_cw * g.taps * per_block;
 
     /* mode W weights, the same for every tile */
-    for (o = first; o < first + 64u; o++)
-        for (word = 0; word < wgt_cw; word++)
-            for (tap = 0; tap < taps; tap++) {
+    for (o = g.first; o < g.first + 64u; o++)
+        for (word = 0; word < g.wgt_cw; word++)
+            for (tap = 0; tap < g.taps; tap++) {
                 uint64_t zeros = o >= d->out_c
                                      ? 32u
-                                     : word_zeros(spad, d->wgt_base, ((uint64_t)o * taps + tap) * wgt_cw + word,
-                                                  wgt_bits);
+                                     : word_zeros(spad, d->wgt_base, ((uint64_t)o * g.taps + tap) * g.wgt_cw + word,
+                                                  g.wgt_bits);
 
-                s->wgt_w_zeros += zeros * (64u / e_a);
+                s->wgt_w_zeros += zeros * (64u / g.e_a);
                 if (o < d->out_c)
-                    s->skip_w += zeros * (64u / e_a);
+                    s->skip_w += zeros * (64u / g.e_a);
             }
-    s->wgt_w_words = (uint64_t)(64u / e_a) * 64u * wgt_cw * taps;
-    s->wgt_h_zeros = s->wgt_w_zeros / (64u / e_a);
-    s->wgt_h_words = s->wgt_w_words / (64u / e_a);
+    s->wgt_w_words = (uint64_t)(64u / g.e_a) * 64u * g.wgt_cw * g.taps;
+    s->wgt_h_zeros = s->wgt_w_zeros / (64u / g.e_a);
+    s->wgt_h_words = s->wgt_w_words / (64u / g.e_a);
 
     /* mode W activations and the SKIP_ACT of one mode A tile, pixel by pixel */
     for (p = 0; p < 64u; p++) {
         long y = y0 + (long)(p >> width_log2);
-        long x = x0 + (long)(p & (tile_w - 1u));
+        long x = x0 + (long)(p & (g.tile_w - 1u));
         int inside = y < (long)d->out_h && x < (long)d->out_w;
 
-        for (tap = 0; tap < taps; tap++) {
+        for (tap = 0; tap < g.taps; tap++) {
             long iy = y * d->stride + (long)(tap / d->kernel_w) - (long)d->pad_top;
             long ix = x * d->stride + (long)(tap % d->kernel_w) - (long)d->pad_left;
             int padded = iy < 0 || iy >= (long)d->in_h || ix < 0 || ix >= (long)d->in_w;
 
             if (inside)
-                for (block = 0; block < blocks; block++)
+                for (block = 0; block < g.act_cw; block++)
                     skip_tile += padded ? 32u
                                         : word_zeros(spad, d->act_base,
-                                                     ((uint64_t)iy * d->in_w + ix) * blocks + block, act_bits);
-            for (word = 0; word < wgt_cw; word++)
+                                                     ((uint64_t)iy * d->in_w + ix) * g.act_cw + block, g.act_bits);
+            for (word = 0; word < g.wgt_cw; word++)
                 for (part = 0; part < act_per_wgt; part++) {
-                    unsigned act_word = e_w > e_a ? word * act_per_wgt + part : word * e_w / e_a;
+                    unsigned act_word = g.e_w > g.e_a ? word * act_per_wgt + part : word * g.e_w / g.e_a;
 
-                    s->act_w_zeros += (!inside || padded || act_word >= blocks)
+                    s->act_w_zeros += (!inside || padded || act_word >= g.act_cw)
                                           ? 32u
                                           : word_zeros(spad, d->act_base,
-                                                       ((uint64_t)iy * d->in_w + ix) * blocks + act_word, act_bits);
+                                                       ((uint64_t)iy * d->in_w + ix) * g.act_cw + act_word, g.act_bits);
                 }
         }
     }
-    s->act_w_words = 64u * (uint64_t)wgt_cw * taps * act_per_wgt;
+    s->act_w_words = 64u * (uint64_t)g.wgt_cw * g.taps * act_per_wgt;
     s->skip_a = skip_tile * tiles;
 }
 
@@ -1482,31 +1496,25 @@ static void conv_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsigned w
 static void depthwise_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsigned width_log2, unsigned by,
                                  unsigned bx, unsigned range, super_tile_t *s)
 {
-    unsigned act_bits = jnp_prec_bits(d->act_prec);
-    unsigned wgt_bits = jnp_prec_bits(d->wgt_prec);
-    unsigned wide = act_bits > wgt_bits ? act_bits : wgt_bits;
-    unsigned e_a = 128u / act_bits;
-    unsigned e_w = 128u / wgt_bits;
-    unsigned e = e_a < e_w ? e_a : e_w;
-    unsigned act_cw = jnp_channel_words(d->in_c, act_bits);
-    unsigned wgt_cw = jnp_channel_words(d->in_c, wgt_bits);
-    unsigned tile_w = 1u << width_log2;
-    unsigned tile_h = 64u >> width_log2;
-    unsigned taps = d->kernel_h * d->kernel_w;
-    unsigned first = 64u * range;
-    unsigned channels = d->out_c - first < 64u ? d->out_c - first : 64u;
-    unsigned tiles = (channels + e - 1u) / e;
-    unsigned patch_h = (tile_h - 1u) * d->stride + d->kernel_h;
-    unsigned patch_w = (tile_w - 1u) * d->stride + d->kernel_w;
-    long y0 = (long)(by * tile_h);
-    long x0 = (long)(bx * tile_w);
+    tile_geometry_t g;
+    unsigned wide, e, tiles, patch_h, patch_w;
+    long y0, x0;
     unsigned tile, py, px, c, tap;
+
+    tile_geometry(d, width_log2, range, &g);
+    wide = g.act_bits > g.wgt_bits ? g.act_bits : g.wgt_bits;
+    e = g.e_a < g.e_w ? g.e_a : g.e_w;
+    tiles = (g.channels + e - 1u) / e;
+    patch_h = (g.tile_h - 1u) * d->stride + d->kernel_h;
+    patch_w = (g.tile_w - 1u) * d->stride + d->kernel_w;
+    y0 = (long)(by * g.tile_h);
+    x0 = (long)(bx * g.tile_w);
 
     memset(s, 0, sizeof(*s));
     s->tiles_a = tiles;
-    s->dense = (uint64_t)tiles * taps * 32u / e;
+    s->dense = (uint64_t)tiles * g.taps * 32u / e;
     for (tile = 0; tile < tiles; tile++) {
-        unsigned c0 = first + tile * e;
+        unsigned c0 = g.first + tile * e;
 
         for (py = 0; py < patch_h; py++)
             for (px = 0; px < patch_w; px++) {
@@ -1519,17 +1527,17 @@ static void depthwise_super_tile(const jnp_desc_t *d, const uint8_t *spad, unsig
                 }
                 for (c = c0; c < c0 + e; c++)
                     s->act_a_zeros += value_zero_digits(
-                        element(spad, d->act_base, ((uint64_t)iy * d->in_w + ix) * act_cw + c / e_a, c % e_a,
-                                act_bits),
+                        element(spad, d->act_base, ((uint64_t)iy * d->in_w + ix) * g.act_cw + c / g.e_a, c % g.e_a,
+                                g.act_bits),
                         wide);
             }
-        for (tap = 0; tap < taps; tap++)
+        for (tap = 0; tap < g.taps; tap++)
             for (c = c0; c < c0 + e; c++)
                 s->wgt_a_zeros += value_zero_digits(
-                    element(spad, d->wgt_base, (uint64_t)tap * wgt_cw + c / e_w, c % e_w, wgt_bits), wide);
+                    element(spad, d->wgt_base, (uint64_t)tap * g.wgt_cw + c / g.e_w, c % g.e_w, g.wgt_bits), wide);
     }
     s->act_a_words = (uint64_t)tiles * patch_h * patch_w;
-    s->wgt_a_words = (uint64_t)tiles * taps;
+    s->wgt_a_words = (uint64_t)tiles * g.taps;
     s->act_h_zeros = s->act_a_zeros;
     s->act_h_words = s->act_a_words;
 }
@@ -1593,21 +1601,22 @@ void jnp_modes_layer(int owner, const jnp_desc_t *d, const uint8_t *spad)
                                  d->kernel_w <=
                              4096u;
     for (shape = 0; shape < MODE_SHAPES; shape++) {
-        unsigned tile_w = 1u << shape;
-        unsigned tile_h = 64u >> shape;
-        unsigned rows = (tile_h - 1u) * d->stride + d->kernel_h;
-        unsigned columns = (tile_w - 1u) * d->stride + d->kernel_w;
-        long pitch = (long)((columns + d->stride - 1u) / d->stride);
-        unsigned blocks = jnp_channel_words(d->in_c, jnp_prec_bits(d->act_prec));
+        tile_geometry_t g;
+        unsigned rows, columns;
+        long pitch;
         unsigned by, bx, range;
         size_t count;
 
-        if (tile_w < 8u)
-            pitch += positive_mod((long)tile_w - pitch, 8);
+        tile_geometry(d, shape, 0, &g);
+        rows = (g.tile_h - 1u) * d->stride + d->kernel_h;
+        columns = (g.tile_w - 1u) * d->stride + d->kernel_w;
+        pitch = (long)((columns + d->stride - 1u) / d->stride);
+        if (g.tile_w < 8u)
+            pitch += positive_mod((long)g.tile_w - pitch, 8);
         layer->patch_fits[shape] = d->type != JNP_TYPE_DEPTHWISE &&
-                                  (uint64_t)blocks * rows * (uint64_t)pitch * (d->stride == 1 ? 1u : 2u) <= 512u;
-        layer->blocks_y[shape] = (d->out_h + tile_h - 1u) / tile_h;
-        layer->blocks_x[shape] = (d->out_w + tile_w - 1u) / tile_w;
+                                  (uint64_t)g.act_cw * rows * (uint64_t)pitch * (d->stride == 1 ? 1u : 2u) <= 512u;
+        layer->blocks_y[shape] = g.blocks_h;
+        layer->blocks_x[shape] = g.blocks_w;
         count = (size_t)layer->blocks_y[shape] * layer->blocks_x[shape] * layer->ranges;
         layer->supers[shape] = (super_tile_t *)calloc(count ? count : 1u, sizeof(super_tile_t));
         if (!layer->supers[shape]) {
