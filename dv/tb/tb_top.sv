@@ -248,6 +248,7 @@ module tb_top #(
   `include "test_feed_perf.svh"
   `include "test_spec_cases.svh"
   `include "test_spec.svh"
+  `include "test_review_cases.svh"
 
   // SECOND INSTANCE
   // The tests reach the second instance only through this block, so a one-instance build still

@@ -1049,6 +1049,10 @@ task automatic run_test(string name);
     "top_modes_high_first": test_modes_high_first();
     "top_modes_high_first_errors": test_modes_high_first_errors();
     "top_modes_monitor": test_modes_monitor();
+    "top_review_high_first_w": test_review_high_first_w();
+    "top_review_depthwise_stride2": test_review_depthwise_stride2();
+    "top_review_scrub_busy_bank": test_review_scrub_busy_bank();
+    "top_review_reset_first_access": test_review_reset_first_access();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
