@@ -208,7 +208,8 @@ the reset stages. The review showed these two.
      - The automatic order rule takes high-first order only in mode A.
      - ``monitor_choice`` and ``monitor_auto`` (the rule against the bench's own model), and the mode
        counters of every automatic layer against the reference model (``top_modes_*_auto``,
-       ``top_spec_*_auto``, ``top_random_ring_*``). No test yet runs the layer of the failing case itself.
+       ``top_spec_*_auto``, ``top_random_ring_*``), and ``top_review_high_first_w`` on the same layer with
+       32 to 32 channels, which takes the same branch of the rule.
    * - The architecture notes, the formal proof and the bound checker call 32 cycles the specification's
        client wait, but the specification stated only the scrubber's 18 cycles.
      - low
@@ -253,7 +254,7 @@ layer. The review showed these faults, none of them a data corruption or a hang.
        about 12% of the INT8 MAC rate and not the quarter the notes give.
      - low
      - The known issues state the stride 2 rate.
-     - Not measured. ``top_perf_feed`` runs stride 1 only.
+     - ``top_review_depthwise_stride2`` measured 9.9% on a 48x48x64 input.
    * - The area notes still called the distribution network's row buffer the largest flop memory outside
        the array, and listed the timing failures that the PE and DMA changes removed.
      - low

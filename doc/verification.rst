@@ -316,6 +316,78 @@ channels no longer wait (72 lower-pass cycles), so the test now has 192 channels
 tile is decided before the next one ends its top pass. It runs the wait, but it no longer reaches the case
 that hung, and passes on the earlier form too. No test is known to reach that case now.
 
+Review and corner cases
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_review_*`` tests (``dv/tests/test_review_cases.svh``) run on one instance and are compared bit for
+bit with the model, mode counters included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``top_review_high_first_w``
+     - The design-review case of automatic high-first order in mode W, on a 16x16x32 input, 3x3 kernel to 32
+       channels, INT8, ReLU, bias, SPEC_EN 1, dense activations and half the weight slices zero. The layer
+       holds its weights (``64 * W * K = 1,152``), as the review's 64 to 64 layer does (2,304), so the same
+       branch of ``F_W`` applies. With both fields automatic, super-tile 0 must run mode A in merged order and
+       the other three mode W in merged order (2 mode A and 12 mode W tiles, none high-first, no group
+       dropped). Forced mode W must give no high-first tile, and forced mode A must give high-first order to
+       the 6 tiles after super-tile 0, which shows that only the mode W exclusion keeps the automatic run
+       merged.
+   * - ``top_review_depthwise_stride2``
+     - Depthwise 3x3, stride 2, on a 48x48x64 INT8 input padded by one row at the top and one column at the
+       right, to a 24x24 output. It checks values only and prints the MAC rate in a ``PERF`` line.
+   * - ``top_review_scrub_busy_bank``
+     - A 16x16x64 to 64 3x3 layer computes from the scratchpad with SCRUB_INTERVAL 1. Once its first tile
+       has started, every 64th word of the bank of its first activation word is given a double-bit error,
+       outside the layer's regions. The job must fail with SPAD_DED at one of these words. The words are
+       then written back and a clean job follows.
+   * - ``top_review_reset_first_access``
+     - A reset of 10 cycles while at least three reads are outstanding from a 300-cycle memory, with a
+       WATCHDOG write and an ID read presented in the first cycle after it. Both must be accepted at once,
+       WATCHDOG must hold the written value, every other register its reset value, and a clean job must
+       follow.
+
+The corner cases of the requirements are made by these tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Test
+   * - INT16 -32768 and 32767
+     - ``top_modes_precision_a``, ``_w`` and ``_auto`` (INT16 extremes layer), ``top_spec_hold``
+   * - a tile whose chosen operand is entirely zero slices
+     - ``top_modes_zero``
+   * - an abort with reads outstanding on several IDs
+     - ``top_err_abort`` (at least four reads, and the port model fails a reused ID)
+   * - a double-bit error found by the scrubber in a bank the array is reading
+     - ``top_review_scrub_busy_bank``. ``top_err_scrub_ded`` finds one while a job waits for its loads.
+   * - depthwise convolution with stride 2 and odd padding
+     - ``top_layer_depthwise`` (9x7 input, padding 1 on every side), ``top_review_depthwise_stride2``
+       (padding on one side of each axis)
+   * - a pooling window where the speculation bound ties
+     - ``top_spec_pool_tie``
+   * - each reset alone in mid-traffic
+     - ``top_reset_mid_traffic`` (instance 1 reset with reads outstanding while instance 2 runs a job),
+       ``top_review_reset_first_access``, ``spad_reset``
+   * - an access in the first cycle after each reset ends
+     - ``top_regs_first_cycle`` (after the first reset), ``top_review_reset_first_access`` (after a reset in
+       mid-traffic)
+
+With ``make test T=top_review_depthwise_stride2`` the stride 2 layer took 6,536 cycles, 9.9% of 512 MACs a
+cycle (36 tiles, about 182 cycles a tile), below the 12% that the fetch of a 17x17 patch on two ports gives.
+With ``make test T=top_review_high_first_w`` the review layer took 7,789 cycles with both fields automatic,
+8,801 in forced mode W and 5,598 in forced mode A with automatic order. The automatic choice is the one the
+specification gives, but it is 39% slower than mode A. A mode W tile has 64 channel slots whatever OUT_C
+is, so a mode W super-tile of this layer costs about 2,200 cycles where ``c`` is 1,152 and ``F_W`` 576. A
+run outside ``make test`` with ``+review_channels=64`` (the review's own layer) passed with 17,965 cycles
+automatic, 17,713 in mode W and 20,476 in mode A. There mode W took about 4,430 cycles a super-tile against
+the 2,304 of ``F_W``, within 4% of the dense mode A count ``c`` of 4,608, so half-zero weight slices gain
+little in mode W on this layer.
+
 Run time
 --------
 
