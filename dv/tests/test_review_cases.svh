@@ -49,8 +49,8 @@ task automatic test_review_high_first_w();
 endtask
 
 // DEPTHWISE STRIDE 2 WITH ODD PADDING
-// Each axis is padded by one on a single side, the top rows and the right columns, so the output grid starts
-// on an odd input row and an even input column. The rate is reported only.
+// Each axis is padded by one on a single side, the top rows and the right columns, so the windows start on
+// odd input rows and even input columns. The rate is reported only.
 task automatic test_review_depthwise_stride2();
   layer_t layer = layout::conv_layer(48, 48, 64, 64, 3, 2, 0);
   longint unsigned cycles;
@@ -78,8 +78,9 @@ endtask
 
 // SCRUBBER DOUBLE-BIT ERROR IN A BANK UNDER ARRAY READS
 // Every 64th word of the bank that holds the first activation word is damaged once the array runs, outside
-// the layer's regions, so the scrubber finds one within 64 scrub reads of any position. The damaged words
-// are written back whole afterwards, because the scrubber would keep reporting them.
+// the layer's regions. A scrubber inside those regions then needs up to about 4,400 reads to reach the first
+// damaged word, which the layer's 18,000 cycles allow at about one scrub read a cycle. The damaged words are
+// written back whole afterwards, because the scrubber would keep reporting them.
 function automatic int spad_bank(int word);
   return (word ^ (word >> 4) ^ (word >> 8) ^ (word >> 12)) & 15;
 endfunction
