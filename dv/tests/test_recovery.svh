@@ -138,8 +138,8 @@ task automatic test_err_watchdog_acc();
     for (int lead = -1; lead < 10 && !reached && !passed; lead += (lead < 0 ? 3 : 1)) begin
       string what = $sformatf("watchdog %0d, flips from %0d cycles before the drain", limit, lead);
 
-      // Verilator builds freed a conditional string argument of the timed call in the fork below twice,
-      // so the label is set here.
+      // Set the label before the fork. A conditional string argument of the timed call in the fork
+      // below was freed twice in the C++ of a Verilator build.
       if (lead < 0) what = $sformatf("watchdog %0d alone", limit);
 
       expected = expect_error(ERR_WATCHDOG, entry_addr(0, ring_head[0]));
