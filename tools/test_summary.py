@@ -6,6 +6,10 @@ import pathlib
 import sys
 import time
 
+# Exit codes of a run that did not end by itself: the time limit, and a signal (128 + number)
+TIMED_OUT = 124
+SIGNALLED = 128
+
 
 def read_list(path):
     """Lines of a list file as (name, rest), without blank lines and comments."""
@@ -20,22 +24,30 @@ def read_list(path):
 
 
 def judge(name, folder):
-    """Return (passed, note) for one test."""
+    """Return (result, note), where result is pass, fail or broken.
+
+    A broken run has no verdict of its own (no log, no exit code, a time-out or a crash), so it
+    fails even when the test is a known failure.
+    """
     log = folder / f"{name}.log"
     code = folder / f"{name}.rc"
     if not log.exists():
-        return False, "no log"
+        return "broken", "no log"
     if not code.exists():
-        return False, "no exit code"
+        return "broken", "no exit code"
     status = code.read_text().strip()
-    if status == "124":
-        return False, "timed out"
-    if status != "0":
-        return False, f"exit code {status}"
+    if not status.isdigit():
+        return "broken", f"unreadable exit code {status!r}"
+    if int(status) == TIMED_OUT:
+        return "broken", "timed out"
+    if int(status) > SIGNALLED:
+        return "broken", f"ended by signal {int(status) - SIGNALLED}"
+    if int(status) != 0:
+        return "fail", f"exit code {status}"
     lines = [line.strip() for line in log.read_text(errors="replace").splitlines()]
     if f"TEST PASSED {name}" not in lines:
-        return False, "no pass line"
-    return True, ""
+        return "fail", "no pass line"
+    return "pass", ""
 
 
 def main():
@@ -51,44 +63,62 @@ def main():
     known = dict(read_list(args.xfail))
     registered = {name for name, _ in read_list(args.tests)}
 
-    passed = 0
-    failed = 0
+    # LIST ERRORS
+    errors = []
+    for name, reason in read_list(args.xfail):
+        if name not in registered:
+            errors.append(f"{name} is listed in the known failures but not registered")
+        if not reason:
+            errors.append(f"{name} is listed in the known failures without a reason")
+    if not args.names:
+        errors.append("no test was selected")
+
+    # VERDICTS
+    passed = []
+    failed = []
+    unexpected = []
     known_failures = []
     for name in args.names:
-        ok, note = judge(name, folder)
+        result, note = judge(name, folder)
         run_ms = folder / f"{name}.ms"
         seconds = int(run_ms.read_text()) / 1000 if run_ms.exists() else 0.0
-        if ok and name in known:
+        if result == "pass" and name in known:
             verdict = "XPASS"
-            note = "passes but is listed in the known failures"
-            failed += 1
-        elif ok:
+            note = f"passed, but is listed as a known failure: {known[name]}"
+            unexpected.append(name)
+        elif result == "pass":
             verdict = "PASS"
-            passed += 1
-        elif name in known:
+            passed.append(name)
+        elif result == "fail" and name in known:
             verdict = "XFAIL"
             note = f"{note}; {known[name]}"
             known_failures.append(name)
         else:
             verdict = "FAIL"
-            failed += 1
+            if name in known:
+                note = f"{note}; a known failure, but the run reached no verdict"
+            failed.append(name)
         line = f"{verdict:6} {name:32} {seconds:7.1f} s"
         if note:
             line += f"  {note}"
         print(line)
 
-    for name in sorted(set(known) - registered):
-        print(f"note: {name} is listed in the known failures but not registered")
-
-    if not args.names:
-        print("error: no test was selected")
-        failed += 1
-
+    # SUMMARY
+    for error in errors:
+        print(f"error: {error}")
+    if failed:
+        print(f"failed: {', '.join(failed)}")
+    if unexpected:
+        print(f"unexpected passes: {', '.join(unexpected)}")
+        print("An unexpected pass fails the run until its known-failure line is removed or its test is changed.")
     wall = (time.time_ns() - args.start_ns) / 1e9
-    print(f"{passed} passed, {failed} failed")
+    counts = f"{len(passed)} passed, {len(failed) + len(unexpected)} failed"
+    if unexpected:
+        counts += f" ({len(unexpected)} of them unexpected passes)"
+    print(counts)
     listed = ", ".join(known_failures) if known_failures else "none"
     print(f"known failures: {listed}; wall time {wall:.1f} s")
-    return 1 if failed else 0
+    return 1 if failed or unexpected or errors else 0
 
 
 if __name__ == "__main__":
