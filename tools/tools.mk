@@ -53,8 +53,10 @@ VERILATOR          := verilator
 VERILATOR_OPTS     := --cc --exe --main --timing --assert --x-initial unique --timescale 1ns/1ps \
                       --output-split 20000 --output-split-cfuncs 2000 --converge-limit 200000 \
                       -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE $(VERILATOR_INCLUDES)
+# The two-instance build of tb_top compiles 378 MB of C++ in 625 files. Its largest job, the main test
+# process, takes 1.5 GB, so three jobs stay well inside the memory of a shared machine.
 VERILATOR_JOBS     := 2
-VERILATOR_JOBS_tb_top := 4
+VERILATOR_JOBS_tb_top := 3
 # Model code is compiled with VERILATOR_OPT and the code that runs once at start with
 # VERILATOR_OPT_SLOW. Testbench processes with timing controls become C++ coroutines, whose
 # largest function in tb_top is about 170,000 lines. They take little of the run time and longest
