@@ -151,7 +151,8 @@ else
 # VERILATOR
 # Each top is built once into VERILATOR_DIR and every test of that top runs on its binary. A
 # failed build is written into the log of each of its tests. Verilator's known failures add to
-# the common ones. The +one_instance lines of a top share a second build, in <top>.one, with
+# the common ones, and a common known failure that passes here fails the run as in the
+# simulator. The +one_instance lines of a top share a second build, in <top>.one, with
 # VERILATOR_ONE_INSTANCE.
 VERILATOR_DIR ?= build/verilator/sim
 VERILATOR_XFAIL := dv/xfail_verilator.list
@@ -165,7 +166,7 @@ $(foreach pair,$(TEST_TOPS),$(eval \
 test-run: $(TEST_XFAIL)
 
 $(TEST_XFAIL): FORCE
-	@cat $(XFAIL_LIST) $(VERILATOR_XFAIL) > $@
+	@awk 1 $(XFAIL_LIST) $(VERILATOR_XFAIL) > $@
 
 # The model is translated first and then compiled by its own makefile, through build.mk, which
 # sets the optimization of each file. The coroutine files compile without the precompiled header,
