@@ -412,13 +412,18 @@ optimization of each file. Model code is compiled at ``-O1`` and the code that r
 ``-O0``. Testbench processes with timing controls become C++ coroutines, which no split can cut (the main
 test process of ``tb_top`` is one function of about 170,000 lines, and that of the scratchpad bench one of
 about 33 MB of C++), so every file that holds one is compiled at ``-O0`` and without the precompiled
-header, whose flags are those of the other files. ``tb_top`` compiles with four jobs and the unit benches
+header, whose flags are those of the other files. ``tb_top`` compiles with three jobs and the unit benches
 with two (``VERILATOR_JOBS``). A ``+random_init`` line adds ``+verilator+rand+reset+2``, which draws every variable without an
 initializer at random, the testbench's included, where the simulator draws only the state of ``jnp_top``.
 
 A test that fails under Verilator alone is listed in ``dv/xfail_verilator.list`` with its reason. Verilator
-runs read that list together with ``dv/xfail.list``, so a listed test that starts to pass fails the run
-until its line is removed.
+runs read that list together with ``dv/xfail.list``. A listed test that passes is an unexpected pass
+(XPASS), and it fails the run, with its name and listed reason in the summary, until its line is removed or
+the test fails again for that reason. We keep this rule for a known failure of the simulator that passes
+under Verilator only because the two simulators draw other random operands (``top_modes_int4_sparse``).
+A pass on other operands does not remove the weakness that the line records, and a rule that took either
+verdict would let a fixed test pass unnoticed. A known failure that timed out, crashed or left no log or
+exit code fails as well, because it reached no verdict of its own.
 
 The Verilator build differs from the simulator's in a few points:
 
@@ -442,6 +447,9 @@ The Verilator build differs from the simulator's in a few points:
 - A string argument given as a conditional expression to a timed task in a fork branch was freed twice by
   the C++ coroutine of a Verilator build, and ``top_err_watchdog_acc`` ended with a double free (exit code
   134). The test now sets the string before the fork.
+- Verilator reads a comment that begins with its own name as a pragma, and stops on one it does not know
+  (BADVLTPRAGMA). A comment of that form in the watchdog test stopped every build of ``tb_top``, and
+  nothing else translates the testbenches under Verilator, so it was found only by a build.
 - The tasks of the accumulator, PE array and scratchpad benches are marked ``no_inline_task`` as well.
   Inlined, each bench gave Verilator one C++ file of 340,000 to 485,000 lines, which took up to 8 GB and a
   quarter of an hour to compile. The largest file of each is now under 18,000 lines.
@@ -575,6 +583,20 @@ times:
   sampling and less than 1% to the coroutines of the testbench. The idle second instance took 38% of the
   time against 36% for the one under test, which is why the ``+one_instance`` lines now have a build of
   their own. Its speed was not measured.
+- The build of ``tb_top`` with both instances and without coverage, as ``make test SIM=verilator`` makes it
+  for the five two-instance tests, is 378 MB of C++ in 625 files. Translation took 6.3 minutes (325 s of
+  CPU, 2.9 GB), and the compile 42 minutes with three jobs (1,676 s of user CPU, at most 1.5 GB for one
+  job), on a machine loaded 30 to 43 processes deep, where each job got about a quarter of a core. With
+  three free cores the compile should take about 10 minutes, by its CPU time.
+- The PE instances are 276 MB of that C++ (155 MB of model code and 121 MB of start-up code) and took
+  1,103 s, two thirds of the compile CPU. Verilator writes the code of each of the 128 instances apart,
+  because each one reads its ports straight from the signals of the PE array, so no two functions are the
+  same and none is shared. The second instance therefore doubles most of the build. The main test process,
+  a coroutine of 162,460 lines in a file of 14.5 MB, compiled in 48 s of CPU and 1.45 GB at ``-O0``, and
+  the seven coroutine files together in 106 s, so no inlined testbench task is the cause.
+- Each file also loads the precompiled header (150 MB), which took 0.75 s of CPU for an empty file, some
+  190 s of the 777 s of the 258 PE model files. Fewer and larger files (a larger ``--output-split`` for
+  ``tb_top``) would save part of that. We have not tried it.
 - On the post-processor bench (``make test SIM=verilator T=vpu``) ``-O0`` took 103 s of CPU to build and
   12.5 s to run, and ``-O1`` took 116 s and 6.0 s. ``-O1`` pays back its build time on any test of more
   than a few seconds, so it is the default. ``-O2`` was not tried.
