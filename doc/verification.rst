@@ -555,10 +555,28 @@ that had not run under Verilator were run on the one-instance coverage build (``
 COVERAGE=1``), on the design before the changes of this release. The 31 one-instance tests pass,
 ``top_err_watchdog_acc`` after the testbench change above, in 4,657 s of CPU (110 to 570 cycles per CPU
 second). ``top_modes_int4_sparse`` passed there and fails in the simulator, because the random operands
-differ. The five two-instance tests (``top_dual_instance``, ``top_pool_types``, ``top_random_ring_s1`` to
-``_s3``) have not run. The coverage data of the 31 tests, merged with that of the unit tests, hits no
-further line or branch: 1,294 of 1,305 lines (99.2%), 1,880 of 1,894 branches (99.3%) and 50 of 51 cover
-points. ``make coverage-full`` has not run whole.
+differ. The coverage data of the 31 tests, merged with that of the unit tests, hits no further line or
+branch: 1,294 of 1,305 lines (99.2%), 1,880 of 1,894 branches (99.3%) and 50 of 51 cover points. ``make
+coverage-full`` has not run whole.
+
+The five two-instance tests ran on the two-instance build without coverage (the build of ``make test
+SIM=verilator``, measured below), three at a time on the loaded machine:
+
+=================== ======== ======= ============ ==========================================
+Test                Cycles   CPU (s) Wall (s)     Result
+=================== ======== ======= ============ ==========================================
+top_dual_instance   5,391    21      88           pass
+top_pool_types      57,344   225     498          pass
+top_random_ring_s1  118,662  465     1,817        fails the feature check (known failure)
+top_random_ring_s2  110,283  431     1,690        pass
+top_random_ring_s3  103,266  405     1,575        pass
+=================== ======== ======= ============ ==========================================
+
+The passing ring tests ran about 255 cycles per CPU second. ``top_random_ring_s1`` draws other layers
+under Verilator than in the simulator, because the two give other ``$urandom`` values for one seed. With
+``+SEED=101`` only 7 of its 51 layers allow a speculation drop and none drops a group, so the closing
+check that the seed ran every feature fails at cycle 118,662, after all 25 jobs matched the model. It is
+listed in ``dv/xfail_verilator.list``. The coverage of these five tests has not been measured.
 
 The feed bench used to run in two builds, with the held patch and the weight buffer left out (``feed_*``)
 and built (``feed_hold_*``). Only the second is shipped, so the ``feed_*`` tests now run it, and the six
