@@ -21,7 +21,12 @@ module jnp_dma_rows
     output logic            busy
 );
 
+  localparam int LOW_W = 32;
+  localparam int HIGH_W = AXI_ADDR_W - LOW_W;
+
   // WALKER STATE
+  // A memory address adds its stride in the low 32 bits only. The carry out is kept in a flag
+  // and added to the high bits at the next step and at the plan, to keep every add within 32 bits.
   logic                   active;
   logic [           15:0] left1;
   logic [           15:0] left2;
@@ -31,6 +36,9 @@ module jnp_dma_rows
   logic [ AXI_ADDR_W-1:0] ext_line;
   logic [ AXI_ADDR_W-1:0] ext_plane;
   logic [ AXI_ADDR_W-1:0] ext_cube;
+  logic                   line_carry;
+  logic                   plane_carry;
+  logic                   cube_carry;
   logic [           31:0] ext_stride1;
   logic [           31:0] ext_stride2;
   logic [           31:0] ext_stride3;
@@ -47,9 +55,12 @@ module jnp_dma_rows
   logic                   last2;
   logic                   last3;
   logic                   step;
-  logic [ AXI_ADDR_W-1:0] ext_next1;
-  logic [ AXI_ADDR_W-1:0] ext_next2;
-  logic [ AXI_ADDR_W-1:0] ext_next3;
+  logic [     HIGH_W-1:0] line_high;
+  logic [     HIGH_W-1:0] plane_high;
+  logic [     HIGH_W-1:0] cube_high;
+  logic [        LOW_W:0] ext_next1;
+  logic [        LOW_W:0] ext_next2;
+  logic [        LOW_W:0] ext_next3;
   logic [SPAD_ADDR_W-1:0] spad_next1;
   logic [SPAD_ADDR_W-1:0] spad_next2;
   logic [SPAD_ADDR_W-1:0] spad_next3;
@@ -61,9 +72,12 @@ module jnp_dma_rows
   assign xfer_ready = !active && !purge;
   assign busy = active || plan_valid;
 
-  assign ext_next1 = ext_line + AXI_ADDR_W'(ext_stride1);
-  assign ext_next2 = ext_plane + AXI_ADDR_W'(ext_stride2);
-  assign ext_next3 = ext_cube + AXI_ADDR_W'(ext_stride3);
+  assign line_high = ext_line[AXI_ADDR_W-1:LOW_W] + HIGH_W'(line_carry);
+  assign plane_high = ext_plane[AXI_ADDR_W-1:LOW_W] + HIGH_W'(plane_carry);
+  assign cube_high = ext_cube[AXI_ADDR_W-1:LOW_W] + HIGH_W'(cube_carry);
+  assign ext_next1 = {1'b0, ext_line[LOW_W-1:0]} + {1'b0, ext_stride1};
+  assign ext_next2 = {1'b0, ext_plane[LOW_W-1:0]} + {1'b0, ext_stride2};
+  assign ext_next3 = {1'b0, ext_cube[LOW_W-1:0]} + {1'b0, ext_stride3};
   assign spad_next1 = spad_line + spad_stride1;
   assign spad_next2 = spad_plane + spad_stride2;
   assign spad_next3 = spad_cube + spad_stride3;
@@ -89,6 +103,9 @@ module jnp_dma_rows
       ext_line <= xfer.ext_addr;
       ext_plane <= xfer.ext_addr;
       ext_cube <= xfer.ext_addr;
+      line_carry <= 1'b0;
+      plane_carry <= 1'b0;
+      cube_carry <= 1'b0;
       ext_stride1 <= xfer.ext_stride1;
       ext_stride2 <= xfer.ext_stride2;
       ext_stride3 <= xfer.ext_stride3;
@@ -103,22 +120,28 @@ module jnp_dma_rows
     end else if (step) begin
       if (!last1) begin
         left1 <= left1 - 16'd1;
-        ext_line <= ext_next1;
+        ext_line <= {line_high, ext_next1[LOW_W-1:0]};
+        line_carry <= ext_next1[LOW_W];
         spad_line <= spad_next1;
       end else if (!last2) begin
         left1 <= count1;
         left2 <= left2 - 16'd1;
-        ext_line <= ext_next2;
-        ext_plane <= ext_next2;
+        ext_line <= {plane_high, ext_next2[LOW_W-1:0]};
+        ext_plane <= {plane_high, ext_next2[LOW_W-1:0]};
+        line_carry <= ext_next2[LOW_W];
+        plane_carry <= ext_next2[LOW_W];
         spad_line <= spad_next2;
         spad_plane <= spad_next2;
       end else begin
         left1 <= count1;
         left2 <= count2;
         left3 <= left3 - 16'd1;
-        ext_line <= ext_next3;
-        ext_plane <= ext_next3;
-        ext_cube <= ext_next3;
+        ext_line <= {cube_high, ext_next3[LOW_W-1:0]};
+        ext_plane <= {cube_high, ext_next3[LOW_W-1:0]};
+        ext_cube <= {cube_high, ext_next3[LOW_W-1:0]};
+        line_carry <= ext_next3[LOW_W];
+        plane_carry <= ext_next3[LOW_W];
+        cube_carry <= ext_next3[LOW_W];
         spad_line <= spad_next3;
         spad_plane <= spad_next3;
         spad_cube <= spad_next3;
@@ -153,7 +176,7 @@ module jnp_dma_rows
 
   always_ff @(posedge clk) begin
     if (step) begin
-      plan.ext_addr <= ext_line;
+      plan.ext_addr <= {line_high, ext_line[LOW_W-1:0]};
       plan.spad_addr <= spad_line;
       plan.beats_m1 <= beat_end[16:5];
       plan.words_m1 <= word_end[16:4];
