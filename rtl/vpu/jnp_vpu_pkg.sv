@@ -44,12 +44,8 @@ package jnp_vpu_pkg;
   localparam int HALF_LANES = LANES_OUT / POOL_HALVES;
   localparam int POOL_MAG_W = POOL_SUM_W - 1;
   localparam int POOL_SLOT_W = 4;  // pooled-row slot, at most 10
-  localparam int NINTH_SHIFT = 22;
-  localparam logic [POOL_MAG_W-1:0] NINTH_MULTIPLIER = 19'd466034;  // ceil(2^22 / 9)
-  localparam int NINTH_PRODUCT_W = POOL_MAG_W + POOL_MAG_W;
-  localparam int NINTH_SPLIT = 10;  // low bits of the multiplier in the first product
-  localparam int NINTH_LOW_W = POOL_MAG_W + NINTH_SPLIT;
-  localparam int NINTH_HIGH_W = NINTH_PRODUCT_W - NINTH_SPLIT;
+  localparam int SEVENFOLD_W = POOL_MAG_W + 3;
+  localparam int NINTH_SUM_W = 28;  // upper term of the reciprocal, 65 * 7 * magnitude
 
   // partial window of one channel group
   typedef struct packed {

@@ -310,28 +310,35 @@ module jnp_vpu_pool
 
   // FINISH
   // A window that is complete, or the last step of the layer, goes on to the output.
-  // Averages of nine use a reciprocal multiply that is exact for every sum of nine INT16 values.
-  localparam int FINISH_STAGES = 4;
+  // Averages of nine multiply by (2^21 + 1) / 9 = 1 + 56 * 4161, which is exact for every sum
+  // of nine INT16 values. The product is built from shifted adds over three stages, and a
+  // window of four takes its shift through the same adds.
+  localparam int FINISH_STAGES = 5;
 
-  logic  [ FINISH_STAGES:1]                      finish_valid;
-  step_t                                         finish_step      [FINISH_STAGES:1];
-  logic  [ FINISH_STAGES:1]                      finish_window;
-  logic  [   LANES_OUT-1:0]                      negative_f1;
-  logic  [   LANES_OUT-1:0][     POOL_MAG_W-1:0] magnitude_f1;
-  logic  [   LANES_OUT-1:0][    OUT_VALUE_W-1:0] maximum_f1;
-  logic  [   LANES_OUT-1:0]                      negative_f2;
-  logic  [   LANES_OUT-1:0][   NINTH_HIGH_W-1:0] ninth_high_f2;
-  logic  [   LANES_OUT-1:0][    NINTH_LOW_W-1:0] ninth_low_f2;
-  logic  [   LANES_OUT-1:0][    OUT_VALUE_W-1:0] maximum_f2;
-  logic  [   LANES_OUT-1:0]                      negative_f3;
-  logic  [   LANES_OUT-1:0][NINTH_PRODUCT_W-1:0] quotient_f3;
-  logic  [   LANES_OUT-1:0][    OUT_VALUE_W-1:0] maximum_f3;
-  logic  [SPAD_WADDR_W-1:0]                      row_start_f1;
-  logic  [SPAD_WADDR_W-1:0]                      pixel_f2;
-  logic  [SPAD_WADDR_W-1:0]                      pixel_words_f3;
-  logic  [SPAD_WADDR_W-1:0]                      word_in_pixel_f3;
-  logic  [   LANES_OUT-1:0][    OUT_VALUE_W-1:0] result_f4;
-  logic  [SPAD_WADDR_W-1:0]                      addr_f4;
+  logic  [ FINISH_STAGES:1]                  finish_valid;
+  step_t                                     finish_step      [FINISH_STAGES:1];
+  logic  [ FINISH_STAGES:1]                  finish_window;
+  logic  [   LANES_OUT-1:0]                  negative_f1;
+  logic  [   LANES_OUT-1:0][ POOL_MAG_W-1:0] magnitude_f1;
+  logic  [   LANES_OUT-1:0][OUT_VALUE_W-1:0] maximum_f1;
+  logic  [   LANES_OUT-1:0]                  negative_f2;
+  logic  [   LANES_OUT-1:0][ POOL_MAG_W-1:0] magnitude_f2;
+  logic  [   LANES_OUT-1:0][SEVENFOLD_W-1:0] sevenfold_f2;
+  logic  [   LANES_OUT-1:0][OUT_VALUE_W-1:0] maximum_f2;
+  logic  [   LANES_OUT-1:0]                  negative_f3;
+  logic  [   LANES_OUT-1:0][NINTH_SUM_W-1:0] upper_f3;
+  logic  [   LANES_OUT-1:0][SEVENFOLD_W-1:0] lower_f3;
+  logic  [   LANES_OUT-1:0][OUT_VALUE_W-1:0] maximum_f3;
+  logic  [   LANES_OUT-1:0]                  negative_f4;
+  logic  [   LANES_OUT-1:0][OUT_VALUE_W-1:0] average_f4;
+  logic  [   LANES_OUT-1:0][OUT_VALUE_W-1:0] maximum_f4;
+  logic  [SPAD_WADDR_W-1:0]                  row_start_f1;
+  logic  [SPAD_WADDR_W-1:0]                  pixel_f2;
+  logic  [SPAD_WADDR_W-1:0]                  pixel_words_f3;
+  logic  [SPAD_WADDR_W-1:0]                  word_in_pixel_f3;
+  logic  [SPAD_WADDR_W-1:0]                  offset_f4;
+  logic  [   LANES_OUT-1:0][OUT_VALUE_W-1:0] result_f5;
+  logic  [SPAD_WADDR_W-1:0]                  addr_f5;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) finish_valid <= '0;
@@ -354,39 +361,57 @@ module jnp_vpu_pool
     end
   end
 
-  // Rounding bias
+  // Magnitude and rounding bias
+  // A negative sum takes its inverse, and the missing one joins the bias.
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int l = 0; l < LANES_OUT; l++) begin
-        logic signed [POOL_SUM_W-1:0] sum;
-        logic        [POOL_MAG_W-1:0] absolute;
-        sum      = $signed(merged_s6.sums[l]);
-        absolute = sum < 0 ? POOL_MAG_W'(-sum) : POOL_MAG_W'(sum);
-        negative_f1[l]  <= sum < 0;
-        magnitude_f1[l] <= absolute + (pool_size == 2'd3 ? POOL_MAG_W'(4) : POOL_MAG_W'(2));
+        logic                  negative;
+        logic [POOL_MAG_W-1:0] folded;
+        logic [           2:0] bias;
+        negative = merged_s6.sums[l][POOL_SUM_W-1];
+        folded = negative ? ~merged_s6.sums[l][POOL_MAG_W-1:0] : merged_s6.sums[l][POOL_MAG_W-1:0];
+        bias = (pool_size == 2'd3 ? 3'd4 : 3'd2) + 3'(negative);
+        negative_f1[l]  <= negative;
+        magnitude_f1[l] <= folded + POOL_MAG_W'(bias);
         maximum_f1[l]   <= merged_s6.sums[l][OUT_VALUE_W-1:0];
       end
       row_start_f1 <= SPAD_WADDR_W'(step[6].py * pooled_w);
     end
   end
 
-  // Reciprocal multiply
-  // The constant splits at bit NINTH_SPLIT, and a window of four takes the shift as the high
-  // product.
+  // Seven times the magnitude
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int l = 0; l < LANES_OUT; l++) begin
-        negative_f2[l] <= negative_f1[l];
-        maximum_f2[l]  <= maximum_f1[l];
-        if (pool_size == 2'd3) begin
-          ninth_high_f2[l] <= magnitude_f1[l] * NINTH_MULTIPLIER[POOL_MAG_W-1:NINTH_SPLIT];
-          ninth_low_f2[l]  <= magnitude_f1[l] * NINTH_MULTIPLIER[NINTH_SPLIT-1:0];
-        end else begin
-          ninth_high_f2[l] <= NINTH_HIGH_W'(magnitude_f1[l]) << (NINTH_SHIFT - 2 - NINTH_SPLIT);
-          ninth_low_f2[l]  <= '0;
-        end
+        negative_f2[l]  <= negative_f1[l];
+        maximum_f2[l]   <= maximum_f1[l];
+        magnitude_f2[l] <= magnitude_f1[l];
+        sevenfold_f2[l] <= {magnitude_f1[l], 3'b000} - SEVENFOLD_W'(magnitude_f1[l]);
       end
       pixel_f2 <= row_start_f1 + SPAD_WADDR_W'(finish_step[1].px);
+    end
+  end
+
+  // Upper and lower terms
+  // For a window of nine the upper term is 65 times the sevenfold, and the lower term is the
+  // sevenfold plus an eighth of the magnitude. The average is (upper + lower / 64) / 4096,
+  // with both divides taken as right shifts.
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int l = 0; l < LANES_OUT; l++) begin
+        negative_f3[l] <= negative_f2[l];
+        maximum_f3[l]  <= maximum_f2[l];
+        if (pool_size == 2'd3) begin
+          upper_f3[l] <= NINTH_SUM_W'({sevenfold_f2[l], 6'd0}) + NINTH_SUM_W'(sevenfold_f2[l]);
+          lower_f3[l] <= sevenfold_f2[l] + SEVENFOLD_W'(magnitude_f2[l] >> 3);
+        end else begin
+          upper_f3[l] <= NINTH_SUM_W'({magnitude_f2[l], 10'd0});
+          lower_f3[l] <= '0;
+        end
+      end
+      pixel_words_f3 <= pixel_f2 * out_words;
+      word_in_pixel_f3 <= SPAD_WADDR_W'({finish_step[2].group, finish_step[2].rotate, 3'b000} >> elem_log2);
     end
   end
 
@@ -394,12 +419,11 @@ module jnp_vpu_pool
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int l = 0; l < LANES_OUT; l++) begin
-        negative_f3[l] <= negative_f2[l];
-        maximum_f3[l]  <= maximum_f2[l];
-        quotient_f3[l] <= {ninth_high_f2[l], NINTH_SPLIT'(0)} + NINTH_PRODUCT_W'(ninth_low_f2[l]);
+        negative_f4[l] <= negative_f3[l];
+        maximum_f4[l]  <= maximum_f3[l];
+        average_f4[l]  <= OUT_VALUE_W'((upper_f3[l] + NINTH_SUM_W'(lower_f3[l] >> 6)) >> 12);
       end
-      pixel_words_f3 <= pixel_f2 * out_words;
-      word_in_pixel_f3 <= SPAD_WADDR_W'({finish_step[2].group, finish_step[2].rotate, 3'b000} >> elem_log2);
+      offset_f4 <= pixel_words_f3 + word_in_pixel_f3;
     end
   end
 
@@ -407,12 +431,10 @@ module jnp_vpu_pool
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int l = 0; l < LANES_OUT; l++) begin
-        logic [OUT_VALUE_W-1:0] average;
-        average = OUT_VALUE_W'(quotient_f3[l] >> NINTH_SHIFT);
-        if (pool_max) result_f4[l] <= maximum_f3[l];
-        else result_f4[l] <= negative_f3[l] ? -average : average;
+        if (pool_max) result_f5[l] <= maximum_f4[l];
+        else result_f5[l] <= negative_f4[l] ? -average_f4[l] : average_f4[l];
       end
-      addr_f4 <= out_base + pixel_words_f3 + word_in_pixel_f3;
+      addr_f5 <= out_base + offset_f4;
     end
   end
 
@@ -420,11 +442,11 @@ module jnp_vpu_pool
   always_comb begin
     out_valid = finish_valid[FINISH_STAGES];
     for (int l = 0; l < LANES_OUT; l++) begin
-      out_value[l] = result_f4[4'(l)+4'(finish_step[FINISH_STAGES].rotate*HALF_LANES)];
+      out_value[l] = result_f5[4'(l)+4'(finish_step[FINISH_STAGES].rotate*HALF_LANES)];
     end
     out_meta      = finish_step[FINISH_STAGES].meta;
     out_meta.last = finish_step[FINISH_STAGES].last;
-    out_meta.addr = addr_f4;
+    out_meta.addr = addr_f5;
     if (!finish_window[FINISH_STAGES]) begin
       out_meta.lane_valid = '0;
       out_meta.fill       = 1'b0;

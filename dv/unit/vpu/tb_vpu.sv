@@ -982,11 +982,12 @@ module tb_vpu;
     end
 
     // RECIPROCAL OF NINE
-    // Every rounded magnitude of a sum of nine INT16 values.
+    // Every rounded magnitude of a sum of nine INT16 values, against the multiplier that
+    // average pooling builds from shifted adds.
     for (int n = 0; n <= 9 * 32768 + 4; n++) begin
       longint product;
-      product = longint'(n) * longint'(jnp_vpu_pkg::NINTH_MULTIPLIER);
-      if ((product >> jnp_vpu_pkg::NINTH_SHIFT) != longint'(n / 9)) begin
+      product = longint'(n) * (((longint'(1) << 21) + 1) / 9);
+      if ((product >> 21) != longint'(n / 9)) begin
         $error("reciprocal of nine wrong at %0d", n);
         errors++;
         break;
