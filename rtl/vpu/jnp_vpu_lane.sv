@@ -107,29 +107,33 @@ module jnp_vpu_lane
   end
 
   // MIDDLE TERMS
+  // The two middle terms are added in 16-bit halves. The carry of the low half goes into the
+  // low word with it, which keeps every add of these stages within 32 bits.
   logic signed [31:0] prod_hh_s5;
-  logic signed [33:0] middle_s5;
+  logic        [16:0] middle_low_s5;
+  logic signed [17:0] middle_high_s5;
   logic        [31:0] prod_ll_s5;
   logic        [ 5:0] shift_s5;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      prod_hh_s5 <= prod_hh_s4;
-      middle_s5  <= prod_hl_s4 + prod_lh_s4;
-      prod_ll_s5 <= prod_ll_s4;
-      shift_s5   <= shift_s4;
+      prod_hh_s5     <= prod_hh_s4;
+      middle_low_s5  <= 17'(prod_hl_s4[15:0]) + 17'(prod_lh_s4[15:0]);
+      middle_high_s5 <= 18'($signed(prod_hl_s4[32:16])) + 18'($signed(prod_lh_s4[32:16]));
+      prod_ll_s5     <= prod_ll_s4;
+      shift_s5       <= shift_s4;
     end
   end
 
   // LOW AND HIGH HALVES
-  logic [32:0] low_s6;
+  logic [33:0] low_s6;
   logic [31:0] high_s6;
   logic [ 5:0] shift_s6;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      low_s6   <= {1'b0, prod_ll_s5} + {1'b0, middle_s5[15:0], 16'h0000};
-      high_s6  <= prod_hh_s5 + 32'($signed(middle_s5[33:16]));
+      low_s6   <= {2'b00, prod_ll_s5} + {1'b0, middle_low_s5, 16'h0000};
+      high_s6  <= prod_hh_s5 + 32'(middle_high_s5);
       shift_s6 <= shift_s5;
     end
   end
@@ -140,7 +144,7 @@ module jnp_vpu_lane
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      product_s7 <= {high_s6 + 32'(low_s6[32]), low_s6[31:0]};
+      product_s7 <= {high_s6 + 32'(low_s6[33:32]), low_s6[31:0]};
       shift_s7   <= shift_s6;
     end
   end
