@@ -805,8 +805,12 @@ back free, and it goes to the output at its pooled position with the meta data o
 it, so padding is zeroed and every output word is written as for an unpooled layer.
 
 Averages are rounded to nearest with ties away from zero. The rounding adds 2 or 4 to the magnitude of the
-sum. A 2x2 window then shifts by 2, and a 3x3 window multiplies by ``ceil(2^22/9)`` = 466,034 and shifts by
-22, which is exact for every sum of nine INT16 values (the unit testbench checks each one).
+sum. A 2x2 window then shifts by 2, and a 3x3 window multiplies by ``(2^21 + 1)/9`` = 233,017 and shifts
+by 21, which is exact for every sum of nine INT16 values (the unit testbench checks each one). The
+multiplier is ``1 + 56 * 4161``, so the product is built from shifted adds with one add a stage:
+seven times the magnitude, then 65 times that beside the sevenfold plus an eighth of the magnitude, then
+their sum. A 2x2 window passes its magnitude through the same stages. The finish takes five stages from
+the merge to the packing, one more than with the two partial products it replaced.
 
 The entry of window ``(py, px)`` of channel group ``g`` is ``slot(py) * OW * G + px * G + g``, with ``G =
 ceil(OUT_C/16)`` and ``OW`` the pooled width. Windows that start in one band of eight output rows take
