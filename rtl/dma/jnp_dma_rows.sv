@@ -55,6 +55,7 @@ module jnp_dma_rows
   logic                   last2;
   logic                   last3;
   logic                   step;
+  logic                   load;
   logic [     HIGH_W-1:0] line_high;
   logic [     HIGH_W-1:0] plane_high;
   logic [     HIGH_W-1:0] cube_high;
@@ -71,6 +72,10 @@ module jnp_dma_rows
   assign step = active && (!plan_valid || plan_ready);
   assign xfer_ready = !active && !purge;
   assign busy = active || plan_valid;
+
+  // The walker fields load whenever the walker is idle and a transfer waits, also during a purge.
+  // The purge arrives late from the command processor, and this keeps it off their enables.
+  assign load = xfer_valid && !active;
 
   assign line_high = ext_line[AXI_ADDR_W-1:LOW_W] + HIGH_W'(line_carry);
   assign plane_high = ext_plane[AXI_ADDR_W-1:LOW_W] + HIGH_W'(plane_carry);
@@ -94,7 +99,7 @@ module jnp_dma_rows
 
   // ROW STEP
   always_ff @(posedge clk) begin
-    if (xfer_valid && xfer_ready) begin
+    if (load) begin
       left1 <= xfer.count1;
       left2 <= xfer.count2;
       left3 <= xfer.count3;
