@@ -740,7 +740,8 @@ input delay. We keep both off long paths:
 
 Synthesized alone (``make synth TOP=jnp_vpu``), the post-processor meets timing with a worst slack of
 +69.6 ps before buffering and +47 ps with the layout estimate (289,095 cells, 58,210 registers,
-49,842 um2). The worst paths are in the divide by nine of average pooling. The pooled output shape is
+49,842 um2). The worst paths were in the divide by nine of average pooling, which has since been rebuilt
+from shifted adds and not synthesized alone again. The pooled output shape is
 formed from registered copies of the layer fields over two stages, because the layer fields arrive late
 from the command processor.
 With products of 16 by 8 bits the lanes had missed by up to 87 ps (266,449 cells, 46,660 um2), so the
@@ -923,9 +924,9 @@ so a quarter of the MAC rate stays out of reach unless queue fill itself gets fa
 Pipelining
 ----------
 
-No stage holds more than one 32-bit add. The combine tree and the accumulate are separate stages, the
-requantization multiply is split into partial products reduced over several stages, and the SECDED decode
-has its own stage. RAM outputs are registered before any logic, but for the PE rings, whose rows the
+Apart from the speculation bounds of the accumulator unit, no stage holds more than one 32-bit add. The
+combine tree and the accumulate are separate stages, the requantization multiply is split into partial
+products reduced over several stages, and the SECDED decode has its own stage. RAM outputs are registered before any logic, but for the PE rings, whose rows the
 multipliers take straight from the register-file macros. No divide operator is used on signals.
 
 The 16 by 19-bit multiply of descriptor validation is split into two registered partial products, which are
@@ -964,6 +965,15 @@ runs back into a walker. The magnitude sums of the rows unit rotate by one place
 reads a fixed register and not a 32-way lane mux, and the magnitude of a word is added before the count
 selects the result.
 
+The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
+flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
+the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The
+requantization adds the two middle terms of its product in 16-bit halves, and the carry of the low half
+joins the low word of the product in the next stage.
+
+The speculation bounds of the accumulator unit still hold wider adds: ``M + |b|`` carries over 40 bits in
+its second stage, and ``P + b + R``, ``P - R`` and ``P + R`` are 34-bit adds in its third.
+
 The 64-bit counters of the register file never chain the low add into the high word. JOB_CYCLES takes the carry
 from a flag registered one count ahead, and SKIP_ACT and SKIP_WGT keep the carry out of the low word in a
 register that the high word adds a cycle later.
@@ -991,27 +1001,31 @@ Area
 ----
 
 ``make synth`` reports the cells, registers, macros and area of every instance of ``jnp_top``. The figures
-below are from the run of this release (2,782,003 cells, 525,088 registers, 748,027 um2). The reset stages
-take one flop each.
+below are from the latest run (2,775,629 cells, 526,223 registers, 747,881 um2), made after the DMA row
+walker and the average-pooling divide were split. The reset stages take one flop each.
 
-That run meets 400 MHz with 51.0 ps to spare with the layout estimate and misses it by 17.2 ps before
-buffering, on four endpoints: the 40-bit address add of the DMA engine's store row walker and the divide by
-nine of the post-processor's average pooling. An earlier run of the design before the PE, distribution
-network, sequencer and DMA changes missed by 332.6 ps before buffering on 5,251 endpoints, and the same RTL
-has given figures that differ by more than 100 ps between runs.
+That run meets 400 MHz with 4.0 ps to spare with the layout estimate and misses it by 279.2 ps before
+buffering, on 254 endpoints. The worst are in the sparsity monitor (``load_words`` from ``state``, 5
+endpoints, -279.2 ps), the speculation compares of the accumulator unit (``s5_drop_ok``, -214.6 ps), the
+credit flags of the distribution network's patch buffer (192 endpoints, -112.6 ps) and the walker fields
+of the DMA engine's load row walker, which the command processor's flush reached through the transfer
+ready (55 endpoints, -66.1 ps). The DMA paths were fixed after the run and have not been synthesized since.
+The run of the previous release missed by 17.2 ps on four endpoints, in the store row walker's 40-bit
+address add and in the average pooling, and none of the other paths above failed in it. The same RTL has
+given figures that differ by more than 100 ps between runs.
 
 =================== =========== =========== ======== ============ ======
 Instance            Cells       Registers   Macros   Area (um2)   Share
 =================== =========== =========== ======== ============ ======
-``u_pe_array``      1,909,588   338,343     640      313,303      41.9%
-``u_spad``          100,364     20,575      64       228,919      30.6%
-``u_dist``          140,217     30,878      198      73,751       9.9%
-``u_acc``           196,664     42,285      16       57,026       7.6%
-``u_vpu``           289,314     58,173      30       49,897       6.7%
-``u_dma``           56,996      15,722      15       12,627       1.7%
-``u_cmd``           28,316      7,897       6        4,682        0.6%
-``u_seq``           23,245      4,587       0        3,239        0.4%
-other instances     37,299      6,628       0        4,579        0.6%
+``u_pe_array``      1,901,887   338,343     640      312,727      41.8%
+``u_spad``          100,582     20,575      64       228,953      30.6%
+``u_dist``          139,501     30,878      198      73,718       9.9%
+``u_acc``           196,441     42,315      16       57,023       7.6%
+``u_vpu``           291,600     59,149      30       50,286       6.7%
+``u_dma``           56,868      15,811      15       12,656       1.7%
+``u_cmd``           28,324      7,899       6        4,682        0.6%
+``u_seq``           23,324      4,625       0        3,260        0.4%
+other instances     37,102      6,628       0        4,576        0.6%
 =================== =========== =========== ======== ============ ======
 
 A PE holds 5,243 registers (``make synth TOP=jnp_pe``): 2,048 in its two accumulator banks, 1,232 in its
