@@ -1224,6 +1224,11 @@ deep (the table). We then ran it on the netlist of the ``make synth`` run of thi
 cells, 525,088 registers), made before the fetch units kept a waiting read across a flush. Both benches
 passed there too: ``tb_ports`` ended its job 986 cycles after the doorbell with every stored byte equal to
 the model, in 100 s of simulation and 65 s of CPU (49 cycles per CPU second), and 155 s with compilation.
+On the netlist of the latest ``make synth`` run (2,775,629 cells, after the DMA address add and the pooling
+divide were split, and before the DMA walker fields were taken off the purge), both benches passed again.
+``tb_gate`` took 2,119 cycles, and ``tb_ports`` ended its job 986 cycles after the doorbell with 0 of the 33
+compared beats differing (3,167 cycles, 69.6 s of CPU, 45.5 cycles per CPU second, 636 s wall on a machine
+loaded about 35 processes deep).
 
 =============== ========== ======== ================= ============= ========================
 Bench           Design     Cycles   Simulation        With compile  Rate
