@@ -11,6 +11,7 @@ module jnp_dist_rows
     input feed_plan_t plan,
 
     jnp_slice_if.dst buffer_in,
+    jnp_slice_if.dst upper_in,
 
     output logic      [1:0] row_valid,
     output ring_row_t [1:0] row,
@@ -27,6 +28,7 @@ module jnp_dist_rows
 
   // Undriven nets take one free value a cycle in the proof.
   wire free_ready;
+  wire free_upper_ready;
   wire [1:0] free_row_valid;
   wire ring_row_t [1:0] free_row;
   wire free_mag_valid;
@@ -36,6 +38,7 @@ module jnp_dist_rows
   wire free_idle;
 
   assign buffer_in.ready = free_ready;
+  assign upper_in.ready = free_upper_ready;
   assign row_valid = free_row_valid;
   assign row = free_row;
   assign mag_valid = free_mag_valid;

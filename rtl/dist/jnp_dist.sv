@@ -47,6 +47,22 @@ module jnp_dist
   assign row_words.meta = row_in.meta;
   assign row_in.ready = flush || (row_to_patch ? patch_row_ready : row_words.ready);
 
+  // WORD PORT SPLIT
+  // The upper lanes of a split weight group arrive on the word port and go to the rows.
+  jnp_slice_if patch_words ();
+  jnp_slice_if upper_words ();
+  logic word_to_rows;
+
+  assign word_to_rows = word_in.meta.operand && !word_in.meta.high_first
+      && word_in.meta.position == POSITION_UPPER;
+  assign patch_words.valid = word_in.valid && !word_to_rows;
+  assign patch_words.word = word_in.word;
+  assign patch_words.meta = word_in.meta;
+  assign upper_words.valid = word_in.valid && word_to_rows;
+  assign upper_words.word = word_in.word;
+  assign upper_words.meta = word_in.meta;
+  assign word_in.ready = flush || (word_to_rows ? upper_words.ready : patch_words.ready);
+
   // ROWS
   jnp_dist_rows u_rows (
       .clk       (clk),
@@ -56,6 +72,7 @@ module jnp_dist
       .plan_ready(plan_ready),
       .plan      (plan),
       .buffer_in (row_words),
+      .upper_in  (upper_words),
       .row_valid (ring.row_valid),
       .row       (ring.row),
       .ring_ok   (ring.ring_ok),
@@ -79,7 +96,7 @@ module jnp_dist
       .plan_ready(plan_ready),
       .plan      (plan),
       .cfg       (ctl.cfg),
-      .word_in   (word_in),
+      .word_in   (patch_words),
       .odd_valid (row_in.valid && row_to_patch),
       .odd_ready (patch_row_ready),
       .odd_word  (row_in.word),

@@ -14,6 +14,7 @@ module jnp_dist_rows
     // verilator lint_on UNUSEDSIGNAL
 
     jnp_slice_if.dst buffer_in,
+    jnp_slice_if.dst upper_in,   // upper lanes of split weight groups
 
     // RING ROWS
     output logic      [1:0] row_valid,
@@ -133,6 +134,43 @@ module jnp_dist_rows
     row_in.meta = head_entry.meta;
   end
 
+  // UPPER LANES
+  // The upper half of a split weight group comes from the word port. It is written only into
+  // a buffer whose lower half has started, so the groups of both ports keep their order.
+  localparam int HALF = LANES / 2;
+  localparam logic [5:0] HALF_LANES = 6'(HALF);
+
+  buffered_t upper_in_entry;
+  buffered_t upper_entry;
+  logic      upper_valid;
+  logic      upper_ready;
+  logic      upper_fifo_ready;
+
+  assign upper_in_entry = '{
+          slices: upper_in.word.slices,
+          elem_res: upper_in.word.elem_res,
+          mag_sum: upper_in.word.mag_sum,
+          meta: upper_in.meta
+      };
+
+  jnp_fifo #(
+      .WIDTH($bits(buffered_t)),
+      .DEPTH(2)
+  ) u_upper (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (upper_in.valid),
+      .in_ready (upper_fifo_ready),
+      .in_data  (upper_in_entry),
+      .out_valid(upper_valid),
+      .out_ready(upper_ready),
+      .out_data (upper_entry),
+      .count    ()
+  );
+
+  assign upper_in.ready = flush || upper_fifo_ready;
+
   typedef struct packed {
     logic                  mode_w;
     logic [TAG_PART_W-1:0] part;
@@ -143,7 +181,7 @@ module jnp_dist_rows
   // TRANSPOSER STORAGE
   // A word is written as one column of every row, so a row is read out whole.
   logic        [1:0] full;
-  group_info_t       info                                            [2];
+  group_info_t       info                                                           [2];
   logic              write_buf;
   logic              read_buf;
   logic        [4:0] read_row;
@@ -155,15 +193,20 @@ module jnp_dist_rows
   logic        [2:0] word_elems_log2;  // lanes of the incoming group
   logic        [1:0] slice_log2;  // slices per broadcast element
   logic        [5:0] group_size;
+  logic        [5:0] row_lanes;  // lanes that this port writes
+  logic              row_split;  // the word is a lower half of a split weight group
 
   assign word_mode_w = !row_in.meta.operand;
+  assign row_split = row_in.meta.operand && !row_in.meta.high_first
+      && row_in.meta.position == POSITION_LOWER;
+  assign row_lanes = row_split ? HALF_LANES : group_size;
   assign word_elems_log2 = word_mode_w ? plan.act_elems_log2 : plan.wgt_elems_log2;
   assign slice_log2 = 2'(3'd5 - word_elems_log2);
   assign group_size = 6'd1 << word_elems_log2;
 
   // MAGNITUDES
-  logic [31:0] mag_acc                                                       [LANES];
-  logic [31:0] mag_out                                                       [LANES];
+  logic [31:0] mag_acc                                                                [LANES];
+  logic [31:0] mag_out                                                                [LANES];
   logic        mag_uniform;  // every sum of the set is the one in mag_out[0]
   logic        mag_busy;
   logic [ 5:0] mag_count;
@@ -178,6 +221,15 @@ module jnp_dist_rows
   logic        sums_end;  // the word closes the pass that is summed
   logic        count_mag;
   logic        room;
+  logic [ 1:0] lower_done;  // the lower half of a split group is written
+  logic [ 1:0] upper_done;
+  logic        upper_sums;  // the upper sums of the tile are complete
+  logic        upper_take;
+  logic [ 5:0] upper_lane;
+  logic        pending_valid;  // buffers whose upper half is still owed, oldest first
+  logic        pending_buf;
+  logic        pending_next_valid;
+  logic        pending_next_buf;
 
   always_ff @(posedge clk) begin
     if (!rst_n) live <= 1'b0;
@@ -196,9 +248,14 @@ module jnp_dist_rows
   // The sums of a high-first tile leave after its top pass, so the accumulator unit has them
   // before the first drain round. The stream stalls on the next pass end while a set waits.
   assign sums_end = row_in.meta.last && row_in.meta.pass_end && first_pass;
-  assign room = plan_ready && !full[write_buf] && !(sums_end && mag_busy);
+  assign room = plan_ready && !full[write_buf] && !lower_done[write_buf]
+      && !(sums_end && (mag_busy || row_split && !upper_sums));
   assign row_in.ready = live && (flush || room);
   assign take = row_in.valid && row_in.ready && !flush;
+
+  // The upper sums stay put until the lower half of the tile's last group takes them.
+  assign upper_ready = flush || pending_valid && !upper_sums;
+  assign upper_take = upper_valid && upper_ready && !flush;
 
   // column of every row that the incoming word fills, by slices per weight element
   slice_t [LANES-1:0]      column_slices[LANES];
@@ -237,6 +294,13 @@ module jnp_dist_rows
     end
   end
 
+  // Upper halves hold one slice per element, so word element j lands in row j.
+  logic [LANES-1:0] upper_enable;
+
+  always_comb begin
+    for (int s = 0; s < LANES; s++) upper_enable[s] = s == int'(upper_lane);
+  end
+
   // Each buffer is plain flops with static indices. Only the write enable depends on write_buf,
   // because a dynamic buffer index makes synthesis build one memory of both buffers.
   slice_t [1:0][1:0][LANES-1:0]      buffer_slices;  // rows read_row and read_row + 1
@@ -246,14 +310,20 @@ module jnp_dist_rows
     slice_t [LANES-1:0][LANES-1:0]      store_slices;
     logic   [LANES-1:0][LANES-1:0][1:0] store_res;
     logic                               write;
+    logic                               write_upper;
 
     assign write = take && write_buf == 1'(b);
+    assign write_upper = upper_take && pending_buf == 1'(b);
 
     always_ff @(posedge clk) begin
       for (int j = 0; j < LANES; j++) begin
         for (int s = 0; s < LANES; s++) begin
           if (write && column_enable[j][s]) store_slices[j][s] <= column_slices[j][s];
           if (write && res_enable[j][s]) store_res[j][s] <= column_res[j][s];
+          if (write_upper && upper_enable[s]) begin
+            store_slices[j][s] <= upper_entry.slices[j];
+            store_res[j][s] <= upper_entry.elem_res[j];
+          end
         end
       end
     end
@@ -286,6 +356,43 @@ module jnp_dist_rows
     end
   end
 
+  // OWED UPPER HALVES
+  // A lower half that starts owes its buffer an upper half. Each buffer owes at most one,
+  // because its next lower half waits until the buffer is complete and read.
+  logic owe;
+  logic paid;
+
+  assign owe  = take && row_split && lane == '0;
+  assign paid = upper_take && upper_entry.meta.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pending_valid <= 1'b0;
+      pending_next_valid <= 1'b0;
+    end else if (paid) begin
+      pending_valid <= pending_next_valid || owe;
+      pending_next_valid <= pending_next_valid && owe;
+    end else if (owe) begin
+      pending_valid <= 1'b1;
+      pending_next_valid <= pending_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (paid) begin
+      pending_buf <= pending_next_valid ? pending_next_buf : write_buf;
+      pending_next_buf <= write_buf;
+    end else if (owe) begin
+      if (!pending_valid) pending_buf <= write_buf;
+      pending_next_buf <= write_buf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) upper_lane <= HALF_LANES;
+    else if (upper_take) upper_lane <= upper_entry.meta.last ? HALF_LANES : upper_lane + 1'b1;
+  end
+
   // READ SIDE
   logic [       1:0] held;
   logic [ROWS_W-1:0] first_row;
@@ -308,13 +415,35 @@ module jnp_dist_rows
   assign advance = two ? ROWS_W'(2) : ROWS_W'(1);
   assign buffer_done = load && full[read_buf] && offset + advance == row_count;
 
+  // A split group is complete once both halves are written.
+  logic [1:0] lower_end;
+  logic [1:0] upper_end;
+  logic [1:0] complete;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_halves
+    assign lower_end[b] = take && row_in.meta.last && row_split && write_buf == 1'(b);
+    assign upper_end[b] = paid && pending_buf == 1'(b);
+    assign complete[b]  = (lower_done[b] || lower_end[b]) && (upper_done[b] || upper_end[b]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lower_done <= '0;
+      upper_done <= '0;
+    end else begin
+      lower_done <= (lower_done | lower_end) & ~complete;
+      upper_done <= (upper_done | upper_end) & ~complete;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       full <= '0;
       read_buf <= 1'b0;
       offset <= '0;
     end else begin
-      if (take && row_in.meta.last) full[write_buf] <= 1'b1;
+      full <= full | complete | (take && row_in.meta.last && !row_split ? 2'b01 << write_buf
+          : 2'b00);
       if (buffer_done) begin
         full[read_buf] <= 1'b0;
         read_buf <= !read_buf;
@@ -369,7 +498,7 @@ module jnp_dist_rows
   logic [31:0] mag_final;
   logic [31:0] mag_next[LANES];
 
-  assign rotate_size = plan.depthwise ? 6'd1 : group_size;
+  assign rotate_size = plan.depthwise ? 6'd1 : row_lanes;
   assign mag_add = 33'(mag_acc[0]) + 33'(row_in.word.mag_sum);
   assign mag_final = !count_mag ? mag_acc[0] : mag_add[32] ? '1 : mag_add[31:0];
 
@@ -389,12 +518,36 @@ module jnp_dist_rows
     end
   end
 
+  // UPPER SUMS
+  // The upper lanes rotate through their own sums in the same way, and the lower half of the
+  // tile's last group waits for them.
+  logic [31:0] upper_acc [HALF];
+  logic [32:0] upper_add;
+
+  assign upper_add = 33'(upper_acc[0]) + 33'(upper_entry.mag_sum);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || take && sums_end) begin
+      for (int g = 0; g < HALF; g++) upper_acc[g] <= '0;
+    end else if (upper_take) begin
+      for (int g = 0; g < HALF - 1; g++) upper_acc[g] <= upper_acc[g+1];
+      upper_acc[HALF-1] <= upper_add[32] ? '1 : upper_add[31:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || take && sums_end) upper_sums <= 1'b0;
+    else if (paid && upper_entry.meta.pass_end) upper_sums <= 1'b1;
+  end
+
   // The set closes on the last lane, so the rotated sums are in lane order. A depthwise word
   // holds one tap of every channel of the group, so its sum bounds each of them and every
   // channel gets the group's total from mag_out[0].
   always_ff @(posedge clk) begin
     if (take && sums_end) begin
-      for (int g = 0; g < LANES; g++) mag_out[g] <= mag_next[g];
+      for (int g = 0; g < LANES; g++) begin
+        mag_out[g] <= row_split && g >= HALF ? upper_acc[g%HALF] : mag_next[g];
+      end
       mag_base <= 6'(tile_in_super << word_elems_log2);
       mag_size <= group_size;
     end else if (mag_busy && mag_ready && !mag_uniform) begin
@@ -423,6 +576,7 @@ module jnp_dist_rows
   assign mag_value = mag_out[0];
   assign mag_last = mag_busy && mag_count == mag_size - 1'b1;
 
-  assign idle = stored == '0 && full == '0 && held == '0 && !mag_busy && lane == '0;
+  assign idle = stored == '0 && full == '0 && held == '0 && !mag_busy && lane == '0
+      && !upper_valid && !pending_valid && lower_done == '0 && upper_done == '0 && !upper_sums;
 
 endmodule

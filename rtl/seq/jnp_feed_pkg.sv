@@ -33,6 +33,11 @@ package jnp_feed_pkg;
   localparam int TAG_HOLD = 0;  // activation words: the patch serves every tile of the super-tile
   localparam int TAG_LAST_CHUNK = 1;  // activation words: the super-tile holds the last channels
 
+  // The two halves of a split weight group are merged order words, whose position is
+  // otherwise always 0, so a nonzero position marks the half.
+  localparam logic [1:0] POSITION_UPPER = 2'd1;  // word port
+  localparam logic [1:0] POSITION_LOWER = 2'd2;  // row port
+
   typedef struct packed {
     logic depthwise;
     prec_e act_prec;  // as recoded, after any widening
@@ -65,6 +70,7 @@ package jnp_feed_pkg;
     logic hold_weights;  // a mode W super-tile fits the weight buffer
     logic hold_passes;  // and a high-first tile of a layer without speculation
     logic [WEIGHT_ROW_W:0] weight_rows;  // weight buffer rows of a mode W tile
+    logic split_weights;  // mode A weight groups are fetched on both ports
   } feed_plan_t;
 
   // tile record from the planner to the address generators
@@ -78,6 +84,7 @@ package jnp_feed_pkg;
     logic                 new_block;    // first tile of its pixel block
     logic                 super_first;  // first tile of its super-tile
     logic                 super_last;   // last tile of its super-tile
+    logic                 final_super;  // the super-tile is the last of the layer
     logic [1:0]           order;        // issue count, wraps
     logic [SPEC_ID_W-1:0] spec_id;      // high-first tiles issued before this one, wraps
     logic                 hold_lower;   // predicted to drop, lower passes wait for the decision

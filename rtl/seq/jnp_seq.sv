@@ -65,6 +65,7 @@ module jnp_seq
   logic                 last_row;
   logic                 act_full;
   logic                 wgt_full;
+  logic                 upper_full;
   logic                 emit;
   logic                 mode_w;
   logic                 high_first;
@@ -113,7 +114,8 @@ module jnp_seq
     else if (super_age != AGE_W'(SUPER_MIN_CYCLES)) super_age <= super_age + 1'b1;
   end
 
-  assign emit = state == SEQ_TILES && !act_full && !wgt_full && (!tile.valid || tile.ready)
+  assign emit = state == SEQ_TILES && !act_full && !wgt_full && !upper_full
+      && (!tile.valid || tile.ready)
       && (chunk_open || choice.valid) && paced && !flush;
   assign choice.ready = state == SEQ_TILES && !chunk_open && choice.valid && emit;
   assign choice.super_tile_end = emit && last_in_chunk;
@@ -250,6 +252,9 @@ module jnp_seq
   logic      wgt_valid;
   logic      wgt_pop;
   tile_rec_t wgt_tile;
+  logic      upper_valid;
+  logic      upper_pop;
+  tile_rec_t upper_tile;
 
   always_comb begin
     record.mode_w = mode_w;
@@ -261,6 +266,7 @@ module jnp_seq
     record.new_block = c0 == '0 && pixel_tile == '0;
     record.super_first = mode_w ? pixel_tile == '0 : c0 == chunk;
     record.super_last = last_in_chunk;
+    record.final_super = last_chunk && last_col && last_row;
     record.order = order;
     record.spec_id = spec_issued;
     record.hold_lower = spec_allowed && high_first && predict_drop && (mode_w ? worth_w : worth_a);
@@ -288,6 +294,18 @@ module jnp_seq
       .valid   (wgt_valid),
       .pop     (wgt_pop),
       .head    (wgt_tile)
+  );
+
+  jnp_seq_queue u_upper_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (flush),
+      .push    (emit),
+      .push_rec(record),
+      .full    (upper_full),
+      .valid   (upper_valid),
+      .pop     (upper_pop),
+      .head    (upper_tile)
   );
 
   // EARLY TILE END
@@ -420,6 +438,15 @@ module jnp_seq
   logic       [             1:0] wgt_item_widen;
   logic       [             1:0] wgt_item_part;
   word_meta_t                    wgt_item_meta;
+  logic                          upper_item_valid;
+  logic                          upper_item_ready;
+  logic                          upper_item_fetch;
+  logic       [SPAD_WADDR_W-1:0] upper_item_addr;
+  prec_e                         upper_item_prec;
+  logic       [             1:0] upper_item_widen;
+  logic       [             1:0] upper_item_part;
+  word_meta_t                    upper_item_meta;
+  logic                          upper_walk_idle;
 
   jnp_seq_act u_act (
       .clk       (clk),
@@ -478,6 +505,34 @@ module jnp_seq
       .idle      (wgt_walk_idle)
   );
 
+  jnp_seq_wgt #(
+      .UPPER(1'b1)
+  ) u_wgt_upper (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .cfg       (ctl.cfg),
+      .plan      (plan),
+      .tile_valid(upper_valid),
+      .tile_pop  (upper_pop),
+      .tile      (upper_tile),
+      .item_valid(upper_item_valid),
+      .item_ready(upper_item_ready),
+      .item_fetch(upper_item_fetch),
+      .item_addr (upper_item_addr),
+      .item_prec (upper_item_prec),
+      .item_widen(upper_item_widen),
+      .item_part (upper_item_part),
+      .item_meta (upper_item_meta),
+      .cut       (1'b0),
+      .cut_target('0),
+      .unit      (),
+      .decided   (1'b0),
+      .dropped   (1'b0),
+      .waiting   (),
+      .idle      (upper_walk_idle)
+  );
+
   // PATH SELECT
   // The broadcast path (row port) carries the weights of a mode A tile and the activations
   // of a mode W tile, the streamed path (word port) the other operand. Each path serves
@@ -490,6 +545,10 @@ module jnp_seq
   logic       row_from_odd;
   logic       word_from_act;
   logic       word_from_wgt;
+  logic       word_from_upper;
+  logic       upper_owed;  // the activation words of a split tile have been sent
+  logic       act_split;
+  logic       upper_split;
   logic       row_item_ready;
   logic       word_item_ready;
   logic       split;
@@ -498,8 +557,19 @@ module jnp_seq
   assign row_from_act = act_valid && act_tile.mode_w && act_tile.order == row_next;
   assign row_from_wgt = wgt_valid && !wgt_tile.mode_w && wgt_tile.order == row_next;
   assign row_from_odd = act_valid && !act_tile.mode_w && split && act_tile.order == row_next;
-  assign word_from_act = act_valid && !act_tile.mode_w && act_tile.order == word_next;
-  assign word_from_wgt = wgt_valid && wgt_tile.mode_w && wgt_tile.order == word_next;
+  // SPLIT WEIGHT GROUPS
+  // The upper lanes of a split tile's weight groups follow its activation words on the word
+  // port, so no weight word that waits for ring room can hold back a patch word of its own
+  // tile, and the port's words of one super-tile stay ahead of the next one's. The word
+  // port's super-tile then ends with the weights when the patch is held.
+  assign act_split = plan.split_weights && !act_tile.mode_w
+      && (!act_tile.super_last || act_tile.final_super);
+  assign upper_split = plan.split_weights && !upper_tile.mode_w
+      && (!upper_tile.super_last || upper_tile.final_super);
+  assign word_from_upper = upper_valid && upper_split && upper_owed;
+  assign word_from_act = act_valid && !act_tile.mode_w && act_tile.order == word_next
+      && !upper_owed;
+  assign word_from_wgt = wgt_valid && wgt_tile.mode_w && wgt_tile.order == word_next && !upper_owed;
 
   // SHARED ROW PORT
   // In a split depthwise tile the odd patch rows take the row port whenever no weight word
@@ -531,6 +601,7 @@ module jnp_seq
   assign act_odd_ready = row_pick_odd && row_item_ready;
   assign wgt_item_ready = row_from_wgt && row_item_ready && !row_pick_odd
       || word_from_wgt && word_item_ready;
+  assign upper_item_ready = word_from_upper && word_item_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || state == SEQ_PLAN) begin
@@ -539,6 +610,7 @@ module jnp_seq
       row_odd_done <= 1'b0;
       row_weights_done <= 1'b0;
       row_odd_waits <= 1'b0;
+      upper_owed <= 1'b0;
     end else begin
       row_odd_waits <= row_pick_odd && !row_item_ready;
       if (row_from_act && act_pop || row_weights_last && (!split || row_odd_done)
@@ -551,6 +623,8 @@ module jnp_seq
         if (row_weights_last && split) row_weights_done <= 1'b1;
       end
       if (word_from_act && act_pop || word_from_wgt && wgt_pop) word_next <= word_next + 1'b1;
+      if (word_from_act && act_pop && act_split) upper_owed <= 1'b1;
+      else if (word_from_upper && upper_pop) upper_owed <= 1'b0;
     end
   end
 
@@ -567,7 +641,9 @@ module jnp_seq
   } item_t;
 
   item_t act_item;
+  item_t word_act_item;
   item_t wgt_item;
+  item_t upper_item;
   item_t odd_item;
   item_t row_wgt_item;
   item_t row_item;
@@ -584,6 +660,19 @@ module jnp_seq
           widen: act_item_widen,
           part: act_item_part,
           meta: act_item_meta
+      };
+  always_comb begin
+    word_act_item = act_item;
+    if (act_split) word_act_item.meta.super_end = 1'b0;
+  end
+
+  assign upper_item = '{
+          fetch: upper_item_fetch,
+          addr: upper_item_addr,
+          prec: upper_item_prec,
+          widen: upper_item_widen,
+          part: upper_item_part,
+          meta: upper_item_meta
       };
   assign odd_item = '{
           fetch: act_odd_fetch,
@@ -630,16 +719,17 @@ module jnp_seq
       .WIDTH($bits(item_t)),
       .DEPTH(2)
   ) u_word_items (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (word_from_wgt ? wgt_item_valid : word_from_act && act_item_valid),
-      .in_ready (word_item_ready),
-      .in_data  (word_from_wgt ? wgt_item : act_item),
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid (word_from_wgt ? wgt_item_valid
+          : word_from_upper ? upper_item_valid : word_from_act && act_item_valid),
+      .in_ready(word_item_ready),
+      .in_data(word_from_wgt ? wgt_item : word_from_upper ? upper_item : word_act_item),
       .out_valid(word_item_valid),
       .out_ready(word_fetch_ready),
-      .out_data (word_item),
-      .count    ()
+      .out_data(word_item),
+      .count()
   );
 
   // BROADCAST STREAM
@@ -686,8 +776,8 @@ module jnp_seq
   always_ff @(posedge clk) begin
     if (!rst_n) ctl.seq_idle <= 1'b1;
     else
-      ctl.seq_idle <= state == SEQ_IDLE && !act_valid && !wgt_valid && act_walk_idle
-        && wgt_walk_idle && !row_item_valid && !word_item_valid && row_fetch_idle
+      ctl.seq_idle <= state == SEQ_IDLE && !act_valid && !wgt_valid && !upper_valid
+        && act_walk_idle && wgt_walk_idle && upper_walk_idle && !row_item_valid && !word_item_valid && row_fetch_idle
         && word_fetch_idle && !tile.valid && !ctl.start;
   end
 

@@ -70,6 +70,10 @@ module jnp_seq_plan
       plan.act_words <= (cfg.in_c + (DIM_W'(1) << act_stored_log2) - 1) >> act_stored_log2;
       plan.wgt_words <= (cfg.in_c + (DIM_W'(1) << wgt_stored_log2) - 1) >> wgt_stored_log2;
 
+      // An INT4 x INT4 mode A tile needs a weight word per PE cycle of dense work, more than
+      // the row port alone delivers once activation slices are skipped.
+      plan.split_weights <= !depthwise && act_stored_log2 == 3'd5 && wgt_stored_log2 == 3'd5;
+
       // Depthwise lanes pair channel c of both operands, so the narrower operand is
       // sign-extended to the wider precision.
       if (depthwise) begin

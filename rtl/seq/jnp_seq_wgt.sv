@@ -2,7 +2,9 @@
 module jnp_seq_wgt
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
-(
+#(
+    parameter bit UPPER = 1'b0  // walks the upper lanes of split groups only
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       flush,
@@ -69,6 +71,21 @@ module jnp_seq_wgt
     channel_stride <= 16'(plan.taps * plan.wgt_words);
   end
 
+  // SPLIT GROUPS
+  // The row port takes the lower half of the lanes of a split group and the word port the
+  // upper half, so both fetch one word a cycle for the same group. The last tile of a
+  // super-tile stays whole, which leaves the word port free for the next patch, but for
+  // the last super-tile of the layer.
+  localparam logic [5:0] HALF_LANES = 6'(LANES / 2);
+
+  logic             split;
+  logic [      5:0] first_lane;
+  logic [DIM_W-1:0] first_channel;
+
+  assign split = plan.split_weights && !tile.mode_w && (!tile.super_last || tile.final_super);
+  assign first_lane = UPPER && split ? HALF_LANES : '0;
+  assign first_channel = tile.c0 | DIM_W'(first_lane);
+
   // GROUP POSITION
   logic [      5:0] group_size;
   logic             last_lane;
@@ -84,7 +101,8 @@ module jnp_seq_wgt
   // In mode W every PE streams the weights of its own channel, one word per weight block
   // and tap, so a group spans the 64 channels of the tile.
   assign group_size = plan.depthwise ? 6'd1 : 6'd1 << plan.wgt_elems_log2;
-  assign last_lane = tile.mode_w ? lane == 6'(NUM_PE - 1) : lane == group_size - 1'b1;
+  assign last_lane = tile.mode_w ? lane == 6'(NUM_PE - 1)
+      : split ? lane == first_lane + HALF_LANES - 1'b1 : lane == group_size - 1'b1;
   assign last_subgroup = tile.mode_w || subgroup == (2'd1 << plan.subgroups_log2) - 2'd1;
   assign last_tap = tap == plan.taps - 1'b1;
   assign last_block = plan.depthwise
@@ -125,11 +143,13 @@ module jnp_seq_wgt
   logic reuse;
   logic passes_held;
   logic walk_end;  // the last pass this walk sends
+  logic skip;  // the tile is popped without a walk
 
   assign hold = tile.mode_w && (tile.high_first ? plan.hold_passes : plan.hold_weights);
   assign reuse = hold && !tile.high_first && !tile.super_first;
   assign passes_held = hold && tile.high_first;
   assign walk_end = pass == '0 || passes_held;
+  assign skip = UPPER ? !split : reuse;
 
   // WALK
   always_ff @(posedge clk) begin
@@ -137,7 +157,7 @@ module jnp_seq_wgt
       state <= WGT_IDLE;
     end else begin
       case (state)
-        WGT_IDLE:  if (tile_valid && !reuse) state <= WGT_TILE;
+        WGT_IDLE:  if (tile_valid && !skip) state <= WGT_TILE;
         WGT_TILE:  state <= WGT_BASE;
         WGT_BASE:  state <= WGT_GROUP;
         WGT_GROUP: state <= WGT_WORDS;
@@ -155,12 +175,13 @@ module jnp_seq_wgt
   end
 
   assign tile_pop = state == WGT_WORDS && item_ready && last_lane && last_group && walk_end
-      || state == WGT_IDLE && tile_valid && reuse && item_ready;
+      || state == WGT_IDLE && tile_valid && reuse && item_ready
+      || state == WGT_IDLE && tile_valid && UPPER && !split;
 
   always_ff @(posedge clk) begin
     case (state)
       WGT_TILE: begin
-        channel_offset <= plan.depthwise ? '0 : CALC_W'(tile.c0 * channel_stride);
+        channel_offset <= plan.depthwise ? '0 : CALC_W'(first_channel * channel_stride);
         block <= '0;
         tap <= '0;
         subgroup <= '0;
@@ -177,8 +198,8 @@ module jnp_seq_wgt
       end
       WGT_GROUP: begin
         addr <= tap_base + CALC_W'(stored_word);
-        lane <= '0;
-        channel <= tile.c0;
+        lane <= first_lane;
+        channel <= first_channel;
       end
       WGT_WORDS: begin
         if (item_ready) begin
@@ -229,17 +250,25 @@ module jnp_seq_wgt
   always_comb begin
     item_meta = '0;
     item_meta.operand = 1'b1;
-    item_meta.first = lane == '0;
+    item_meta.first = lane == first_lane;
     item_meta.last = last_lane;
     item_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
     item_meta.high_first = tile.high_first;
-    item_meta.position = pass;
+    item_meta.position = !split ? pass : UPPER ? POSITION_UPPER : POSITION_LOWER;
     item_meta.pass_end = last_group;
     item_meta.tag[TAG_FIRST_GROUP] = block == '0 && tap == '0 && subgroup == '0
         && pass == first_pass;
     item_meta.tag[TAG_TILE_END] = last_group && walk_end;
     item_meta.super_end = (tile.super_last || hold && !tile.high_first) && last_group && walk_end
         && last_lane;
+
+    // A mode A super-tile of INT4 weights has at most two tiles. With a held patch the last
+    // tile sends no activation words, so the upper lanes of the first tile end the super-tile
+    // on the word port unless the last tile is split too.
+    if (UPPER) begin
+      item_meta.super_end = (tile.super_last || plan.hold && !tile.final_super) && last_group
+          && last_lane;
+    end
     item_meta.tag[TAG_PART_W-1:0] = shared_part;
     if (tile.mode_w) begin
       item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && tap == '0

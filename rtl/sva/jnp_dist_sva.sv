@@ -447,7 +447,7 @@ bind jnp_dist_rows jnp_dist_rows_sva u_rows_sva (
     .last      (row_in.meta.last),
     .depthwise (plan.depthwise),
     .lane      (lane),
-    .group_size(group_size),
+    .group_size(row_lanes),
     .mag_size  (mag_size),
     .mag_valid (mag_valid),
     .mag_index (mag_index),

@@ -12,6 +12,7 @@ module jnp_monitor_sva (
     input logic       report,
     input logic       deciding,
     input logic       pairing,
+    input logic       split_weights,
     input logic       word_has_act,
     input logic       word_has_wgt,
     input logic       dividing,
@@ -43,9 +44,10 @@ module jnp_monitor_sva (
     $error("a depthwise layer took mode W or high-first order");
   end
 
-  // Only the row port shares itself between the operands of a super-tile.
+  // Only the row port shares itself between the operands of a super-tile, but for the upper
+  // lanes of split weight groups.
   tally_word_port_a :
-  assert property (pairing |-> !(word_has_act && word_has_wgt))
+  assert property (pairing && !split_weights |-> !(word_has_act && word_has_wgt))
   else begin
     jnp_sva_pkg::failures++;
     $error("the word port carried both operands of a super-tile");
@@ -75,22 +77,24 @@ module jnp_monitor_sva (
 endmodule
 
 bind jnp_monitor jnp_monitor_sva u_monitor_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .flush       (ctl.flush),
-    .start       (ctl.start),
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(ctl.flush),
+    .start(ctl.start),
     .choice_valid(choice.valid),
     .choice_ready(choice.ready),
-    .mode_w      (choice.mode_w),
-    .high_first  (choice.high_first),
-    .depthwise   (ctl.cfg.layer_type == LAYER_DWCONV),
-    .report      (report),
-    .deciding    (choice_busy),
-    .pairing     (estimate_start),
+    .mode_w(choice.mode_w),
+    .high_first(choice.high_first),
+    .depthwise(ctl.cfg.layer_type == LAYER_DWCONV),
+    .report(report),
+    .deciding(choice_busy),
+    .pairing(estimate_start),
+    .split_weights(ctl.cfg.act_prec == jnp_pkg::PREC_INT4 && ctl.cfg.wgt_prec == jnp_pkg::PREC_INT4
+        && ctl.cfg.layer_type != jnp_pkg::LAYER_DWCONV),
     .word_has_act(word_head.act_words != '0),
     .word_has_wgt(word_head.wgt_words != '0),
-    .dividing    (state == EST_DIVIDE),
-    .density     (density),
-    .scaling     (state == EST_SCALE),
-    .dense_carry (dense_carry)
+    .dividing(state == EST_DIVIDE),
+    .density(density),
+    .scaling(state == EST_SCALE),
+    .dense_carry(dense_carry)
 );
