@@ -147,6 +147,26 @@ write path of the patch buffer, which keeps its own plane, row and column counte
 half is full once both paths have written their last word. The second path gives way when the word port
 writes the same bank in that cycle, because the ready of the word port comes from flops alone.
 
+An INT4 x INT4 mode A tile needs one weight word per ring row, and with half its activation slices zero
+the PEs take two rows a cycle, twice what the row port fetches. Such a tile therefore splits every weight
+group over both ports. A second weight walker fetches the upper 16 words of each group (output channels 16
+to 31 of the tile) on the word port, while the first one fetches the lower 16 on the row port, so a group
+of 32 rows takes 17 cycles on each port instead of 33 on one. The halves are marked by the ``position``
+field, which is otherwise 0 in merged order. In the distribution network the upper words leave the word
+port for a second write path of the transposer, which writes a buffer only after its lower half has
+started, so the groups of both ports stay in order. A buffer is full once both halves are written. Each
+path sums the magnitudes of its own 16 channels, and the lower path waits at the tile's last word until the
+upper sums are complete.
+
+On the word port the upper words of a tile follow all of its activation words, and a mode W tile or the
+next tile's activation words wait until they have been sent. A weight word that waits for ring room can
+then never hold back a patch word of its own tile, and the words of one super-tile on that port stay ahead
+of the next one's, as the monitor's counts need. A mode A super-tile of INT4 weights has at most two tiles.
+Only the first one is split, so the word port fetches the held patch of the next super-tile while the
+second tile runs from the row port alone, except in the last super-tile of a layer, where both tiles are
+split. With a held patch the upper words of the first tile end the super-tile on the word port, because the
+second tile sends no activation words.
+
 In mode W a tile is ``E_a`` pixels (32 at INT4, 16 at INT8, 8 at INT16 activations) by the 64 channels of
 its super-tile, and PE ``p`` holds channel ``c0+p``. We cut the 64-pixel block of the super-tile into
 ``64/E_a`` tiles in pixel order, so a tile is a run of whole rows of the block when ``E_a`` is at least the
@@ -892,6 +912,18 @@ entries, 1,152 PE cycles each, so tile overheads must stay below about 200 cycle
 weight rows, about 0.35 activation words from the scratchpad, 2 queue words and 1.8 accumulator accesses a
 cycle. With half the activation slices zero the PE work halves, and the spread between PEs over 576 entries
 is absorbed by the 64-row rings.
+
+The row port fetches one word a cycle and the weight walker spends one more cycle on every group, so a
+mode A tile that takes one weight word per ring row is bound there at 33 cycles per 32 rows. This is the
+case for INT4 x INT4, whose dense PE work is one cycle per row, so skipped activation slices would gain
+nothing. The split groups above bring such a tile to 17 cycles per 32 rows, close to the two rows a cycle
+of the rings. An INT4 x INT4 3x3 layer of 16x8 pixels and 64 to 64 channels with half its activation slices
+zero takes 2,105 cycles against 2,749 dense (76.6%, ``make test T=top_modes_int4_sparse``). Without the split
+it took 2,691 cycles in both cases. The dense layer is 58 cycles slower than before because the upper words
+of the first tile wait for the whole patch of the super-tile, 200 words, instead of the first block. The
+second tile of every super-tile but the last stays at the row port's rate. INT8 activations take two PE
+cycles per row when dense, so the row port binds an INT8 x INT8 layer only when about half its activation
+slices or more are zero, and such layers are not split.
 
 DMA reads at 10 GB/s are 0.78 beats a cycle. Behind a 300-cycle latency that needs 234 beats in flight, and
 24 bursts of 16 hold 384. The rate is ``24L/(300+L)`` beats a cycle for bursts of ``L`` beats, so the target

@@ -36,8 +36,7 @@ named here passes in ``make test``, and a row says plainly what is not covered y
      - ``pe_rate`` (two rows a cycle into the rings), ``top_modes_int4_sparse`` (INT4 x INT4 with half-zero
        activations below the dense cycle count) and ``top_modes_high_first`` (INT16 x INT8 high-first within
        the 4.0 times merged order that the specification guarantees, 2.23 times measured). The INT4 layer
-       passes by 4 cycles only (2,695 against 2,699 dense, ``make test T=top_modes_int4_sparse``), so the
-       skipped slices do not yet shorten it
+       was still bound by the row port, which a later row covers
    * - 1x1 conv with K = 64 at INT8 and depthwise 3x3 sent every output through the single-port
        accumulator SRAM, capping them at 50% and 7% of the MAC rate.
      - high
@@ -265,3 +264,14 @@ layer. The review showed these faults, none of them a data corruption or a hang.
      - low
      - The notes state the rule as a tie rule for a word the item queue did not take at once.
      - ``feed`` and ``top_perf_feed``
+   * - An INT4 x INT4 3x3 layer of 16x8 pixels and 64 to 64 channels in mode A and merged order, with half
+       its activation slices zero, took 2,691 cycles, the same as dense. The row port fetched one weight
+       word per ring row, as many cycles as the dense PE work, and the weight walker spent a cycle on every
+       group of 32 words.
+     - medium
+     - Each weight group of such a tile is fetched on both ports, the upper 16 words on the word port after
+       the tile's activation words, and the transposer takes them through a second write path. The last
+       tile of a super-tile stays whole, but in the last super-tile of a layer, so that the word port can
+       fetch the next patch.
+     - ``top_modes_int4_sparse`` (2,105 against 2,749 dense cycles, every output checked), and ``feed``
+       (every precision pairing against direct convolution, with flushes)
