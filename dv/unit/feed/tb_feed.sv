@@ -2024,6 +2024,25 @@ module tb_feed;
                 1'b0, cycles);
     end
 
+    // and with INT4 x INT4 weight groups split over both ports
+    begin
+      policy_e saved_policy;
+      order_policy_e saved_order;
+      saved_policy = policy;
+      saved_order = order_policy;
+      policy = POLICY_MODE_A;
+      order_policy = ORDER_POLICY_MERGED;
+      foreach (flush_points[i]) begin
+        cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 8, 16, 64, 64, 3, 1, 1, 1, 1, 1);
+        flush_layer(flush_points[i]);
+        run_layer($sformatf(
+                  "conv 3x3 s1 INT4 x INT4 in mode A after a flush at cycle %0d", flush_points[i]),
+                  50, 1'b0, cycles);
+      end
+      policy = saved_policy;
+      order_policy = saved_order;
+    end
+
     if (errors == 0 && jnp_sva_pkg::failures == 0) begin
       $display("TEST PASSED %s", run_name());
     end else begin
