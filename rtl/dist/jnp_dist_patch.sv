@@ -167,32 +167,12 @@ module jnp_dist_patch
   end
 
   // WRITE ADDRESS
-  // Words arrive plane by plane, row by row, and each plane row starts a pitch apart. A held
-  // patch places its blocks one after the other.
-  logic [PATCH_ADDR_W-1:0] fill_base;
-  logic [PATCH_ADDR_W-1:0] next_base;
-  logic [             1:0] plane;
-  logic [ PATCH_DIM_W-1:0] row;
-  logic [ PATCH_DIM_W-1:0] col;
-  logic [PATCH_ADDR_W-1:0] row_start;
   logic [PATCH_ADDR_W-1:0] word_addr;
-  logic [ PATCH_DIM_W-1:0] plane_rows;
-  logic [ PATCH_DIM_W-1:0] plane_cols;
+  logic [             1:0] next_plane;
+  logic                    row_end;
+  logic                    block_start;
   logic                    take;
   logic                    live;
-  logic [             1:0] next_plane;
-  logic [   PATCH_DIM_W:0] row_step;
-  logic [PATCH_ADDR_W-1:0] row_pitch;  // between the rows one path writes
-  logic                    last_fill_row;
-
-  assign plane_rows = plane[1] ? plan.rows_odd : plan.rows_even;
-  assign plane_cols = plane[0] ? plan.cols_odd : plan.cols_even;
-  assign row_step = split ? (PATCH_DIM_W + 1)'(2) : (PATCH_DIM_W + 1)'(1);
-  assign row_pitch = split ? PATCH_ADDR_W'(plan.pitch) << 1 : PATCH_ADDR_W'(plan.pitch);
-  assign last_fill_row = {1'b0, row} + row_step >= {1'b0, plane_rows};
-
-  assign next_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
-  assign next_base = next_plane == '0 ? fill_base + plan.block_words : fill_base;
 
   always_ff @(posedge clk) begin
     if (!rst_n) live <= 1'b0;
@@ -224,40 +204,21 @@ module jnp_dist_patch
     else if (take && word_in.meta.last) write_half <= !write_half;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      plane <= '0;
-      row <= '0;
-      col <= '0;
-      row_start <= '0;
-      word_addr <= '0;
-      fill_base <= '0;
-    end else if (take) begin
-      if (word_in.meta.last) begin
-        plane <= '0;
-        row <= '0;
-        col <= '0;
-        row_start <= '0;
-        word_addr <= '0;
-        fill_base <= '0;
-      end else if (col != plane_cols - 1'b1) begin
-        col <= col + 1'b1;
-        word_addr <= word_addr + 1'b1;
-      end else if (!last_fill_row) begin
-        col <= '0;
-        row <= row + PATCH_DIM_W'(row_step);
-        row_start <= row_start + row_pitch;
-        word_addr <= row_start + row_pitch;
-      end else begin
-        col <= '0;
-        row <= '0;
-        plane <= next_plane;
-        fill_base <= next_base;
-        row_start <= next_base + plan.plane_base[next_plane];
-        word_addr <= next_base + plan.plane_base[next_plane];
-      end
-    end
-  end
+  jnp_dist_walker #(
+      .ODD_ROWS(1'b0)
+  ) u_walker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .plan       (plan),
+      .split      (split),
+      .take       (take),
+      .last       (word_in.meta.last),
+      .addr       (word_addr),
+      .next_plane (next_plane),
+      .row_end    (row_end),
+      .block_start(block_start)
+  );
 
   always_ff @(posedge clk) begin
     if (take && word_in.meta.first) begin
@@ -322,7 +283,7 @@ module jnp_dist_patch
   logic                    streaming;  // a held half is being filled
   logic [PATCH_ADDR_W-1:0] blocks_written;
 
-  assign block_end = take && next_plane == '0 && last_fill_row && col == plane_cols - 1'b1;
+  assign block_end = take && next_plane == '0 && row_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -350,14 +311,8 @@ module jnp_dist_patch
   end
 
   // PIXEL BLOCK OF THE TILE
-  logic [ DIM_W-1:0] block_y;
-  logic [ DIM_W-1:0] block_x;
-  logic              block_seen;
   logic [NUM_PE-1:0] active;
-  logic [ DIM_W-1:0] next_y;
-  logic [ DIM_W-1:0] next_x;
-  logic [NUM_PE-1:0] active_here;  // mask of the present block position
-  logic [NUM_PE-1:0] active_next;  // and of the one after it
+  logic              block_step;
 
   typedef enum logic [1:0] {
     READ_IDLE,
@@ -399,53 +354,22 @@ module jnp_dist_patch
     else if (issue && last_issue) read_half <= !read_half;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      block_y <= '0;
-      block_x <= '0;
-      block_seen <= 1'b0;
-    end else if (state == READ_BLOCK && half_info[read_half].new_block
-        || issue && last_issue && chain && half_info[!read_half].new_block
-        || mode_w_take && word_in.meta.first && word_in.meta.tag[TAG_NEW_BLOCK]) begin
-      block_seen <= 1'b1;
-      if (block_seen) begin
-        if (block_x + (DIM_W'(1) << plan.width_log2) >= cfg.out_w) begin
-          block_x <= '0;
-          block_y <= block_y + (DIM_W'(NUM_PE) >> plan.width_log2);
-        end else begin
-          block_x <= block_x + (DIM_W'(1) << plan.width_log2);
-        end
-      end
-    end
-  end
+  assign block_step = state == READ_BLOCK && half_info[read_half].new_block
+      || issue && last_issue && chain && half_info[!read_half].new_block
+      || mode_w_take && word_in.meta.first && word_in.meta.tag[TAG_NEW_BLOCK];
 
-  always_ff @(posedge clk) begin
-    if (state == READ_MASK) begin
-      active <=
-          pixel_mask(plan.width_log2, clip_left(cfg.out_h, block_y), clip_left(cfg.out_w, block_x));
-    end else if (issue && last_issue && chain) begin
-      active <= half_info[!read_half].new_block && block_seen ? active_next : active_here;
-    end
-  end
-
-  // NEXT BLOCK
-  // Both masks settle two cycles after a block step, and halves are at least eight issues
-  // long.
-  always_ff @(posedge clk) begin
-    if (block_x + (DIM_W'(1) << plan.width_log2) >= cfg.out_w) begin
-      next_x <= '0;
-      next_y <= block_y + (DIM_W'(NUM_PE) >> plan.width_log2);
-    end else begin
-      next_x <= block_x + (DIM_W'(1) << plan.width_log2);
-      next_y <= block_y;
-    end
-    active_here <= pixel_mask(
-        plan.width_log2, clip_left(cfg.out_h, block_y), clip_left(cfg.out_w, block_x)
-    );
-    active_next <= pixel_mask(
-        plan.width_log2, clip_left(cfg.out_h, next_y), clip_left(cfg.out_w, next_x)
-    );
-  end
+  jnp_dist_pixels u_pixels (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .plan      (plan),
+      .cfg       (cfg),
+      .step      (block_step),
+      .load      (state == READ_MASK),
+      .chain     (issue && last_issue && chain),
+      .chain_step(half_info[!read_half].new_block),
+      .active    (active)
+  );
 
   // TAP AND GROUP
   logic [             3:0] kernel_y;
@@ -454,7 +378,6 @@ module jnp_dist_patch
   logic [             2:0] group;
   logic [PATCH_ADDR_W-1:0] tap_row;  // patch rows of the tap, times the pitch
   logic [PATCH_ADDR_W-1:0] tap_base;
-  logic [    CREDIT_W-1:0] credit                                                  [NUM_PE];
   logic [      NUM_PE-1:0] has_credit;
   logic [      NUM_PE-1:0] spend;
   logic                    last_tap;
@@ -533,27 +456,16 @@ module jnp_dist_patch
   end
 
   // CREDITS
-  // has_credit is registered beside the count rather than decoded from it, because it gates
-  // the ready of the word port.
-  logic [CREDIT_W-1:0] credit_next[NUM_PE];
-
-  always_comb begin
-    for (int p = 0; p < NUM_PE; p++) begin
-      credit_next[p] = credit[p] - CREDIT_W'(spend[p]) + CREDIT_W'(q_pop[p]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      for (int p = 0; p < NUM_PE; p++) credit[p] <= CREDIT_W'(QUEUE_DEPTH);
-      has_credit <= '1;
-    end else begin
-      for (int p = 0; p < NUM_PE; p++) begin
-        credit[p] <= credit_next[p];
-        has_credit[p] <= credit_next[p] != '0;
-      end
-    end
-  end
+  jnp_dist_credits #(
+      .CREDIT_W(CREDIT_W)
+  ) u_credits (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .spend     (spend),
+      .q_pop     (q_pop),
+      .has_credit(has_credit)
+  );
 
   // READ PIPELINE
   // Issue, bank addresses and RAM read, RAM output register, lane assembly.
@@ -808,7 +720,7 @@ module jnp_dist_patch
   end
 
   assign idle = half_full == '0 && state == READ_IDLE && pipe_valid == '0 && !data_valid
-      && !direct_valid && q_valid == '0 && plane == '0 && row == '0 && col == '0 && weights_idle
+      && !direct_valid && q_valid == '0 && block_start && weights_idle
       && word_written == '0 && odd_written == '0 && odd_idle;
 
 endmodule

@@ -40,23 +40,26 @@ module jnp_dist_patch_odd
   // the word port, and the pitch is added to the write address. An odd word waits when the
   // word port writes the same bank in that cycle, because the word port's ready comes from
   // flops alone.
-  logic [             1:0] plane;
-  logic [ PATCH_DIM_W-1:0] row;
-  logic [ PATCH_DIM_W-1:0] col;
-  logic [PATCH_ADDR_W-1:0] row_start;
   logic [PATCH_ADDR_W-1:0] addr;
   logic [PATCH_ADDR_W-1:0] write_addr;
-  logic [PATCH_ADDR_W-1:0] row_pitch;
-  logic [ PATCH_DIM_W-1:0] plane_rows;
-  logic [ PATCH_DIM_W-1:0] plane_cols;
-  logic [             1:0] next_plane;
-  logic                    last_row;
+  logic                    block_start;
 
-  assign plane_rows = plane[1] ? plan.rows_odd : plan.rows_even;
-  assign plane_cols = plane[0] ? plan.cols_odd : plan.cols_even;
-  assign next_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
-  assign row_pitch = PATCH_ADDR_W'(plan.pitch) << 1;
-  assign last_row = {1'b0, row} + (PATCH_DIM_W + 1)'(3) >= {1'b0, plane_rows};
+  jnp_dist_walker #(
+      .ODD_ROWS(1'b1)
+  ) u_walker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .plan       (plan),
+      .split      (1'b1),
+      .take       (take),
+      .last       (in_last),
+      .addr       (addr),
+      .next_plane (),
+      .row_end    (),
+      .block_start(block_start)
+  );
+
   assign write_addr = addr + PATCH_ADDR_W'(plan.pitch);
 
   assign in_ready = open && split && !half_busy[half]
@@ -69,38 +72,6 @@ module jnp_dist_patch_odd
     if (!rst_n || flush) half <= 1'b0;
     else if (!split) half <= word_half;
     else if (take && in_last) half <= !half;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      plane <= '0;
-      row <= '0;
-      col <= '0;
-      row_start <= '0;
-      addr <= '0;
-    end else if (take) begin
-      if (in_last) begin
-        plane <= '0;
-        row <= '0;
-        col <= '0;
-        row_start <= '0;
-        addr <= '0;
-      end else if (col != plane_cols - 1'b1) begin
-        col  <= col + 1'b1;
-        addr <= addr + 1'b1;
-      end else if (!last_row) begin
-        col <= '0;
-        row <= row + PATCH_DIM_W'(2);
-        row_start <= row_start + row_pitch;
-        addr <= row_start + row_pitch;
-      end else begin
-        col <= '0;
-        row <= '0;
-        plane <= next_plane;
-        row_start <= plan.plane_base[next_plane];
-        addr <= plan.plane_base[next_plane];
-      end
-    end
   end
 
   // WRITE
@@ -122,6 +93,6 @@ module jnp_dist_patch_odd
     end
   end
 
-  assign idle = plane == '0 && row == '0 && col == '0 && !write_done;
+  assign idle = block_start && !write_done;
 
 endmodule

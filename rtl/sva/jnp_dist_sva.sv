@@ -383,7 +383,7 @@ bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
-    .credit(credit),
+    .credit(u_credits.credit),
     .spend(spend),
     .q_pop(q_pop),
     .take(take),
@@ -394,8 +394,8 @@ bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
     .read_half(read_half),
     .issue(issue),
     .hold(word_in.meta.tag[TAG_HOLD]),
-    .at_start(plane == '0 && row == '0 && col == '0 && fill_base == '0),
-    .at_end(next_plane == '0 && last_fill_row && col == plane_cols - 1'b1),
+    .at_start(block_start && u_walker.fill_base == '0),
+    .at_end(next_plane == '0 && row_end),
     .direct_take(direct_take),
     .read_idle(state == READ_IDLE),
     .replay(replay),
@@ -421,8 +421,8 @@ bind jnp_dist_patch_odd jnp_dist_patch_odd_sva u_odd_sva (
     .flush(flush),
     .take(take),
     .last(in_last),
-    .at_end((next_plane == '0 || next_plane >= 2'd2 && plan.rows_odd < 8'd2) && last_row
-        && col == plane_cols - 1'b1)
+    .at_end((u_walker.next_plane == '0 || u_walker.next_plane >= 2'd2 && plan.rows_odd < 8'd2)
+        && u_walker.row_end)
 );
 
 bind jnp_dist_weights jnp_dist_weights_sva u_weights_sva (
