@@ -208,15 +208,19 @@ module jnp_pe_sva
 
 endmodule
 
-module jnp_pe_mac_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       flush,
-    input logic       add_valid,
-    input logic       add_bank,
-    input logic [1:0] bank_final,
-    input logic       drain_req,
-    input logic       drain_take
+module jnp_pe_mac_sva
+  import jnp_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        flush,
+    input logic                        add_valid,
+    input logic                        add_bank,
+    input logic [LANES-1:0][ACC_W-1:0] addend,
+    input logic [      1:0]            add_res,
+    input logic [      1:0]            bank_final,
+    input logic                        drain_req,
+    input logic                        drain_take
 );
 
   default clocking cb @(posedge clk);
@@ -226,6 +230,15 @@ module jnp_pe_mac_sva (
   else begin
     jnp_sva_pkg::failures++;
     $error("accumulate into a bank that is already final");
+  end
+
+  // The multipliers read the ring macros in every cycle, read or not, so a stage without a pop
+  // computes on unknown rows. Only the added values must be known.
+  a_addend_known :
+  assert property (add_valid |-> !$isunknown({addend, add_res}))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("unknown value added into accumulator bank %0d: %h", add_bank, addend);
   end
 
   a_take_requested :
@@ -432,6 +445,8 @@ bind jnp_pe_mac jnp_pe_mac_sva u_mac_sva (
     .flush     (flush),
     .add_valid (s3_valid),
     .add_bank  (s3_bank),
+    .addend    (addend),
+    .add_res   (s3_res),
     .bank_final(bank_final),
     .drain_req (drain_req),
     .drain_take(drain_take)
