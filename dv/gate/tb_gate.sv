@@ -171,29 +171,27 @@ module tb_gate;
   );
 
   // CONTROL OUTPUTS
-  // Every control output must be low from the first reset edge on and known at every edge after it.
-  wire [10:0] control = {
-    irq,
-    fault,
-    s_axil_awready,
-    s_axil_wready,
-    s_axil_bvalid,
-    s_axil_arready,
-    s_axil_rvalid,
-    m_axi_awvalid,
-    m_axi_wvalid,
-    m_axi_arvalid,
-    m_axi_bready | m_axi_rready
-  };
-  bit reset_seen = 1'b0;
-
-  always @(negedge clk) begin
-    if (dut_rst_n === 1'b0) reset_seen <= 1'b1;
-    if (reset_seen && !dut_rst_n && control !== '0)
-      fail($sformatf("control outputs %b in reset at cycle %0d", control, cycle));
-    if (reset_seen && $isunknown({control, m_axi_bready, m_axi_rready}))
-      fail($sformatf("unknown control output at cycle %0d: %b", cycle, control));
-  end
+  tb_control_check #(
+      .WIDTH(12)
+  ) u_control (
+      .clk(clk),
+      .rst_n(dut_rst_n),
+      .cycle(cycle),
+      .control({
+        irq,
+        fault,
+        s_axil_awready,
+        s_axil_wready,
+        s_axil_bvalid,
+        s_axil_arready,
+        s_axil_rvalid,
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_arvalid,
+        m_axi_bready,
+        m_axi_rready
+      })
+  );
 
   // CHECKS
   function automatic void fail(string message);
@@ -274,9 +272,14 @@ module tb_gate;
     if (irq !== 1'b0) fail("irq still high after its status was cleared");
     if (fault !== 1'b0) fail("fault raised");
 
-    if (errors == 0 && u_host.protocol_errors == 0)
+    if (errors == 0 && u_host.protocol_errors == 0 && u_control.errors == 0)
       $display("TEST PASSED gate_regs at cycle %0d", cycle);
-    else $fatal(1, "TEST FAILED gate_regs with %0d errors", errors + u_host.protocol_errors);
+    else
+      $fatal(
+          1,
+          "TEST FAILED gate_regs with %0d errors",
+          errors + u_host.protocol_errors + u_control.errors
+      );
     $finish;
   end
 endmodule

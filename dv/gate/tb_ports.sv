@@ -297,34 +297,28 @@ module tb_ports;
   );
 
   // CONTROL OUTPUTS
-  // Every control output must be low from the first reset edge on and known at every edge after it,
-  // through the whole job.
-  wire [11:0] control = {
-    irq,
-    fault,
-    s_axil_awready,
-    s_axil_wready,
-    s_axil_bvalid,
-    s_axil_arready,
-    s_axil_rvalid,
-    m_axi_awvalid,
-    m_axi_wvalid,
-    m_axi_arvalid,
-    m_axi_bready,
-    m_axi_rready
-  };
-  bit reset_seen = 1'b0;
-  bit unknown_seen = 1'b0;
-
-  always @(negedge clk) begin
-    if (dut_rst_n === 1'b0) reset_seen <= 1'b1;
-    if (reset_seen && !dut_rst_n && control !== '0)
-      fail($sformatf("control outputs %b in reset at cycle %0d", control, cycle));
-    if (reset_seen && $isunknown(control) && !unknown_seen) begin
-      unknown_seen = 1'b1;
-      fail($sformatf("unknown control output at cycle %0d: %b", cycle, control));
-    end
-  end
+  // The check runs through the whole job.
+  tb_control_check #(
+      .WIDTH(12)
+  ) u_control (
+      .clk(clk),
+      .rst_n(dut_rst_n),
+      .cycle(cycle),
+      .control({
+        irq,
+        fault,
+        s_axil_awready,
+        s_axil_wready,
+        s_axil_bvalid,
+        s_axil_arready,
+        s_axil_rvalid,
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_arvalid,
+        m_axi_bready,
+        m_axi_rready
+      })
+  );
 
   // INTERRUPT EDGE
   longint irq_rise_cycle = -1;
@@ -599,14 +593,15 @@ module tb_ports;
     $display(
         "RATE %0d cycles from reset in %.1f s (%.1f s of CPU), %.1f cycles/s, %.1f cycles per CPU second",
         cycle, wall_seconds, cpu_seconds, cycle / wall_seconds, cycle / cpu_seconds);
-    if (errors == 0 && u_host.protocol_errors == 0 && st.protocol_errors == 0)
+    if (errors == 0 && u_host.protocol_errors == 0 && st.protocol_errors == 0
+        && u_control.errors == 0)
       $display("TEST PASSED %s", TEST_NAME);
     else
       $fatal(
           1,
           "TEST FAILED %s with %0d errors",
           TEST_NAME,
-          errors + u_host.protocol_errors + st.protocol_errors
+          errors + u_host.protocol_errors + st.protocol_errors + u_control.errors
       );
     $finish;
   end
