@@ -1626,6 +1626,35 @@ module tb_feed;
     repeat (3) @(posedge clk);
   endtask
 
+  // DROPPED TILES
+  // The layers that both drop runs share, in mode A and then with modes and orders drawn. Late
+  // decisions need a layer that allows speculation, or no walker waits for them.
+  task automatic run_drop_layers(input bit late);
+    /*verilator no_inline_task*/
+    int     cycles;
+    string  suffix;
+    layer_t layers [3];
+    string  names  [3];
+    layers[0] = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 64, 40, 3, 1, 1, 1, 1, 1);
+    names[0] = "conv 3x3 s1 INT8 x INT8";
+    layers[1] = make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT4, 70, 1, 40, 24, 1, 1, 0, 0, 0, 0);
+    names[1] = "matmul 70x40x24 INT16 x INT4";
+    layers[2] = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1, 1);
+    names[2] = "conv 3x3 s2 INT16 x INT8, modes and orders drawn";
+    suffix = late ? ", tiles dropped late" : ", tiles dropped";
+
+    order_policy = ORDER_POLICY_HIGH_FIRST;
+    policy = POLICY_MODE_A;
+    foreach (layers[i]) begin
+      if (i == 2) begin
+        policy = POLICY_RANDOM;
+        order_policy = ORDER_POLICY_RANDOM;
+      end
+      cfg = late ? with_spec(layers[i]) : layers[i];
+      run_layer({names[i], suffix}, 20, 1'b0, cycles);
+    end
+  endtask
+
   function automatic string run_name();
     return mode_w_perf ? "feed_mode_w_perf" : high_first_perf ? "feed_high_first_perf"
         : sparse_mode ? "feed_sparse" : perf_mode ? "feed_perf"
@@ -1929,22 +1958,11 @@ module tb_feed;
         errors++;
         $error("no dropped tile ended at its top pass");
       end
-      cut_at_top = 0;
+      cut_at_top   = 0;
 
       // drops drawn, so some waits end in full lower passes
       drop_percent = 60;
-      policy = POLICY_MODE_A;
-      cfg = with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 64, 40, 3, 1, 1, 1, 1, 1));
-      run_layer("conv 3x3 s1 INT8 x INT8, tiles dropped late", 20, 1'b0, cycles);
-      cfg = with_spec(
-          make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT4, 70, 1, 40, 24, 1, 1, 0, 0, 0, 0));
-      run_layer("matmul 70x40x24 INT16 x INT4, tiles dropped late", 20, 1'b0, cycles);
-      policy = POLICY_RANDOM;
-      order_policy = ORDER_POLICY_RANDOM;
-      cfg = with_spec(
-          make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1, 1));
-      run_layer("conv 3x3 s2 INT16 x INT8, modes and orders drawn, tiles dropped late", 20, 1'b0,
-                cycles);
+      run_drop_layers(1'b1);
       if (waits_seen == 0) begin
         errors++;
         $error("no walker waited for a decision");
@@ -1971,20 +1989,12 @@ module tb_feed;
       policy = POLICY_MODE_A;
       cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 10, 9, 40, 20, 3, 1, 1, 1, 1, 1);
       run_layer("conv 3x3 s1 INT16 x INT8, tiles dropped", 20, 1'b0, cycles);
-      cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 64, 40, 3, 1, 1, 1, 1, 1);
-      run_layer("conv 3x3 s1 INT8 x INT8, tiles dropped", 20, 1'b0, cycles);
-      cfg = make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT4, 70, 1, 40, 24, 1, 1, 0, 0, 0, 0);
-      run_layer("matmul 70x40x24 INT16 x INT4, tiles dropped", 20, 1'b0, cycles);
       policy = POLICY_MODE_W;
       cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 9, 9, 24, 40, 3, 1, 1, 1, 1, 1);
       run_layer("conv 3x3 s1 INT8 x INT16 in mode W, tiles dropped", 20, 1'b0, cycles);
       cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT8, 8, 8, 40, 70, 3, 1, 1, 1, 1, 1);
       run_layer("conv 3x3 s1 INT4 x INT8 in mode W, tiles dropped", 20, 1'b0, cycles);
-      policy = POLICY_RANDOM;
-      order_policy = ORDER_POLICY_RANDOM;
-      cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT8, 17, 12, 24, 130, 3, 2, 1, 1, 1, 1);
-      run_layer("conv 3x3 s2 INT16 x INT8, modes and orders drawn, tiles dropped", 20, 1'b0,
-                cycles);
+      run_drop_layers(1'b0);
       cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 20, 20, 40, 70, 3, 1, 1, 0, 2, 1);
       run_layer("conv 3x3 s1 INT8 x INT16, modes and orders drawn, tiles dropped", 30, 1'b0,
                 cycles);
