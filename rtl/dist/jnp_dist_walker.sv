@@ -56,7 +56,7 @@ module jnp_dist_walker
   assign next_base = next_plane == '0 && !ODD_ROWS ? fill_base + plan.block_words : fill_base;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || take && last) begin
       plane <= '0;
       row <= '0;
       col <= '0;
@@ -64,14 +64,7 @@ module jnp_dist_walker
       addr <= '0;
       fill_base <= '0;
     end else if (take) begin
-      if (last) begin
-        plane <= '0;
-        row <= '0;
-        col <= '0;
-        row_start <= '0;
-        addr <= '0;
-        fill_base <= '0;
-      end else if (col != plane_cols - 1'b1) begin
+      if (col != plane_cols - 1'b1) begin
         col  <= col + 1'b1;
         addr <= addr + 1'b1;
       end else if (!last_row) begin
