@@ -143,9 +143,11 @@ the weight walker of the same tile. A weight word goes first, but an odd-row wor
 did not take at once keeps its place until it is taken, which breaks the tie in its favour for that word. The row
 port ends the tile, and marks ``super_end``, with the last word of whichever walker finishes there second.
 In the distribution network the activation words of a depthwise layer leave the row port for a second
-write path of the patch buffer, which keeps its own plane, row and column counters and its own half. A
-half is full once both paths have written their last word. The second path gives way when the word port
-writes the same bank in that cycle, because the ready of the word port comes from flops alone.
+write path of the patch buffer, which keeps its own plane, row and column counters and its own half. Both
+paths count with the same walker (``jnp_dist_walker``). The odd-row one counts the even row above each odd
+row, so its test for the last row of a plane looks one row further ahead. A half is full once both paths
+have written their last word. The second path gives way when the word port writes the same bank in that
+cycle, because the ready of the word port comes from flops alone.
 
 In mode W a tile is ``E_a`` pixels (32 at INT4, 16 at INT8, 8 at INT16 activations) by the 64 channels of
 its super-tile, and PE ``p`` holds channel ``c0+p``. We cut the 64-pixel block of the super-tile into

@@ -416,6 +416,12 @@ header, whose flags are those of the other files. ``tb_top`` compiles with four 
 with two (``VERILATOR_JOBS``). A ``+random_init`` line adds ``+verilator+rand+reset+2``, which draws every variable without an
 initializer at random, the testbench's included, where the simulator draws only the state of ``jnp_top``.
 
+The PE multipliers take their ring rows straight from the macros, so in the simulator the multiply stage
+computes on unknown rows in cycles without a read. Those results are never added, and ``a_addend_known``
+of ``jnp_pe_mac_sva`` checks that every addend and residue term is known whenever an add is valid. A
+copy of the MAC with one lane's term forced unknown failed ``pe_rate`` and ``pe_pairings`` on it. Verilator
+has no unknown values, so the check is void there.
+
 A test that fails under Verilator alone is listed in ``dv/xfail_verilator.list`` with its reason. Verilator
 runs read that list together with ``dv/xfail.list``, so a listed test that starts to pass fails the run
 until its line is removed.
@@ -1199,7 +1205,8 @@ around the netlist of ``make synth``, which has none of those names and INSTANCE
 ``dv/gate`` use the block's ports alone, with the AXI4-Lite host and the AXI4 port model of ``tb_top``,
 and build around the RTL and the netlist alike. Every flop and macro of the netlist starts unknown. Both
 benches hold rst_n low for four cycles and require every control output (irq, fault and each valid and
-ready of both AXI ports) to be low from the first reset edge on and known at every edge after it.
+ready of both AXI ports) to be low from the first reset edge on and known at every edge after it. They
+share that check in ``tb_control_check``, which reports the first unknown output once.
 
 - ``tb_gate`` reads the ID register and the reset values of six registers, checks that an unmapped read
   answers SLVERR with data 0, waits for INIT_DONE, checks byte lanes and a write mask, and raises and
