@@ -1,8 +1,9 @@
 // Flush-to-idle bounds of the feed units and the monitor against free neighbours for the proof.
 module jnp_drain_formal
   import jnp_pkg::*;
+  import jnp_feed_pkg::*;
 #(
-    parameter string UNIT = "monitor"  // unit under proof: seq, recoder, dist or monitor
+    parameter string UNIT = "monitor"  // seq, act, wgt, upper, recoder, dist or monitor
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -114,6 +115,108 @@ module jnp_drain_formal
     a_seq_drain :
     assert property (@(posedge clk) !rst_n || !flush || flush_run < RUN_W'(SEQ_LIMIT) ||
                      ctl.seq_idle);
+  end
+
+  if (UNIT == "act") begin : g_act
+    wire layer_t free_cfg;
+    wire feed_plan_t free_plan;
+    wire free_tile_valid;
+    wire tile_rec_t free_tile;
+    wire free_item_ready;
+    wire free_odd_ready;
+    wire free_cut;
+    wire [UNIT_W-1:0] free_cut_target;
+    wire free_decided;
+    wire free_dropped;
+    logic item_valid;
+    logic odd_valid;
+    logic idle;
+    logic drained;  // reset or flush in the previous cycle
+
+    jnp_seq_act u_act (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .cfg       (free_cfg),
+        .plan      (free_plan),
+        .tile_valid(free_tile_valid),
+        .tile_pop  (),
+        .tile      (free_tile),
+        .item_valid(item_valid),
+        .item_ready(free_item_ready),
+        .item_fetch(),
+        .item_addr (),
+        .item_prec (),
+        .item_widen(),
+        .item_part (),
+        .item_meta (),
+        .odd_valid (odd_valid),
+        .odd_ready (free_odd_ready),
+        .odd_fetch (),
+        .odd_addr  (),
+        .odd_meta  (),
+        .cut       (free_cut),
+        .cut_target(free_cut_target),
+        .unit      (),
+        .decided   (free_decided),
+        .dropped   (free_dropped),
+        .waiting   (),
+        .idle      (idle)
+    );
+
+    always_ff @(posedge clk) drained <= !rst_n || flush;
+
+    a_act_drain :
+    assert property (@(posedge clk) !rst_n || !drained || idle && !item_valid && !odd_valid);
+  end
+
+  // The upper walker is the same module with UPPER set, so it has a task of its own.
+  if (UNIT == "wgt" || UNIT == "upper") begin : g_wgt
+    wire layer_t free_cfg;
+    wire feed_plan_t free_plan;
+    wire free_tile_valid;
+    wire tile_rec_t free_tile;
+    wire free_item_ready;
+    wire free_cut;
+    wire [UNIT_W-1:0] free_cut_target;
+    wire free_decided;
+    wire free_dropped;
+    logic item_valid;
+    logic idle;
+    logic drained;  // reset or flush in the previous cycle
+
+    jnp_seq_wgt #(
+        .UPPER(UNIT == "upper")
+    ) u_wgt (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .cfg       (free_cfg),
+        .plan      (free_plan),
+        .tile_valid(free_tile_valid),
+        .tile_pop  (),
+        .tile      (free_tile),
+        .item_valid(item_valid),
+        .item_ready(free_item_ready),
+        .item_fetch(),
+        .item_addr (),
+        .item_prec (),
+        .item_widen(),
+        .item_part (),
+        .item_meta (),
+        .cut       (free_cut),
+        .cut_target(free_cut_target),
+        .unit      (),
+        .decided   (free_decided),
+        .dropped   (free_dropped),
+        .waiting   (),
+        .idle      (idle)
+    );
+
+    always_ff @(posedge clk) drained <= !rst_n || flush;
+
+    a_wgt_drain :
+    assert property (@(posedge clk) !rst_n || !drained || idle && !item_valid);
   end
 
   if (UNIT == "recoder") begin : g_recoder

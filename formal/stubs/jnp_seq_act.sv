@@ -1,0 +1,84 @@
+// Activation walker stand-in with free outputs that is idle after a flush, for the sequencer's drain.
+module jnp_seq_act
+  import jnp_pkg::*;
+  import jnp_feed_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input layer_t     cfg,
+    input feed_plan_t plan,
+
+    input  logic      tile_valid,
+    output logic      tile_pop,
+    input  tile_rec_t tile,
+
+    output logic                          item_valid,
+    input  logic                          item_ready,
+    output logic                          item_fetch,
+    output logic       [SPAD_WADDR_W-1:0] item_addr,
+    output prec_e                         item_prec,
+    output logic       [             1:0] item_widen,
+    output logic       [             1:0] item_part,
+    output word_meta_t                    item_meta,
+
+    output logic                          odd_valid,
+    input  logic                          odd_ready,
+    output logic                          odd_fetch,
+    output logic       [SPAD_WADDR_W-1:0] odd_addr,
+    output word_meta_t                    odd_meta,
+
+    input  logic              cut,
+    input  logic [UNIT_W-1:0] cut_target,
+    output logic [UNIT_W-1:0] unit,
+    input  logic              decided,
+    input  logic              dropped,
+    output logic              waiting,
+
+    output logic idle
+);
+
+  // Undriven nets take one free value a cycle in the proof.
+  wire free_tile_pop;
+  wire free_item_valid;
+  wire free_item_fetch;
+  wire [SPAD_WADDR_W-1:0] free_item_addr;
+  wire prec_e free_item_prec;
+  wire [1:0] free_item_widen;
+  wire [1:0] free_item_part;
+  wire word_meta_t free_item_meta;
+  wire free_odd_valid;
+  wire free_odd_fetch;
+  wire [SPAD_WADDR_W-1:0] free_odd_addr;
+  wire word_meta_t free_odd_meta;
+  wire [UNIT_W-1:0] free_unit;
+  wire free_waiting;
+  wire free_idle;
+
+  assign tile_pop   = free_tile_pop;
+  assign item_valid = free_item_valid;
+  assign item_fetch = free_item_fetch;
+  assign item_addr  = free_item_addr;
+  assign item_prec  = free_item_prec;
+  assign item_widen = free_item_widen;
+  assign item_part  = free_item_part;
+  assign item_meta  = free_item_meta;
+  assign odd_valid  = free_odd_valid;
+  assign odd_fetch  = free_odd_fetch;
+  assign odd_addr   = free_odd_addr;
+  assign odd_meta   = free_odd_meta;
+  assign unit       = free_unit;
+  assign waiting    = free_waiting;
+  assign idle       = free_idle;
+
+  // DRAIN
+  // The walker's own drain, proven by the act task of the drain job, is the only rule the
+  // outputs keep.
+  logic drained;  // reset or flush in the previous cycle
+
+  always_ff @(posedge clk) drained <= !rst_n || flush;
+
+  m_drained :
+  assume property (@(posedge clk) !rst_n || !drained || idle && !item_valid && !odd_valid);
+
+endmodule
