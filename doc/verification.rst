@@ -840,9 +840,13 @@ counts as a known failure in the same way as a test in ``dv/xfail.list``.
        after the first report or a write to ABORT
      - abc pdr, unbounded
    * - ``jnp_drain.seq``
-     - ``jnp_seq``, a scratchpad that takes a waiting request within 32 cycles and answers each read
-       5 cycles later
+     - ``jnp_seq`` with stand-ins for the plan and the three walkers, a scratchpad that takes a waiting
+       request within 32 cycles and answers each read 5 cycles later
      - no word offered to the recoders from the second cycle of a flush; idle from cycle 39 of a flush
+     - abc pdr, unbounded
+   * - ``jnp_drain.act``, ``.wgt``, ``.upper``
+     - ``jnp_seq_act``, ``jnp_seq_wgt`` and ``jnp_seq_wgt`` with ``UPPER`` set, every input free
+     - idle, with no item offered, in every cycle that follows a cycle of flush or reset
      - abc pdr, unbounded
    * - ``jnp_drain.recoder``
      - ``jnp_recoder``, no word offered after the first flush cycle and every slice word taken in a flush
@@ -881,6 +885,8 @@ and every one ended in a counterexample:
   runs (sequence task), and a drain that never ends (bound task);
 - ``jnp_regs``: a write to ABORT never passed on (bound task);
 - ``jnp_seq_fetch``: the output queue not cleared by a flush (seq task);
+- ``jnp_seq``: the upper tile queue not cleared by a flush (seq task);
+- ``jnp_seq_wgt``: the state of the upper walker kept across a flush (upper task);
 - ``jnp_recoder``: a seventh pipeline stage (recoder task);
 - ``jnp_dist``: 9 quiet cycles instead of 8 (dist task);
 - ``jnp_monitor``: the estimator state not cleared by a flush (monitor task);
@@ -920,7 +926,9 @@ Some modules are replaced in the proofs by stand-ins from ``formal/stubs``, whos
   scratchpad traffic, which the ``dma_*`` tests check;
 - descriptor validation in the command processor proofs, which may then pass or fail a descriptor at
   any time;
-- the plan, the row walker and the patch of the distribution network in its drain proof.
+- the plan, the row walker and the patch of the distribution network in its drain proof;
+- the plan and the three walkers of the sequencer in its drain proof. The walker stand-ins keep a single
+  rule, which the walkers' own tasks prove (Sequencer drain below).
 
 A stand-in takes its free values from undriven nets, which the proof flow drives with one free value a
 cycle. A variable marked ``anyseq`` is read by the Yosys front end as unknown constants, one for each use,
@@ -944,6 +952,25 @@ What is not proven:
   reached its limit of 600 s, and runs of the drain properties were stopped after 5 minutes, both on the
   loaded machine of the run below.
 - The DMA at its full 24 and 16 bursts, and the scratchpad with all sixteen banks, are not proven.
+
+Sequencer drain
+~~~~~~~~~~~~~~~
+
+The sequencer's limit is proven in two steps, as an assume-guarantee pair. The walkers (``jnp_seq_act`` and
+the two instances of ``jnp_seq_wgt``) hold most of the sequencer's flops, nearly all of them address
+arithmetic, but a flush sends each of them to its idle state in one cycle. The act, wgt and upper tasks
+prove for every input that a walker is idle and offers no item in each cycle that follows a cycle of flush
+or reset. The seq task replaces the walkers by stand-ins whose outputs are free but for that rule, which
+they assume. Because the rule holds whatever the walker is given, the real walkers produce only
+behaviours that the stand-ins also produce, so the limit of the seq task holds for the sequencer as built.
+Its tile queues (the upper one among them), the path select, the item queues and both fetch units stay
+real in the proof. The upper walker has a task of its own because ``UPPER`` changes its lanes and its
+skip rule. The plan is a stand-in as well, and its free outputs cover every plan the unit can compute.
+
+The limit stays at 39 cycles with the second weight walker, since the walkers and queues are empty from
+the second cycle of a flush and only the fetch units then hold a read. A copy of the wrapper with a limit of
+38 passed as well, so the limit has at least one cycle of margin, and 39 stays as the figure that the
+error bound is built from. The seq model has 772 flops, against 2,035 with the real walkers and plan.
 
 Scratchpad wait bound
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1073,12 +1100,10 @@ because the fetch units now keep a waiting read on offer across a flush. In the 
 clone, alone on 8 cores, ``make formal`` took 211 s of wall time, and ``jnp_drain.seq`` 208 s of it, the
 longest task by far.
 
-We tried the plan stand-in of the distribution network's proof in this proof as well. Its free outputs
-cover every plan the unit can compute, so the proof would lose nothing, but it saved no time. With the
-load average between 25 and 40, ``make build/formal/jnp_drain.seq.result`` took 136 s of CPU time with the
-real plan, and 123 s and 153 s in two runs with the stand-in (the process time that SymbiYosys reports), so
-the real plan stays. Under the heavier load of an earlier run the task with the real plan reached the
-limit of 600 s of wall time of its job.
+After the second weight walker and its tile queue were added, the task with the real walkers and plan no
+longer finished within its limit of 600 s. With the plan stand-in alone it passed in 175 s of wall time
+(99 s of CPU time) with the load average near 24. With the walker stand-ins it took 31 s, and 88 s with
+two other proofs running and the load average near 30.
 
 Each job has a time limit of 120 to 900 s in its ``.sby`` file.
 
