@@ -949,8 +949,8 @@ What is not proven:
   are derived from the RTL and checked in simulation only.
 - The reads and drain tasks are bounded, at 16 and 24 cycles from reset. Within 16 cycles a burst of up to
   8 beats can be issued, answered and drained. An unbounded run (abc pdr) of the read-side properties
-  reached its limit of 600 s, and runs of the drain properties were stopped after 5 minutes, both on the
-  loaded machine of the run below.
+  reached its limit of 600 s, and runs of the drain properties were stopped after 5 minutes, both on a
+  loaded machine.
 - The DMA at its full 24 and 16 bursts, and the scratchpad with all sixteen banks, are not proven.
 
 Sequencer drain
@@ -1063,32 +1063,33 @@ buffer term of the DMA is a worst case, met only when the memory returns the old
 Run time
 ~~~~~~~~
 
-We ran ``taskset -c 2-7 make formal NPROC=2`` with all 17 tasks while other jobs kept the load average of
-the machine near 40. It took 421 s of wall time and 306 s of CPU time. The 11 tasks that were there before
-the command processor and drain jobs, run in the same way from a copy of the previous commit within the
-same hour, took 382 s and 240 s, so the new tasks and the PE drain property add about 66 s of CPU time. The
-wall time of each task and the CPU time SymbiYosys reported for it:
+We ran ``taskset -c 2-7 make formal NPROC=3`` with all 20 tasks while other jobs kept the load average of
+the machine near 28. It took 232 s of wall time. The wall time of each task and the CPU time SymbiYosys
+reported for it:
 
 ======================== ========== ========= ========
 Task                     Result     Wall (s)  CPU (s)
 ======================== ========== ========= ========
-``jnp_cmd.sequence``     PASS       18        6
-``jnp_cmd.bound``        PASS       111       41
-``jnp_dma.writes``       PASS       26        9
-``jnp_dma.reads``        PASS       76        28
-``jnp_dma.drain``        PASS       245       73
-``jnp_dma.abort``        PASS       25        9
-``jnp_drain.seq``        PASS       54        19
-``jnp_drain.recoder``    PASS       4         0
+``jnp_cmd.sequence``     PASS       18        5
+``jnp_cmd.bound``        PASS       75        22
+``jnp_dma.writes``       PASS       32        9
+``jnp_dma.reads``        PASS       44        13
+``jnp_dma.drain``        PASS       129       38
+``jnp_dma.abort``        PASS       22        7
+``jnp_drain.seq``        PASS       80        26
+``jnp_drain.act``        PASS       7         1
+``jnp_drain.wgt``        PASS       6         1
+``jnp_drain.upper``      PASS       5         1
+``jnp_drain.recoder``    PASS       5         1
 ``jnp_drain.dist``       PASS       3         0
-``jnp_drain.monitor``    PASS       8         2
-``jnp_fifo.depth1``      PASS       1         0
-``jnp_fifo.depth3``      PASS       2         0
-``jnp_fifo.depth4``      PASS       2         0
-``jnp_pe_credit.prove``  PASS       20        6
-``jnp_skid.prove``       PASS       2         0
-``jnp_spad_arb.scrub``   PASS       8         2
-``jnp_spad_arb.client``  PASS       145       89
+``jnp_drain.monitor``    PASS       13        4
+``jnp_fifo.depth1``      PASS       3         0
+``jnp_fifo.depth3``      PASS       3         0
+``jnp_fifo.depth4``      PASS       4         1
+``jnp_pe_credit.prove``  PASS       25        7
+``jnp_skid.prove``       PASS       3         0
+``jnp_spad_arb.scrub``   PASS       11        2
+``jnp_spad_arb.client``  PASS       71        86
 ======================== ========== ========= ========
 
 Earlier runs of the 11 tasks took 203 s of wall time and 149 s of CPU time on 8 cores with the load average
@@ -1102,8 +1103,8 @@ longest task by far.
 
 After the second weight walker and its tile queue were added, the task with the real walkers and plan no
 longer finished within its limit of 600 s. With the plan stand-in alone it passed in 175 s of wall time
-(99 s of CPU time) with the load average near 24. With the walker stand-ins it took 31 s, and 88 s with
-two other proofs running and the load average near 30.
+(99 s of CPU time) with the load average near 24. With the walker stand-ins it took 31 s, 88 s with two
+other proofs running and the load average near 30, and 80 s in the run above.
 
 Each job has a time limit of 120 to 900 s in its ``.sby`` file.
 
