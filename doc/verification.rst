@@ -1004,9 +1004,9 @@ reports idle until flush falls, counting the cycle flush rises as 0. The flag si
 ============================= ======= ====================================================================
 Unit                          Limit   Source
 ============================= ======= ====================================================================
-sequencer                     39      ``jnp_drain.seq``: a read on offer when flush rises stays until it is
-                                      taken, within the client wait of 32 cycles (assumed), and is
-                                      answered 5 cycles later
+sequencer                     39      ``jnp_drain.seq`` and the walker tasks: a read on offer when flush
+                                      rises stays until it is taken, within the client wait of 32 cycles
+                                      (assumed), and is answered 5 cycles later
 recoders                      6       ``jnp_drain.recoder``, last slice word offered in cycle 6
 distribution network          16      ``jnp_drain.dist``: the last slice word in cycle 6, then 8 quiet
                                       cycles (``FLUSH_QUIET``) and the flag register
