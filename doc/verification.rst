@@ -968,9 +968,9 @@ real in the proof. The upper walker has a task of its own because ``UPPER`` chan
 skip rule. The plan is a stand-in as well, and its free outputs cover every plan the unit can compute.
 
 The limit stays at 39 cycles with the second weight walker, since the walkers and queues are empty from
-the second cycle of a flush and only the fetch units then hold a read. A copy of the wrapper with a limit of
-38 passed as well, so the limit has at least one cycle of margin, and 39 stays as the figure that the
-error bound is built from. The seq model has 772 flops, against 2,035 with the real walkers and plan.
+the second cycle of a flush and only the fetch units then hold a read. Copies of the wrapper with a limit of
+38 passed and with 37 failed, so the drain takes at most 38 cycles under the scratchpad assumptions, and 39
+stays as the figure that the error bound is built from, one cycle of margin. The seq model has 772 flops, against 2,035 with the real walkers and plan.
 
 Scratchpad wait bound
 ~~~~~~~~~~~~~~~~~~~~~
