@@ -887,6 +887,7 @@ and every one ended in a counterexample:
 - ``jnp_seq_fetch``: the output queue not cleared by a flush (seq task);
 - ``jnp_seq``: the upper tile queue not cleared by a flush (seq task);
 - ``jnp_seq_wgt``: the state of the upper walker kept across a flush (upper task);
+- ``jnp_seq_act``: the walker state kept across a flush (act task);
 - ``jnp_recoder``: a seventh pipeline stage (recoder task);
 - ``jnp_dist``: 9 quiet cycles instead of 8 (dist task);
 - ``jnp_monitor``: the estimator state not cleared by a flush (monitor task);
