@@ -168,10 +168,30 @@ test-run: $(TEST_XFAIL)
 $(TEST_XFAIL): FORCE
 	@awk 1 $(XFAIL_LIST) $(VERILATOR_XFAIL) > $@
 
+# RUNTIME LIBRARY
+# Every top links the same objects of Verilator's runtime library, which took 25 s of CPU to compile
+# in each build. They are compiled once here, from a module translated with the options of the tops
+# (its delay turns on timing, as in the tops), and copied into each top after its translation, so
+# that its makefile finds them up to date. A top whose build has other features or flags, or a
+# failed runtime build, leaves the top to compile its own.
+VERILATOR_RUNTIME := $(VERILATOR_DIR)/runtime
+VERILATOR_FEATURES = grep -hE '^(VM_[A-Z0-9_]+ = |  -D)' $(1) | grep -vE '^VM_(PREFIX|MODPREFIX|PARALLEL_BUILDS) '
+
+$(VERILATOR_RUNTIME)/build.rc: FORCE
+	@mkdir -p $(@D)
+	@echo "module jnp_runtime; initial #1 $$finish; endmodule" > $(@D)/jnp_runtime.sv; \
+	$(VERILATOR) $(VERILATOR_OPTS) $(if $(COVERAGE),$(VERILATOR_COVERAGE_OPTS)) \
+	  $(@D)/jnp_runtime.sv --top-module jnp_runtime -Mdir $(@D) > $(@D)/build.log 2>&1 && \
+	{ echo "include Vjnp_runtime.mk"; \
+	  echo "OPT_GLOBAL = $(VERILATOR_OPT)"; \
+	  echo "runtime: \$$(VK_GLOBAL_OBJS)"; } > $(@D)/build.mk && \
+	MAKEFLAGS= $(MAKE) -C $(@D) -f build.mk -j $(VERILATOR_JOBS) runtime >> $(@D)/build.log 2>&1; \
+	echo $$? > $@
+
 # The model is translated first and then compiled by its own makefile, through build.mk, which
 # sets the optimization of each file. The coroutine files compile without the precompiled header,
 # which holds the flags of the other files.
-$(VERILATOR_DIR)/%/build.rc: FORCE
+$(VERILATOR_DIR)/%/build.rc: $(VERILATOR_RUNTIME)/build.rc FORCE
 	@mkdir -p $(@D)
 	@top=$(basename $*); \
 	lists=$$(awk -v top=$$top '!/^[[:space:]]*#/ && $$3 == top { print $$2 }' $(TESTS_LIST) | sort -u); \
@@ -193,6 +213,11 @@ $(VERILATOR_DIR)/%/build.rc: FORCE
 	      echo "$$object: OPT_FAST = $(VERILATOR_OPT_PROCESS)"; \
 	      echo "$$object: VK_PCH_I_FAST = -include V$${top}__pch.h"; \
 	    done; } > $(@D)/build.mk && \
+	  if [ "$$(cat $(VERILATOR_RUNTIME)/build.rc)" = 0 ] && \
+	     cmp -s <($(call VERILATOR_FEATURES,$(VERILATOR_RUNTIME)/Vjnp_runtime.mk $(VERILATOR_RUNTIME)/Vjnp_runtime_classes.mk)) \
+	       <($(call VERILATOR_FEATURES,$(@D)/V$$top.mk $(@D)/V$${top}_classes.mk)); then \
+	    cp $(VERILATOR_RUNTIME)/*.o $(@D)/; \
+	  fi && \
 	  MAKEFLAGS= $(MAKE) -C $(@D) -f build.mk -j $(or $(VERILATOR_JOBS_$(basename $*)),$(VERILATOR_JOBS)) V$$top \
 	    >> $(@D)/build.log 2>&1; \
 	  echo $$? > $@; \
