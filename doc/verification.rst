@@ -606,6 +606,39 @@ times:
 - The unit benches of ``COVERAGE_TESTS`` translate to about 585 MB of C++, 359 MB of it in the two PE
   benches, and their tests took 347 s of CPU for the 75 that had run.
 
+Coverage build. We measured the settings of the unit bench builds bench by bench, in CPU seconds (user
+and system) with one compile job, on a machine loaded 25 to 40 processes deep. Two runs of one
+test on one build differed by about 10%.
+
+============================== ============= ============= ==================
+Build of ``tb_feed``           Translation   Compile       Tests
+============================== ============= ============= ==================
+current (``-O1``, split 20000) 9.4 s         180 s         154 s
+``-O0`` everywhere             9.4 s         135 s         7 times as long
+``-O0``, no precompiled header 9.4 s         254 s         not run
+``--output-split 100000``      8.9 s         159 s         3 times as long
+============================== ============= ============= ==================
+
+- ``-O0`` saved a quarter of the compile, but the ``feed`` test took 33.6 s of CPU against 4.6 s at
+  ``-O1``, so the model stays at ``-O1``.
+- Without the precompiled header every file parses the runtime headers again, and the compile took
+  nearly twice as long.
+- The runtime library (``verilated.cpp`` and four more files) took 25 s of CPU to compile at ``-O1`` in each
+  build, and each of the two precompiled headers 6.5 s. The runtime is now compiled once in
+  a ``runtime`` folder beside the builds and copied into every build with the same features and flags.
+- A larger ``--output-split`` cuts the files of ``tb_feed`` from 68 to 51 and of ``tb_pe_array`` from 238 to
+  71, but the ``feed`` test then took 13.9 s of CPU against 4.6 s. The two coroutines of ``tb_feed`` shared
+  one file of 3.2 MB with model code, and every file with a coroutine is compiled at ``-O0``, so the split
+  stays at 20000.
+- On the three benches of ``common_secded``, ``common_ram_sp`` and ``common_queue`` (``make test
+  SIM=verilator COVERAGE=1`` with their names in ``T``) the shared runtime cut the CPU time from 124 s to
+  82.5 s, and their coverage data was the same byte for byte. The coverage data of ``feed`` was also the
+  same on the build with the larger split.
+- Fewer or more compile jobs were not compared, nor was ``make coverage`` run whole with the shared
+  runtime. By the figures above it saves about 350 s of CPU over the 15 unit benches. A clean run of
+  ``make coverage`` on two cores took 1,581 s of wall time, so that is at least 11% of its CPU time, short
+  of the quarter we aimed at.
+
 CI time. Scaling the ``tb_top`` compile (about 5 s of CPU per MB of C++), ``make coverage`` should take
 about 60 minutes of CPU, some 10 minutes on 8 cores and 30 to 35 minutes on 2. Its last run took 705 s on 8
 cores in ``.ci/run``. The top-level tests cannot join it: the suite's
