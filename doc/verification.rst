@@ -626,6 +626,8 @@ current (``-O1``, split 20000) 9.4 s         180 s         154 s
 - The runtime library (``verilated.cpp`` and four more files) took 25 s of CPU to compile at ``-O1`` in each
   build, and each of the two precompiled headers 6.5 s. The runtime is now compiled once in
   a ``runtime`` folder beside the builds and copied into every build with the same features and flags.
+  That is a large share of the small benches, but only 4% of ``tb_pe_array``, which translated in 78.5 s
+  and compiled in 623 s at the current settings (238 files).
 - A larger ``--output-split`` cuts the files of ``tb_feed`` from 68 to 51 and of ``tb_pe_array`` from 238 to
   71, but the ``feed`` test then took 13.9 s of CPU against 4.6 s. The two coroutines of ``tb_feed`` shared
   one file of 3.2 MB with model code, and every file with a coroutine is compiled at ``-O0``. Compiled at
