@@ -632,8 +632,10 @@ current (``-O1``, split 20000) 9.4 s         180 s         154 s
   71, but the ``feed`` test then took 13.9 s of CPU against 4.6 s. The two coroutines of ``tb_feed`` shared
   one file of 3.2 MB with model code, and every file with a coroutine is compiled at ``-O0``. Compiled at
   ``-O1`` with the precompiled header, that file took 26.9 s instead of 12.8 s and ``feed`` ran in 3.9 s,
-  so the larger split with its coroutine files at ``-O1`` would save only 4% of the compile. The split
-  stays at 20000.
+  so the larger split with its coroutine files at ``-O1`` would save only 4% of the compile. On
+  ``tb_pe_array`` the larger split compiled in 559 s instead of 623 s (with three jobs), and ``pe_wrap``
+  took 1.8 s of CPU on both builds with the same coverage data. Its other tests were not run on it, so
+  the split stays at 20000.
 - On the three benches of ``common_secded``, ``common_ram_sp`` and ``common_queue`` (``make test
   SIM=verilator COVERAGE=1`` with their names in ``T``) the shared runtime cut the CPU time from 124 s to
   82.5 s, and their coverage data was the same byte for byte. The coverage data of ``feed`` was also the
