@@ -34,6 +34,20 @@ ifeq ($(DESIGN_NAME),jnp_dma)
 export CORE_UTILIZATION ?= 25
 endif
 
+# The distribution network holds 192 fakeregfile_128x64 macros. The macro placer packed them with pin
+# edges a few um from other macros and under M5 straps, which left thousands of violations among the
+# pin vias. syn/dist_macros.tcl places them in back-to-back column pairs instead, with every pin edge
+# facing a channel of about 30 um and clear of the straps. Rows keep 4 um from every macro, so the pin
+# vias have that strip to themselves, and syn/dist_pins.tcl keeps the ports of port-to-port paths
+# together.
+ifeq ($(DESIGN_NAME),jnp_dist)
+export CORE_UTILIZATION ?= 36
+export CORE_ASPECT_RATIO = 1.15
+export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_macros.tcl
+export MACRO_ROWS_HALO_X = 4
+export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_pins.tcl
+endif
+
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
 # 210 pins out of one 33.6 um edge, and 2 um between neighbors left violations among the pin vias.
 ifneq ($(filter $(DESIGN_NAME),jnp_dma jnp_dist jnp_vpu),)
