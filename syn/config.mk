@@ -39,13 +39,15 @@ endif
 # pin vias. syn/dist_macros.tcl places them in back-to-back column pairs instead, with every pin edge
 # facing a channel of about 30 um and clear of the straps. Rows keep 4 um from every macro, so the pin
 # vias have that strip to themselves, and syn/dist_pins.tcl keeps the ports of port-to-port paths
-# together.
+# together. Routing goes up to M9, because over the macro columns M6 was the only horizontal layer, and
+# global routing up to M7 left 13,052 of its 16,746 congested edges on M6 after 30 extra iterations.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
 export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_macros.tcl
 export MACRO_ROWS_HALO_X = 4
 export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_pins.tcl
+export MAX_ROUTING_LAYER = M9
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
