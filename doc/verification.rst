@@ -1137,6 +1137,27 @@ shape came too close to either, and the router could not clear the violations. E
 also takes 210 pins out of one 33.6 um edge, so the units that hold them (``jnp_dma``, ``jnp_dist`` and
 ``jnp_vpu``) give them 6 um of halo on the left and right instead of 2 um.
 
+The macro placer packed the 192 ``fakeregfile_128x64`` macros of ``jnp_dist`` with pin edges a few um from
+the backs of other macros, and its placement does not look at the core grid's M5 straps, which come in
+VDD and VSS pairs every 5.4 um and run over the macros. A strap pair over or beside a pin edge takes the
+M5 tracks that the pin vias need. ``syn/dist_macros.tcl`` therefore places the macros of ``jnp_dist``
+itself:
+
+- Eight pairs of columns stand back to back with their pins outward, so every pin edge faces a channel
+  of about 30 um and no other macro.
+- A column holds three stacks of four macros. The four row tiles of one tile column of a weight bank
+  share a stack, so their read multiplexer sits beside it.
+- Every pin edge lies between two strap pairs, at least 2.2 um from either. In the first layout of the
+  column pairs, placed without this step, 3 of the 17 pin edges lay within 0.2 um of a strap pair, and
+  that layout was stopped before routing.
+- The six ``fakeregfile_32x46`` macros of the row buffer stand at the right edge, facing the last channel.
+
+The unit also gets 36% core utilization with an aspect ratio of 1.15 and rows that keep 4 um from every
+macro (``MACRO_ROWS_HALO_X``), and its nets are routed up to M9 instead of M7 (below).
+``syn/dist_pins.tcl`` puts the ports of every port-to-port path of the unit in one group before pin
+placement. Without it the pin placer put ``row_in.meta[15]`` and ``row_in.ready`` on opposite edges of the
+die, and that path missed timing by 196 ps after placement and by 47.8 ps after clock tree synthesis.
+
 Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the configuration as committed, while the
 8 cores carried a load average of 50 to 70. Slack is in ps, at the slow (WC) and fast (BC) corners, and
 areas are in um2. Cells and cell area count every cell but fill, tap and decap cells.
@@ -1174,13 +1195,24 @@ Three units did not pass:
   entries and read picks) and with the 6 um halo, ended detailed routing with 48 violations (24 end-of-line
   keep-out, 10 cut spacing, 6 end-of-line spacing, 4 metal spacing and 4 shorts), so the flow again
   stopped without a final report. Its routed netlist was proved equal to the RTL.
-- ``jnp_dist`` (161,706 cells and 192 ``fakeregfile_128x64`` macros after unit synthesis) was laid out
-  with the macro move and the 6 um halo. Detailed routing gave up after 6 minutes with 7,676 violations
-  and some nets unrouted, so the flow stopped after 18 minutes without a final report or an equivalence
-  check. Of the 7,613 violations in the report, 6,556 lie within 1 um of a macro's pin edge, mostly V4
-  cut spacing (2,509) and M4 and M5 end-of-line rules. After global routing it had 75.5 ps of setup slack
-  at WC and 9.9 ps of hold slack at BC. An earlier run, before the macro move and with the 2 um halo, was
-  stopped with 2,137 violations left after five iterations.
+- ``jnp_dist`` (161,706 cells and 192 ``fakeregfile_128x64`` macros after unit synthesis) was first laid
+  out with the macro placer, the macro move and the 6 um halo. Detailed routing gave up after 6 minutes
+  with 7,676 violations and some nets unrouted, so the flow stopped after 18 minutes without a final
+  report or an equivalence check. Of the 7,613 violations in the report, 6,556 lie within 1 um of a
+  macro's pin edge, mostly V4 cut spacing (2,509) and M4 and M5 end-of-line rules. After global routing it
+  had 75.5 ps of setup slack at WC and 9.9 ps of hold slack at BC. An earlier run, before the macro move
+  and with the 2 um halo, was stopped with 2,137 violations left after five iterations.
+
+  With the column pairs of ``syn/dist_macros.tcl`` and the port group (a core of 202,500 um2), the unit
+  had 75.2 ps of setup slack after clock tree synthesis, and hold repair added 33,987 buffers. Global
+  routing up to M7 took 820 s and 30 extra iterations and still left 16,746 congested gcell edges, 13,052
+  of them on M6, which is the only horizontal layer over the macro columns because the macros block M1 to
+  M4. Of the 10,000 horizontal entries of its congestion report, 8,724 lie over a macro, most of them in
+  the middle tier. Routed up to M9 from the same clock tree database, global routing converged with 363
+  congested edges and no edge short of tracks, and the unit had 101.3 ps of setup slack after the repair
+  that follows it, so the configuration now routes up to M9. That run was resumed from the clock tree and
+  had not finished detailed routing when these notes were written, so the unit has no DRC count, final
+  timing or equivalence result yet.
 - ``jnp_spad`` (113,484 cells and 64 ``fakeram7_2048x39`` macros after unit synthesis, a core of 577,000
   um2) was stopped in clock tree synthesis after 13 minutes of layout, because it could no longer pass.
   Its clock tree has an insertion delay of 1,303 to 1,343 ps, and the port delays of the block's
