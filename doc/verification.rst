@@ -1212,7 +1212,11 @@ Three units did not pass:
   congested edges and no edge short of tracks, and the unit had 101.3 ps of setup slack after the repair
   that follows it, so the configuration now routes up to M9. That run was resumed from the clock tree and
   had not finished detailed routing when these notes were written, so the unit has no DRC count, final
-  timing or equivalence result yet.
+  timing or equivalence result yet. Its first three iterations of detailed routing ended with 64,823,
+  31,750 and 25,751 violations. Of the 12,876 violations in the report that the router wrote during them,
+  12,519 lie within 1 um of a pin edge, and 10,085 are M4 spacing to a fixed shape 0.02 um inside the pin
+  edge, at pins whose rows lie on or next to one of the macro's own M4 power straps. These point to the
+  pin access of the macro rather than to the channels, which global routing left uncongested.
 - ``jnp_spad`` (113,484 cells and 64 ``fakeram7_2048x39`` macros after unit synthesis, a core of 577,000
   um2) was stopped in clock tree synthesis after 13 minutes of layout, because it could no longer pass.
   Its clock tree has an insertion delay of 1,303 to 1,343 ps, and the port delays of the block's
