@@ -10,6 +10,14 @@ foreach corner $::env(CORNERS) {
   puts [format "layout corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
 
+# CLOCK TREE
+foreach corner $::env(CORNERS) {
+  puts "clock tree at corner $corner"
+  if {[catch {report_clock_latency -clock clk -corner $corner -digits 1} message]} {
+    puts "clock tree not reported: $message"
+  }
+}
+
 # ROUTING
 # A net with two or more pins and no wire in the database was left unrouted.
 set block [ord::get_db_block]
