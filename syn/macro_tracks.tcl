@@ -23,6 +23,13 @@ proc shift_to_track {value origin pitch} {
 set block [ord::get_db_block]
 lassign [track_pattern $block M5 x] m5_origin m5_pitch
 lassign [track_pattern $block M4 y] m4_origin m4_pitch
+set units [$block getDbUnitsPerMicron]
+set m5_layer [[ord::get_db_tech] findLayer M5]
+if {[info exists ::env(MACRO_PIN_KEEPOUT)]} {
+  set keepout [expr {round($::env(MACRO_PIN_KEEPOUT) * $units)}]
+} else {
+  set keepout 0
+}
 
 foreach inst [$block getInsts] {
   if {![$inst isBlock]} {
@@ -52,13 +59,37 @@ foreach inst [$block getInsts] {
   # MOVE
   set dx [shift_to_track $edge $m5_origin $m5_pitch]
   set dy [shift_to_track $pin_y $m4_origin $m4_pitch]
-  if {$dx == 0 && $dy == 0} {
+  if {$dx != 0 || $dy != 0} {
+    lassign [$inst getOrigin] x y
+    set status [$inst getPlacementStatus]
+    $inst setPlacementStatus PLACED
+    $inst setOrigin [expr {$x + $dx}] [expr {$y + $dy}]
+    $inst setPlacementStatus $status
+    puts "macro [$inst getName] moved by $dx $dy"
+  }
+
+  # PIN KEEPOUT
+  # Where MACRO_PIN_KEEPOUT is set, M5 is blocked along the pin edge, so that every pin is reached by an
+  # M4 wire from outside. Vias dropped straight onto pins 144 nm apart all land on the one M5 track at
+  # the edge and broke its end-of-line rules.
+  if {$keepout == 0} {
     continue
   }
-  lassign [$inst getOrigin] x y
-  set status [$inst getPlacementStatus]
-  $inst setPlacementStatus PLACED
-  $inst setOrigin [expr {$x + $dx}] [expr {$y + $dy}]
-  $inst setPlacementStatus $status
-  puts "macro [$inst getName] moved by $dx $dy"
+  set pin_low ""
+  set pin_high ""
+  foreach iterm [$inst getITerms] {
+    if {[$iterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    set pin_box [$iterm getBBox]
+    if {$pin_low eq "" || [$pin_box yMin] < $pin_low} {
+      set pin_low [$pin_box yMin]
+    }
+    if {$pin_high eq "" || [$pin_box yMax] > $pin_high} {
+      set pin_high [$pin_box yMax]
+    }
+  }
+  set edge [expr {$edge + $dx}]
+  odb::dbObstruction_create $block $m5_layer [expr {$edge - $keepout}] [expr {$pin_low - $keepout}] \
+    [expr {$edge + $keepout}] [expr {$pin_high + $keepout}]
 }
