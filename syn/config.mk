@@ -39,5 +39,21 @@ endif
 ifneq ($(filter $(DESIGN_NAME),jnp_dma jnp_dist jnp_vpu),)
 export MACRO_PLACE_HALO = 6 2
 endif
+
+# The post-processor's 30 register file macros left 48 violations at their pin edges with the 6 um halo
+# and 40% utilization, and 54 with 10 um and 25%, all on the M5 track along a pin edge. Its macros get
+# an M5 keepout of 0.5 um on each side of that edge (see macro_tracks.tcl).
+ifeq ($(DESIGN_NAME),jnp_vpu)
+export CORE_UTILIZATION ?= 25
+export MACRO_PLACE_HALO = 10 2
+export MACRO_PIN_KEEPOUT = 0.5
+endif
+
+# The scratchpad is nearly all macro area (64 fakeram7_2048x39 macros, 94% of its cell area), so at 40%
+# its core was 760 um wide and the clock tree took 1.3 ns to cross it. A denser core shortens the tree
+# and the wires between the ports and the bank arbiters.
+ifeq ($(DESIGN_NAME),jnp_spad)
+export CORE_UTILIZATION ?= 55
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
