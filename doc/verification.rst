@@ -218,7 +218,7 @@ What is not checked yet:
   with SPEC_EN 1 and once with SPEC_EN 0 on the same data. Both runs must match the model and each other,
   and at least four layers of each test must drop groups in the model. ``make model-check`` compares the
   model's drop counts with a second implementation of the rule in NumPy on 48 random layers.
-- Layout passes for 8 of the 11 units (Layout and gate level).
+- Layout passes for 9 of the 11 units (Layout and gate level).
 
 Speculation cases
 ~~~~~~~~~~~~~~~~~
@@ -1118,7 +1118,8 @@ out the units of ``jnp_top`` one at a time. Each unit is synthesized alone with 
 its instance in ``jnp_top``, and one PE (``jnp_pe``) stands for the PE array of 64. No unit is laid out
 at a reduced size. Every layout uses the one configuration ``syn/config.mk`` and the block's
 constraints ``syn/jnp_top.sdc``: a 2,500 ps clock, and on every port of the unit a maximum input and
-output delay of 40% of the period and a minimum of 5%. The router's flow times the ASAP7 slow (WC) and
+output delay of 40% of the period and a minimum of 5%, counted from the clock arrival that the SoC gives
+the registers across the port (below). The router's flow times the ASAP7 slow (WC) and
 fast (BC) corners together. A unit passes with every net routed, no DRC violation after detailed
 routing, no negative setup or hold slack at either corner, and a proof by the equivalence checker that
 its routed netlist equals its RTL. ``tools/README.rst`` gives the steps.
@@ -1126,8 +1127,20 @@ its routed netlist equals its RTL. ``tools/README.rst`` gives the steps.
 The clock has 50 ps of setup uncertainty and 20 ps of hold uncertainty. With 50 ps for hold as well,
 ``jnp_cmd`` and ``jnp_pe`` ended with -13.6 ps and -10.9 ps of hold slack at BC, and a 30 ps hold repair
 margin on top of it ran hold repair out of buffers on ``jnp_recoder``, ``jnp_cmd`` and ``jnp_dma``.
-Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
-40% detailed routing left more violations (below).
+
+The SoC balances its clock tree against the tree of the block, so the registers on the far side of a port
+see the clock edge about as late as the registers inside. The port delays therefore count from a virtual
+clock with a source latency of 300 ps, which the router keeps after the tree is built. Until then the real
+clock carries the same 300 ps as ideal latency, and the built tree takes its place. Before this change the
+port delays counted from the ideal clock edge, so every unit lost its whole insertion delay in hold
+margin at its inputs and in setup margin at its outputs. The value is the same for every unit, so a unit
+whose tree is much shorter than 300 ps loses hold margin at its outputs, and one whose tree is much longer
+loses setup margin at its outputs and hold margin at its inputs. Of the units in the table below, only
+``jnp_vpu`` was laid out with it, and the others have not been laid out again.
+
+Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` and ``jnp_vpu`` get 25%,
+because at 40% detailed routing left more violations (below). ``jnp_spad`` gets 55%, because 94% of its
+cell area is macros, and at 40% its core was 760 um wide.
 
 After macro placement, ``syn/macro_tracks.tcl`` moves every macro by less than one track pitch, so that
 the edge that carries its pins lies on an M5 track and its pin centers lie on M4 tracks. The router
@@ -1135,7 +1148,13 @@ reaches the pins of ``fakeregfile_128x64`` with a via from M5, and those pins en
 own M4 power straps and 76 nm from its M4 obstruction. With the pin edge off the track, the via's M4
 shape came too close to either, and the router could not clear the violations. Each of these macros
 also takes 210 pins out of one 33.6 um edge, so the units that hold them (``jnp_dma``, ``jnp_dist`` and
-``jnp_vpu``) give them 6 um of halo on the left and right instead of 2 um.
+``jnp_vpu``) give them 6 um of halo on the left and right instead of 2 um, and ``jnp_vpu`` 10 um.
+
+Where a unit sets ``MACRO_PIN_KEEPOUT`` in ``syn/config.mk`` (``jnp_vpu``, 0.5 um), the same script also
+blocks M5 within that distance of each macro's pin edge, along the span of its pins. The router then
+reaches every pin with an M4 wire from outside and drops its vias farther out, where each pin has a track
+of its own. Without the keepout, the router dropped vias straight onto the pins, which are 144 nm apart,
+from the single M5 track at the pin edge, and broke that track's end-of-line rules (below).
 
 Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the configuration as committed, while the
 8 cores carried a load average of 50 to 70. Slack is in ps, at the slow (WC) and fast (BC) corners, and
@@ -1152,6 +1171,7 @@ Unit            Cells   Cell area Die area WC setup WC hold BC setup BC hold DRC
 ``jnp_pe``      37,975  5,688     12,883   145.2    34.6    306.2    8.2     0   0        proved      pass
 ``jnp_acc``     223,291 57,707    134,935  80.5     32.0    271.7    3.2     0   0        proved      pass
 ``jnp_dma``     73,551  13,926    47,743   227.8    28.8    341.2    1.6     0   0        proved      pass
+``jnp_vpu``     305,348 48,332    182,869  91.5     28.7    280.9    6.2     0   0        proved      pass
 =============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
 
 ``jnp_acc`` and ``jnp_dma`` were run later, at a load average of 30 to 45, ``jnp_acc`` before the macro
@@ -1163,17 +1183,26 @@ stage). Run again on two threads, it passed in 11 minutes, so ``make pnr`` now g
 ``PNR_CORES`` threads. ``jnp_dma`` (49,891 cells and 15 ``fakeregfile_128x64`` macros after unit
 synthesis) took 11 minutes of layout and 1 minute of equivalence checking.
 
-Three units did not pass:
+``jnp_vpu`` (269,626 cells and 30 ``fakeregfile_128x64`` macros after unit synthesis) was laid out last,
+at a load average of 25 to 40, on the RTL of this release before its average pooling was pipelined, with
+the virtual clock, 25% utilization, the 10 um halo and the M5 keepout. Detailed routing ended with no
+violation after 6 minutes, and the run took 41 minutes up to the equivalence check, which passed in 11 minutes.
+Its tree reached 417 to 496 ps at WC and 241 to 296 ps at BC. After the tree, hold repair found 2,623
+endpoints and added 8,276 buffers. Earlier runs of it did not pass:
 
-- ``jnp_vpu`` (269,111 cells and 30 ``fakeregfile_128x64`` macros after unit synthesis) was laid out
-  with the macro move and the 2 um halo. Detailed routing ended with 61 violations and some nets
-  unrouted, so the flow stopped after 62 minutes without a final report or an equivalence check. Every
-  violation lies at the pin edge of a macro that faces its neighbor 2.2 um away, mostly M5 end-of-line
-  and V4 cut spacing among the pin vias. After global routing it had 109.1 ps of setup slack at WC and
-  0.2 ps of hold slack at BC. A second run, on the RTL of this release (with the post-processor's hold
-  entries and read picks) and with the 6 um halo, ended detailed routing with 48 violations (24 end-of-line
-  keep-out, 10 cut spacing, 6 end-of-line spacing, 4 metal spacing and 4 shorts), so the flow again
-  stopped without a final report. Its routed netlist was proved equal to the RTL.
+- With the 2 um halo, detailed routing ended with 61 violations and some nets unrouted, so the flow stopped
+  after 62 minutes without a final report. Every violation lay at the pin edge of a macro that faced its
+  neighbor 2.2 um away, mostly M5 end-of-line and V4 cut spacing among the pin vias.
+- On the RTL of this release with the 6 um halo, it ended with 48 violations (24 end-of-line keep-out, 10
+  cut spacing, 6 end-of-line spacing, 4 metal spacing and 4 shorts), and again without a final report.
+- With 25% utilization and the 10 um halo, before the keepout and the virtual clock, it ended with 54
+  violations (32 end-of-line keep-out, 9 end-of-line spacing, 7 cut spacing, 3 metal spacing and 3 shorts
+  on M5 and V4). Every one lay on the M5 track at a pin edge, also where the neighbor faced it 10 um or
+  more away, so the width of the channel was not the cause. Its tree took 434 to 449 ps, and with the port
+  delays on the ideal clock, hold repair after the tree found 6,847 endpoints and added 34,086 buffers.
+
+Two units did not pass:
+
 - ``jnp_dist`` (161,706 cells and 192 ``fakeregfile_128x64`` macros after unit synthesis) was laid out
   with the macro move and the 6 um halo. Detailed routing gave up after 6 minutes with 7,676 violations
   and some nets unrouted, so the flow stopped after 18 minutes without a final report or an equivalence
@@ -1189,6 +1218,12 @@ Three units did not pass:
   1,344 endpoints, led by the port readies (``dma_wr1.req_ready``), and hold repair faced -1,104 ps on
   3,116 endpoints and had added 31,681 buffers when it was stopped. The unit synthesis estimate already
   misses 2,500 ps by 301 ps, on the combinational path from ``dma_rd.req_wmask`` to ``vpu_wr.req_ready``.
+  It has not been laid out with the virtual clock or the 55% core. The virtual clock gives back only the
+  300 ps that the tree shares with it, and the path from the requests to the readies stays. Each ready
+  is the grant of a bank arbiter that weighs the valid, address and write mask of every port on that bank
+  in the same cycle, and with 40% of the period at each end only 450 ps are left for it. The response
+  arrives ``SPAD_RD_LATENCY`` cycles after acceptance and the clients count on that, so a request
+  register inside the scratchpad would change the interface for every client.
 
 Gate level
 ~~~~~~~~~~
