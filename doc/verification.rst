@@ -1138,9 +1138,9 @@ whose tree is much shorter than 300 ps loses hold margin at its outputs, and one
 loses setup margin at its outputs and hold margin at its inputs. Of the units in the table below, only
 ``jnp_vpu`` was laid out with it, and the others have not been laid out again.
 
-Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` and ``jnp_vpu`` get 25%,
-because at 40% detailed routing left more violations (below). ``jnp_spad`` gets 55%, because 94% of its
-cell area is macros, and at 40% its core was 760 um wide.
+Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
+40% detailed routing left more violations (below), and ``jnp_vpu`` keeps the 25% that it passed with.
+``jnp_spad`` gets 55%, because 94% of its cell area is macros, and at 40% its core was 760 um wide.
 
 After macro placement, ``syn/macro_tracks.tcl`` moves every macro by less than one track pitch, so that
 the edge that carries its pins lies on an M5 track and its pin centers lie on M4 tracks. The router

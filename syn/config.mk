@@ -42,7 +42,8 @@ endif
 
 # The post-processor's 30 register file macros left 48 violations at their pin edges with the 6 um halo
 # and 40% utilization, and 54 with 10 um and 25%, all on the M5 track along a pin edge. Its macros get
-# an M5 keepout of 0.5 um on each side of that edge (see macro_tracks.tcl).
+# an M5 keepout of 0.5 um on each side of that edge (see macro_tracks.tcl), and it keeps the 25% and
+# the 10 um halo that it passed with.
 ifeq ($(DESIGN_NAME),jnp_vpu)
 export CORE_UTILIZATION ?= 25
 export MACRO_PLACE_HALO = 10 2
