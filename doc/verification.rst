@@ -1135,8 +1135,11 @@ clock carries the same 300 ps as ideal latency, and the built tree takes its pla
 port delays counted from the ideal clock edge, so every unit lost its whole insertion delay in hold
 margin at its inputs and in setup margin at its outputs. The value is the same for every unit, so a unit
 whose tree is much shorter than 300 ps loses hold margin at its outputs, and one whose tree is much longer
-loses setup margin at its outputs and hold margin at its inputs. Of the units in the table below, only
-``jnp_vpu`` was laid out with it, and the others have not been laid out again.
+loses setup margin at its outputs and hold margin at its inputs. The tree of ``jnp_regs`` took 279 to
+296 ps at WC and 145 to 154 ps at BC, and that of ``jnp_vpu`` 417 to 496 ps and 241 to 296 ps. Of the
+units in the table below, ``jnp_regs`` and ``jnp_vpu`` were laid out with the virtual clock, and the
+others have not been laid out again. Before it, ``jnp_regs`` had 340.3 ps of setup and 9.9 ps of hold
+slack at WC, and 395.5 ps and 9.7 ps at BC.
 
 Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
 40% detailed routing left more violations (below), and ``jnp_vpu`` keeps the 25% that it passed with.
@@ -1164,7 +1167,7 @@ areas are in um2. Cells and cell area count every cell but fill, tap and decap c
 Unit            Cells   Cell area Die area WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
 =============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
 ``jnp_recoder`` 7,268   934       2,359    351.5    45.2    403.2    9.0     0   0        proved      pass
-``jnp_regs``    5,075   607       1,491    340.3    9.9     395.5    9.7     0   0        proved      pass
+``jnp_regs``    4,897   595       1,493    342.3    46.5    396.9    10.7    0   0        proved      pass
 ``jnp_monitor`` 6,562   950       2,436    284.2    48.0    891.4    10.8    0   0        proved      pass
 ``jnp_seq``     22,816  2,804     6,834    231.7    18.8    346.0    12.7    0   0        proved      pass
 ``jnp_cmd``     28,710  4,704     11,069   264.9    28.4    888.1    7.9     0   0        proved      pass

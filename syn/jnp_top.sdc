@@ -12,9 +12,9 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # every port see the clock edge about as late as the registers inside. The port delays therefore count
 # from a virtual clock with a source latency of soc_clock_arrival, which the router keeps after it builds
 # the tree. Until then the real clock carries the same value as ideal network latency, which the built
-# tree replaces. Every unit and the whole block use the one value, which lies below the 434 to 449 ps
-# tree of the post-processor at the slow corner, so that units with shorter trees keep their output
-# hold margin.
+# tree replaces. Every unit and the whole block use the one value. It lies between the trees of the
+# register file (279 to 296 ps) and the post-processor (417 to 496 ps) at the slow corner, so that the
+# small units keep their output hold margin.
 set soc_clock_arrival 300
 create_clock -name soc_clk -period $clock_period
 set_clock_latency -source $soc_clock_arrival [get_clocks soc_clk]
