@@ -1135,11 +1135,13 @@ clock carries the same 300 ps as ideal latency, and the built tree takes its pla
 port delays counted from the ideal clock edge, so every unit lost its whole insertion delay in hold
 margin at its inputs and in setup margin at its outputs. The value is the same for every unit, so a unit
 whose tree is much shorter than 300 ps loses hold margin at its outputs, and one whose tree is much longer
-loses setup margin at its outputs and hold margin at its inputs. The tree of ``jnp_regs`` took 279 to
-296 ps at WC and 145 to 154 ps at BC, and that of ``jnp_vpu`` 417 to 496 ps and 241 to 296 ps. Of the
-units in the table below, ``jnp_regs`` and ``jnp_vpu`` were laid out with the virtual clock, and the
-others have not been laid out again. Before it, ``jnp_regs`` had 340.3 ps of setup and 9.9 ps of hold
-slack at WC, and 395.5 ps and 9.7 ps at BC.
+loses setup margin at its outputs and hold margin at its inputs. The trees of ``jnp_regs`` and
+``jnp_monitor`` took 272 to 296 ps at WC and 142 to 156 ps at BC, and that of ``jnp_vpu`` 417 to 496 ps
+and 241 to 296 ps. Of the units in the table below, ``jnp_regs``, ``jnp_monitor`` and ``jnp_vpu`` were
+laid out with the virtual clock, the first two on the RTL of this release in 4 minutes each with the
+equivalence check, and the others have not been laid out again. Before it, ``jnp_regs`` had 340.3 ps of
+setup and 9.9 ps of hold slack at WC and 395.5 ps and 9.7 ps at BC, and ``jnp_monitor``, on its older
+RTL of 6,562 cells, 284.2 ps and 48.0 ps at WC and 891.4 ps and 10.8 ps at BC.
 
 Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
 40% detailed routing left more violations (below), and ``jnp_vpu`` keeps the 25% that it passed with.
@@ -1168,7 +1170,7 @@ Unit            Cells   Cell area Die area WC setup WC hold BC setup BC hold DRC
 =============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
 ``jnp_recoder`` 7,268   934       2,359    351.5    45.2    403.2    9.0     0   0        proved      pass
 ``jnp_regs``    4,897   595       1,493    342.3    46.5    396.9    10.7    0   0        proved      pass
-``jnp_monitor`` 6,562   950       2,436    284.2    48.0    891.4    10.8    0   0        proved      pass
+``jnp_monitor`` 10,775  1,584     4,008    491.5    48.8    853.0    11.4    0   0        proved      pass
 ``jnp_seq``     22,816  2,804     6,834    231.7    18.8    346.0    12.7    0   0        proved      pass
 ``jnp_cmd``     28,710  4,704     11,069   264.9    28.4    888.1    7.9     0   0        proved      pass
 ``jnp_pe``      37,975  5,688     12,883   145.2    34.6    306.2    8.2     0   0        proved      pass
