@@ -1191,8 +1191,8 @@ synthesis) took 11 minutes of layout and 1 minute of equivalence checking.
 ``jnp_vpu`` (269,626 cells and 30 ``fakeregfile_128x64`` macros after unit synthesis) was laid out last,
 at a load average of 25 to 40, on the RTL of this release before its average pooling was pipelined, with
 the virtual clock, 25% utilization, the 10 um halo and the M5 keepout. Detailed routing ended with no
-violation after 6 minutes, and the run took 41 minutes up to the equivalence check, which passed in 11 minutes.
-Its tree reached 417 to 496 ps at WC and 241 to 296 ps at BC. After the tree, hold repair found 2,623
+violation after 6 minutes, and the run took 41 minutes up to the equivalence check, which passed in 11
+minutes. Clock tree synthesis reported a tree of 507 to 524 ps, and hold repair after it found 2,623
 endpoints and added 8,276 buffers. Earlier runs of it did not pass:
 
 - With the 2 um halo, detailed routing ended with 61 violations and some nets unrouted, so the flow stopped
@@ -1203,8 +1203,9 @@ endpoints and added 8,276 buffers. Earlier runs of it did not pass:
 - With 25% utilization and the 10 um halo, before the keepout and the virtual clock, it ended with 54
   violations (32 end-of-line keep-out, 9 end-of-line spacing, 7 cut spacing, 3 metal spacing and 3 shorts
   on M5 and V4). Every one lay on the M5 track at a pin edge, also where the neighbor faced it 10 um or
-  more away, so the width of the channel was not the cause. Its tree took 434 to 449 ps, and with the port
-  delays on the ideal clock, hold repair after the tree found 6,847 endpoints and added 34,086 buffers.
+  more away, so the width of the channel was not the cause. Clock tree synthesis reported 434 to 449 ps,
+  and with the port delays on the ideal clock, hold repair after it found 6,847 endpoints and added 34,086
+  buffers.
 
 Two units did not pass:
 
