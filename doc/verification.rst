@@ -1224,8 +1224,10 @@ Two units did not pass:
   1,344 endpoints, led by the port readies (``dma_wr1.req_ready``), and hold repair faced -1,104 ps on
   3,116 endpoints and had added 31,681 buffers when it was stopped. The unit synthesis estimate already
   misses 2,500 ps by 301 ps, on the combinational path from ``dma_rd.req_wmask`` to ``vpu_wr.req_ready``.
-  It has not been laid out with the virtual clock or the 55% core. The virtual clock gives back only the
-  300 ps that the tree shares with it, and the path from the requests to the readies stays. Each ready
+  A later run with the virtual clock and the 55% core (a 650 um die) was stopped in global routing, for
+  lack of time. Its tree took 634 to 664 ps, hold repair after it fixed 752 endpoints with 4,581 buffers,
+  and 10 endpoints still missed setup, by up to 227.5 ps (-2,125.5 ps in all), every one a port ready on
+  the path from the requests. That path is not helped by any clock arrival. Each ready
   is the grant of a bank arbiter that weighs the valid, address and write mask of every port on that bank
   in the same cycle, and with 40% of the period at each end only 450 ps are left for it. The response
   arrives ``SPAD_RD_LATENCY`` cycles after acceptance and the clients count on that, so a request
