@@ -180,10 +180,14 @@ module jnp_monitor
       .head      (row_head)
   );
 
-  assign act_words = word_head.act_words + row_head.act_words;
-  assign act_zeros = word_head.act_zeros + row_head.act_zeros;
-  assign wgt_words = word_head.wgt_words + row_head.wgt_words;
-  assign wgt_zeros = word_head.wgt_zeros + row_head.wgt_zeros;
+  // The sums are registered, so the load and the report take them a cycle after the heads. The
+  // heads hold from the start of an estimate to its end, and the first load is seven cycles in.
+  always_ff @(posedge clk) begin
+    act_words <= word_head.act_words + row_head.act_words;
+    act_zeros <= word_head.act_zeros + row_head.act_zeros;
+    wgt_words <= word_head.wgt_words + row_head.wgt_words;
+    wgt_zeros <= word_head.wgt_zeros + row_head.wgt_zeros;
+  end
 
   // CHANNELS OF THE SUPER-TILE
   // Super-tiles step through 64 channels at a time, innermost, so the range of the one being
