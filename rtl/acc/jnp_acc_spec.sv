@@ -59,8 +59,9 @@ module jnp_acc_spec
   localparam int SUM_IDX_W = $clog2(SUMS);
   localparam int BOUND_W = 48;  // R and M + |b| without overflow
   localparam int EDGE_W = 34;  // P - R and P + R of a qualified output
+  localparam int TOP_W = EDGE_W - 32;  // bits of an edge above its 32-bit add
   localparam int COORD_W = DIM_W + 2;
-  localparam logic [BOUND_W-1:0] WRAP_LIMIT = BOUND_W'(64'h8000_0000);
+  localparam int OFFSETS = 25;  // row and column offsets of -2 to 2 between lanes
 
   // LAYER RULE
   logic               layer_spec;
@@ -389,7 +390,8 @@ module jnp_acc_spec
   // M = 2^(B-1) * S bounds every partial sum of the output. The INT16 bound is formed as
   // 2048 S + 8 * 17 S from the 17 S of the stage before, to keep each stage to one add. For the
   // same reason M is scaled and the complement of a negative bias is taken a stage early, so a
-  // negative bias adds |b| - 1 and its limit is one lower.
+  // negative bias adds |b| - 1 and its limit is one lower. Only bits 7 to 30 of M + |b| need an
+  // add, and the bound is below 2^31 when neither that add's carry nor M reaches bit 31.
   logic                             s2_valid;
   logic                             s2_spec;
   logic [PE_IDX_W-1:0]              s2_pe;
@@ -400,9 +402,13 @@ module jnp_acc_spec
   logic [    SUMS-1:0]              s2_lane_valid;
   logic [    SUMS-1:0]              s2_usable;
   logic [    SUMS-1:0][       31:0] s2_partial;
-  logic [    SUMS-1:0][ EDGE_W-1:0] s2_shifted;  // P + b
+  logic [    SUMS-1:0][       31:0] s2_shifted;  // P + b, low word
+  logic [    SUMS-1:0]              s2_shifted_carry;
+  logic [    SUMS-1:0][  TOP_W-1:0] s2_shifted_top;  // upper bits without the carry
   logic [    SUMS-1:0][BOUND_W-1:0] s2_remaining;  // R
-  logic [    SUMS-1:0][BOUND_W-1:0] s2_worst;  // M + |b|, less 1 for a negative bias
+  logic [    SUMS-1:0][       30:0] s2_worst;  // M + |b| below 2^31, less 1 for a negative bias
+  logic [    SUMS-1:0]              s2_worst_carry;
+  logic [    SUMS-1:0]              s2_worst_high;  // M alone reaches 2^31
   logic [    SUMS-1:0]              s2_bias_negative;
   logic [    SUMS-1:0][        8:0] s2_open;
   logic [    SUMS-1:0][        8:0] s2_inside;
@@ -427,37 +433,48 @@ module jnp_acc_spec
       s2_inside <= s1_inside;
       for (int k = 0; k < SUMS; k++) begin
         logic [BOUND_W-1:0] magnitude;
-        logic [BOUND_W-1:0] sum;
-        logic [BOUND_W-1:0] bias_size;
+        logic [       24:0] sum;
+        logic [       24:0] bias_size;
         magnitude = BOUND_W'(s1_sum[k]);
-        sum = BOUND_W'(s1_scaled[k]);
-        bias_size = BOUND_W'(s1_bias_size[k]);
+        sum = 25'(s1_scaled[k][23:0]);
+        bias_size = 25'(s1_bias_size[k][30:7]);
         s2_bias_negative[k] <= s1_bias_negative[k];
-        s2_shifted[k] <= EDGE_W'($signed(s1_partial[k])) + EDGE_W'($signed(s1_bias[k]));
+        {s2_shifted_carry[k], s2_shifted[k]} <= 33'(s1_partial[k]) + 33'(s1_bias[k]);
+        s2_shifted_top[k] <= {TOP_W{s1_partial[k][31]}} + {TOP_W{s1_bias[k][31]}};
         if (s1_int16) s2_remaining[k] <= (magnitude << 11) + (BOUND_W'(s1_sum17[k]) << 3);
         else s2_remaining[k] <= magnitude << 3;
-        s2_worst[k] <= (sum << 7) + bias_size;
+        {s2_worst_carry[k], s2_worst[k][30:7]} <= sum + bias_size;
+        s2_worst[k][6:0] <= s1_bias_size[k][6:0];
+        s2_worst_high[k] <= s1_scaled[k][39:24] != '0;
       end
     end
   end
 
   // STAGE 3: LANE BOUNDS
   // A qualified output has |P|, |b| and R below 2^31, so P + b + R, P - R and P + R fit in 34
-  // bits. The ReLU test and the window compares use only qualified outputs.
-  logic                            s3_valid;
-  logic                            s3_spec;
-  logic [PE_IDX_W-1:0]             s3_pe;
-  logic                            s3_active;
-  logic                            s3_pe_last;
-  logic                            s3_tile_last;
-  logic [         2:0]             s3_width_log2;
-  logic [    SUMS-1:0]             s3_lane_valid;
-  logic [    SUMS-1:0]             s3_qualified;
-  logic [    SUMS-1:0]             s3_relu;  // irrelevant by the ReLU rule
-  logic [    SUMS-1:0][EDGE_W-1:0] s3_low;  // P - R
-  logic [    SUMS-1:0][EDGE_W-1:0] s3_high;  // P + R
-  logic [    SUMS-1:0][       8:0] s3_open;
-  logic [    SUMS-1:0][       8:0] s3_inside;
+  // bits. The ReLU test and the window compares use only qualified outputs. Each is a 32-bit
+  // add here, and its carry reaches the top two bits in the next stage.
+  logic                           s3_valid;
+  logic                           s3_spec;
+  logic [PE_IDX_W-1:0]            s3_pe;
+  logic                           s3_active;
+  logic                           s3_pe_last;
+  logic                           s3_tile_last;
+  logic [         2:0]            s3_width_log2;
+  logic [    SUMS-1:0]            s3_lane_valid;
+  logic [    SUMS-1:0]            s3_qualified;
+  logic [    SUMS-1:0]            s3_relu_qualified;  // ReLU on and the output qualified
+  logic [    SUMS-1:0][     31:0] s3_upper;  // P + b + R, low word
+  logic [    SUMS-1:0]            s3_upper_carry;
+  logic [    SUMS-1:0][TOP_W-1:0] s3_upper_top;
+  logic [    SUMS-1:0][     31:0] s3_low;  // P - R
+  logic [    SUMS-1:0]            s3_low_borrow;
+  logic [    SUMS-1:0][TOP_W-1:0] s3_low_top;
+  logic [    SUMS-1:0][     31:0] s3_high;  // P + R
+  logic [    SUMS-1:0]            s3_high_carry;
+  logic [    SUMS-1:0][TOP_W-1:0] s3_high_top;
+  logic [    SUMS-1:0][      8:0] s3_open;
+  logic [    SUMS-1:0][      8:0] s3_inside;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) s3_valid <= 1'b0;
@@ -477,22 +494,29 @@ module jnp_acc_spec
       s3_inside <= s2_inside;
       for (int k = 0; k < SUMS; k++) begin
         logic qualified;
-        logic signed [EDGE_W-1:0] upper;
-        logic [BOUND_W-1:0] partial;
-        qualified = s2_usable[k] && s2_worst[k] < WRAP_LIMIT - BOUND_W'(s2_bias_negative[k]);
-        upper = $signed(s2_shifted[k]) + $signed(EDGE_W'(s2_remaining[k]));
-        partial = BOUND_W'($signed(s2_partial[k]));
+        logic [TOP_W-1:0] partial_top;
+        logic [TOP_W-1:0] remaining_top;
+        qualified = s2_usable[k] && !s2_worst_high[k] && !s2_worst_carry[k] &&
+            !(s2_bias_negative[k] && s2_worst[k] == '1);
+        partial_top = {TOP_W{s2_partial[k][31]}};
+        remaining_top = s2_remaining[k][EDGE_W-1:32];
         s3_qualified[k] <= qualified;
-        s3_relu[k] <= cfg.relu_en && qualified && upper <= 0;
-        s3_low[k] <= EDGE_W'(partial - s2_remaining[k]);
-        s3_high[k] <= EDGE_W'(partial + s2_remaining[k]);
+        s3_relu_qualified[k] <= cfg.relu_en && qualified;
+        {s3_upper_carry[k], s3_upper[k]} <= 33'(s2_shifted[k]) + 33'(s2_remaining[k][31:0]);
+        s3_upper_top[k] <= s2_shifted_top[k] + remaining_top + TOP_W'(s2_shifted_carry[k]);
+        {s3_low_borrow[k], s3_low[k]} <= 33'(s2_partial[k]) - 33'(s2_remaining[k][31:0]);
+        s3_low_top[k] <= partial_top - remaining_top;
+        {s3_high_carry[k], s3_high[k]} <= 33'(s2_partial[k]) + 33'(s2_remaining[k][31:0]);
+        s3_high_top[k] <= partial_top + remaining_top;
       end
     end
   end
 
   // STAGE 4: PAIR COMPARES
   // Lane j dominates lane i when j qualifies and P' - R' >= P + R. Only pairs that can share a
-  // window in some group shape are compared.
+  // window in some group shape are compared. The group width is applied here, so each lane
+  // keeps the verdict of the lane at every row and column offset of -2 to 2. A lane of offset
+  // du, dv from lane i in a mode W group of 2^w columns is lane i + du * 2^w + dv.
   function automatic logic neighbours(input int i, input int j);
     for (int stride = 2; stride <= 16; stride = stride * 2) begin
       int row_i;
@@ -511,19 +535,29 @@ module jnp_acc_spec
     return 1'b0;
   endfunction
 
-  logic                     s4_valid;
-  logic                     s4_spec;
-  logic [PE_IDX_W-1:0]      s4_pe;
-  logic                     s4_active;
-  logic                     s4_pe_last;
-  logic                     s4_tile_last;
-  logic [         2:0]      s4_width_log2;
-  logic [    SUMS-1:0]      s4_lane_valid;
-  logic [    SUMS-1:0]      s4_qualified;
-  logic [    SUMS-1:0]      s4_relu;
-  logic                     s4_dominated  [SUMS][SUMS];  // [i][j]: lane j dominates lane i
-  logic [    SUMS-1:0][8:0] s4_open;
-  logic [    SUMS-1:0][8:0] s4_inside;
+  logic s4_valid;
+  logic s4_spec;
+  logic [PE_IDX_W-1:0] s4_pe;
+  logic s4_active;
+  logic s4_pe_last;
+  logic s4_tile_last;
+  logic [SUMS-1:0] s4_lane_valid;
+  logic [SUMS-1:0] s4_qualified;
+  logic [SUMS-1:0] s4_relu;  // irrelevant by the ReLU rule
+  logic [SUMS-1:0][OFFSETS-1:0] s4_beaten;  // [i][5 (du + 2) + dv + 2]: that lane dominates i
+  logic [SUMS-1:0][8:0] s4_open;
+  logic [SUMS-1:0][8:0] s4_inside;
+  logic dominates[SUMS][SUMS];  // [i][j]: lane j dominates lane i
+  logic [SUMS-1:0][EDGE_W-1:0] lane_low;
+  logic [SUMS-1:0][EDGE_W-1:0] lane_high;
+
+  // Upper bits
+  always_comb begin
+    for (int k = 0; k < SUMS; k++) begin
+      lane_low[k]  = {s3_low_top[k] - TOP_W'(s3_low_borrow[k]), s3_low[k]};
+      lane_high[k] = {s3_high_top[k] + TOP_W'(s3_high_carry[k]), s3_high[k]};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) s4_valid <= 1'b0;
@@ -537,32 +571,52 @@ module jnp_acc_spec
       s4_active <= s3_active;
       s4_pe_last <= s3_pe_last;
       s4_tile_last <= s3_tile_last;
-      s4_width_log2 <= s3_width_log2;
       s4_lane_valid <= s3_lane_valid;
       s4_qualified <= s3_qualified;
-      s4_relu <= s3_relu;
       s4_open <= s3_open;
       s4_inside <= s3_inside;
+      for (int k = 0; k < SUMS; k++) begin
+        logic [TOP_W-1:0] upper_top;
+        upper_top = s3_upper_top[k] + TOP_W'(s3_upper_carry[k]);
+        s4_relu[k] <= s3_relu_qualified[k] &&
+            (upper_top[TOP_W-1] || upper_top == '0 && s3_upper[k] == '0);
+      end
     end
   end
 
   for (genvar i = 0; i < SUMS; i++) begin : g_pair_row
     for (genvar j = 0; j < SUMS; j++) begin : g_pair
       if (neighbours(i, j)) begin : g_compare
+        assign dominates[i][j] = s3_qualified[j] && $signed(lane_low[j]) >= $signed(lane_high[i]);
+      end else begin : g_none
+        assign dominates[i][j] = 1'b0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < SUMS; i++) begin : g_beaten_lane
+    for (genvar row = 0; row < 5; row++) begin : g_row_offset
+      for (genvar col = 0; col < 5; col++) begin : g_col_offset
         always_ff @(posedge clk) begin
           if (s3_valid) begin
-            s4_dominated[i][j] <= s3_qualified[j] && $signed(s3_low[j]) >= $signed(s3_high[i]);
+            logic beaten;
+            beaten = 1'b0;
+            for (int width = 1; width <= 4; width++) begin
+              int j;
+              logic [SUM_IDX_W-1:0] index;
+              j = i + (row - 2) * (1 << width) + col - 2;
+              index = j[SUM_IDX_W-1:0];
+              if (s3_width_log2 == 3'(width) && j >= 0 && j < SUMS) beaten |= dominates[i][index];
+            end
+            s4_beaten[i][5*row+col] <= beaten;
           end
         end
-      end else begin : g_none
-        assign s4_dominated[i][j] = 1'b0;
       end
     end
   end
 
   // STAGE 5: LANE RULE
-  // In a mode W group of 2^w columns the pixel du rows and dv columns away from lane i is lane
-  // i + du * 2^w + dv. A window inside the group keeps every such lane within 0 to 31.
+  // A window inside the group keeps every lane it covers within 0 to 31.
   logic                s5_valid;
   logic                s5_drop_ok;  // every valid output of the beat is irrelevant
   logic                s5_holds;  // the beat holds a valid output
@@ -570,18 +624,6 @@ module jnp_acc_spec
   logic                s5_active;
   logic                s5_pe_last;
   logic                s5_tile_last;
-
-  function automatic logic neighbour_dominates(
-      input logic row[SUMS], input int i, input logic [2:0] width_log2, input int du, input int dv);
-    int stride;
-    int j;
-    logic [SUM_IDX_W-1:0] index;
-    stride = 1 << width_log2;
-    j = i + du * stride + dv;
-    index = j[SUM_IDX_W-1:0];
-    if (width_log2 == 3'd0 || width_log2 > 3'd4 || j < 0 || j >= SUMS) return 1'b0;
-    return row[index];
-  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) s5_valid <= 1'b0;
@@ -601,7 +643,7 @@ module jnp_acc_spec
             for (int u = 0; u < 3; u++) begin
               for (int v = 0; v < 3; v++) begin
                 if ((u != a || v != b) && 2'(u) < pool_size && 2'(v) < pool_size) begin
-                  covered |= neighbour_dominates(s4_dominated[i], i, s4_width_log2, u - a, v - b);
+                  covered |= s4_beaten[i][5*(u-a+2)+v-b+2];
                 end
               end
             end
