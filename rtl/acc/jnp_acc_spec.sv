@@ -300,9 +300,7 @@ module jnp_acc_spec
   logic [SUMS-1:0][2:0] col_inside;
 
   always_comb begin
-    logic [6:0] group_rows;
     logic [6:0] group_cols;
-    group_rows = s0_pixels >> s0_width_log2;
     group_cols = 7'(1) << s0_width_log2;
     for (int k = 0; k < SUMS; k++) begin
       logic [6:0] index;
@@ -318,8 +316,31 @@ module jnp_acc_spec
         col_open[k][a] = 2'(a) < pool_size && col + 7'(s0_x0_near) >= 7'(a) &&
             (!pool_step2 || (col[0] ^ s0_x0_odd) == a[0]) &&
             $signed(COORD_W'(col) - COORD_W'(a)) <= $signed(s0_col_room);
-        row_inside[k][a] = s0_mode_w && row >= 7'(a) && row + 7'(pool_size) <= group_rows + 7'(a);
-        col_inside[k][a] = s0_mode_w && col >= 7'(a) && col + 7'(pool_size) <= group_cols + 7'(a);
+      end
+    end
+  end
+
+  // The inside tests are formed for every group width and the beat's own is kept, because a
+  // shift by the width ahead of the compares does not fit the stage.
+  always_comb begin
+    row_inside = '0;
+    col_inside = '0;
+    for (int width = 0; width < 8; width++) begin
+      logic       selected;
+      logic [6:0] group_rows;
+      logic [6:0] group_cols;
+      selected   = s0_mode_w && s0_width_log2 == 3'(width);
+      group_rows = s0_pixels >> width;
+      group_cols = 7'(1) << width;
+      for (int k = 0; k < SUMS; k++) begin
+        logic [6:0] row;
+        logic [6:0] col;
+        row = 7'(k) >> width;
+        col = 7'(k) & (group_cols - 1'b1);
+        for (int a = 0; a < 3; a++) begin
+          row_inside[k][a] |= selected && row >= 7'(a) && row + 7'(pool_size) <= group_rows + 7'(a);
+          col_inside[k][a] |= selected && col >= 7'(a) && col + 7'(pool_size) <= group_cols + 7'(a);
+        end
       end
     end
   end
