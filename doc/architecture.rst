@@ -416,12 +416,16 @@ Each top-pass beat then passes a seven-stage pipeline over the 32 outputs a grou
 * the bias of each lane is read from the claimed bank (mode A lanes read an eight-aligned run of channels,
   mode W lanes share the PE's channel), and the lane's pixel is placed against the pooling windows;
 * ``R`` is formed by shifts and adds (``8 S``, or ``2048 S + 8 * 17 S`` for an INT16 streamed operand,
-  with ``17 S`` taken in the stage before), next to ``M + |b|`` in 48 bits and ``P + b`` in 34 bits. The
-  scaled ``M`` and the complement of a negative bias are also taken in the stage before, so a negative
-  bias adds ``|b| - 1`` against a limit one lower, and no stage holds more than one add;
-* each lane is qualified and checked against the ReLU rule, and ``P - R`` and ``P + R`` are kept in 34
-  bits, which holds them for every qualified output;
-* every pair of lanes that can share a window in some group shape is compared (646 compares);
+  with ``17 S`` taken in the stage before), next to ``M + |b|`` and ``P + b``. The scaled ``M`` and the
+  complement of a negative bias are also taken in the stage before, so a negative bias adds ``|b| - 1``
+  against a limit one lower, and no stage holds more than one add. Only bits 7 to 30 of ``M + |b|`` are
+  added, and the bound is below 2^31 when neither the carry of that add nor ``M`` reaches bit 31;
+* each lane is qualified, and ``P + b + R``, ``P - R`` and ``P + R`` are formed in 34 bits, which holds
+  them for every qualified output. Each is a 32-bit add whose carry is registered and added to the top
+  two bits in the next stage;
+* the ReLU rule is applied, and every pair of lanes that can share a window in some group shape is
+  compared (646 compares). Each lane keeps the verdict of the lane at every row and column offset from -2
+  to 2 for the group width of the beat;
 * each lane is checked against the windows that hold it, and the beat's result is the AND over its valid
   lanes;
 * the result is combined per PE, and the drop vector, its population count and ``tile_dropped`` leave
@@ -432,8 +436,10 @@ size between the window's top left pixel and the lane's pixel. A candidate exist
 multiple of the stride and at most ``(OH - 1) * S``, and likewise for its column. It lies inside the group
 when all its pixels lie in the group's rectangle, which in mode W is ``E_a >> w`` rows of ``2^w`` columns
 and in mode A is a single pixel. In a mode W group the pixel ``du`` rows and ``dv`` columns away from lane
-``i`` is lane ``i + du * 2^w + dv``, so the window test only selects among the pair compares by ``w``. An
-output that does not qualify is never irrelevant, even when it lies in no window.
+``i`` is lane ``i + du * 2^w + dv``, so the compare stage selects the pair compares by ``w`` and the window
+test reads the verdicts by offset alone. The inside tests are formed for every group width and the beat's
+own is kept, to keep the shift by ``w`` off that stage. An output that does not qualify is never
+irrelevant, even when it lies in no window.
 
 A mode W group of 32 pixels (INT4 activations) drains in two beats, and the drain arbiter may grant other
 PEs between them. The first beat's partials are therefore written to a 64 by 512-bit register file
@@ -455,10 +461,13 @@ groups whose two beats lie a whole round apart. The bias test
 pushes tiles four ahead of their drain with windows that change between tiles and responses up to 300
 cycles late, and a layer without speculation must request nothing and hold no beat once its sums are in.
 Synthesized alone (``make synth TOP=jnp_acc_spec``), the decision logic and its bias table have a worst
-slack of +186 ps at 2,500 ps (+107 ps with the layout estimate) with 25,942 flops, 20,647 um2 and the eight
-register-file macros of the first halves. The worst paths are the ``M + |b|`` adds. Before the bound was
-split over two stages the unit alone gave +77 ps, and the bound failed by 87 ps in the whole ``jnp_top``,
-which has not been synthesized again.
+slack of +337 ps at 2,500 ps (+255 ps with the layout estimate) with 26,632 flops, 20,679 um2 and the eight
+register-file macros of the first halves. The worst paths start at the unit's inputs. Before the bound adds
+were split into 32-bit parts the unit alone gave +186 ps, on the ``M + |b|`` adds. In ``make synth
+TOP=jnp_acc`` the unit's worst path went from the group width to the inside tests (-11.1 ps) before those
+tests were formed per width, and it is no longer among the ten worst paths of the accumulator unit
+(+6.4 ps, in the combine). In the whole ``jnp_top`` the lane rule missed by 214.6 ps from the group width
+before the width moved to the compare stage, and the block has not been synthesized again.
 
 When every group of a tile that holds an output is dropped, the decision carries ``tile_dropped`` and the
 sequencer ends the tile early. We match decisions to tiles by counting. The sequencer numbers its
@@ -947,7 +956,9 @@ The monitor shifts its partial products and divisor by one place a step instead 
 picks the operand of each estimate a cycle ahead. Its dense count, nonzero count and scaled estimate, and the
 gains and margin sum of the mode choice, are added in two halves, with the carry or borrow of the lower half
 reaching the upper half a cycle later. This adds two cycles to the estimates of a super-tile and one to each
-decision.
+decision. The sums of the two ports' queue heads are registered, and the load of each estimate selects
+between the registered sums. The heads hold from the start of the estimates to their end, so this moves no
+cycle.
 
 The ready of the streamed word port is decoded from flops alone. The patch buffer registers its empty flag and
 a credit flag per PE rather than decoding them, and a direct mode W word waits a cycle in a register before it
