@@ -83,6 +83,8 @@ architecture's budget where that is said.
 | 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 90.8% | `make test T=top_perf_feed` |
 | Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 91.3% | `make test T=top_perf_feed` |
 | Depthwise 3x3 56x56x64, INT8 | at least 25% (architecture budget) | 24.5% (14,383 cycles) | `make test T=top_perf_feed` |
+| Depthwise 3x3 48x48x64 INT8, stride 2 | reported only | 9.9% (6,536 cycles) | `make test T=top_review_depthwise_stride2` |
+| INT4 x INT4 3x3 conv 16x8x64 to 64, mode A, activations with 50% zero slices | below the dense cycle count | 2,105 against 2,749 dense cycles (76.6%) | `make test T=top_modes_int4_sparse` |
 | Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 4,783 against 4,905 dense cycles | `make test T=top_modes_wgt_sparse` |
 | Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles (95.4% in auto mode) | `make test T=feed_mode_w_perf` |
 | High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.22 times | `make test T=top_modes_high_first` |
@@ -143,8 +145,8 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   is fetched on both ports (even rows on the word port, odd rows beside the weights on the row port), and
   the layer then takes 270 cycles more than its queue fill (196 tiles of 576 queue words at 8 a cycle),
   which alone allows exactly 25%. Only a faster queue fill into the PE array could reach the budget. A
-  stride 2 depthwise tile reads a 17x17 patch (289 words) against the same 72 cycles of queue fill, so such
-  layers run at about 12% (reckoned from the fetch, not measured).
+  stride 2 depthwise tile reads a 17x17 patch (289 words) against the same 72 cycles of queue fill, and a
+  48x48x64 layer with stride 2 ran at 9.9% of the MAC rate (`make test T=top_review_depthwise_stride2`).
 - A depthwise super-tile starts at most every 64 cycles, because the monitor's estimator takes about 52
   cycles a super-tile and its report queues overflowed on a 1x1 INT16 depthwise layer of one tile a
   super-tile. Small split depthwise layers gain little or nothing from the second port.
@@ -162,13 +164,12 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   layer of `top_spec_relu_a`. It is fixed, but since tiles with short lower passes no longer wait, no test
   is known to reach a waiting tile behind an undecided one. `top_spec_hold` runs the wait and passes on the
   earlier form too.
-- INT4 x INT4 layers in mode A gain nothing from zero activation slices. The row port fetches one weight
-  word per reduction entry of every tile, which is as many cycles as the dense PE work, and the weight walker
-  spends a cycle on every group of weight words (21 of about 605 cycles of such a tile). `top_modes_int4_sparse`
-  fails: the half-zero layer takes 2,691 cycles, the same as dense. It passed by 4 cycles before the
-  post-processor's lanes took three more stages, and the hold entries for partial output words took 7
-  cycles back. Fetching the weights of a tile on both ports, or keeping them for the next pixel block, has
-  not been built.
+- INT4 x INT4 tiles in mode A fetch the upper half of every weight group on the word port, but only the
+  first tile of each super-tile is split this way (both tiles in the layer's last super-tile), so the word
+  port can fetch the next patch while the second tile runs. The half-zero layer of `top_modes_int4_sparse`
+  takes 2,105 cycles, 76.6% of its dense 2,749, and the dense layer is 58 cycles slower than before the
+  split, because the first tile's upper words wait for the whole held patch. INT4 x INT4 layers whose patch
+  is not held (3x3 above 160 input channels) have not been measured.
 - Mode W holds the weights of a super-tile in the weight buffer of the distribution network only where they
   fit (`64 * W * K <= 4096`, 3x3 layers up to 112 input channels at INT8). Other layers, and high-first
   tiles of layers that allow speculation, fetch every weight word once per array tile (or pass) and run at
@@ -178,9 +179,12 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   On the dense 3x3 layer of `feed_perf` with random weights the automatic choice moves two of nine
   super-tiles to mode W and takes 43,582 cycles against 41,614 in mode A. The overlap of a change to mode W
   with the last mode A tile is taken as that tile's dense cycles, which is an estimate.
-- The review case of automatic high-first order in mode W (a 3x3 INT8 layer of 64 to 64 channels with ReLU
-  and half its weight slices zero) has no top-level test of its own. The rule that now keeps automatic
-  high-first order to mode A is checked against the reference model on every automatic layer.
+- The monitor's mode W estimate counts the output channels of a super-tile, but a mode W tile has 64 channel
+  slots whatever the channel count. On the 3x3 INT8 layer of 32 to 32 channels with half its weight slices
+  zero (`top_review_high_first_w`) the automatic choice takes mode W as the specification's rule says, in
+  7,789 cycles against 5,598 in forced mode A. At 64 to 64 channels (run by hand with
+  `+review_channels=64`) mode W came within 4% of dense mode A, so half-zero weight slices gain little in
+  mode W on that layer.
 - Max pooling drops an output only when every window that holds it lies inside its own PE group, as the
   specification states. A mode A group is one pixel, so mode A tiles drop only outputs that lie in no
   window.
@@ -191,9 +195,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   drain-bound layer the decision latency once a tile (`pe_high_first_stall` drains in 18,681 cycles; the
   run without the hold was not measured again).
 - The PE multipliers take ring rows straight from the macros, so in the simulator the multiply stage
-  computes on unknown values in cycles without a read. Those results are never accumulated, and every PE
-  and top-level test passes its value and residue checks, but no assertion checks that they never reach an
-  accumulator.
+  computes on unknown values in cycles without a read. The PE checker requires every addend of an
+  accumulator to be known when it is added (`a_addend_known`), which holds in every PE and top-level test,
+  but this check works only in the simulator, because Verilator has no unknown values.
 - The accumulator unit's decision assumes a mode A tile starts at a multiple of 8 channels, which the
   sequencer gives and an assertion checks.
 - `acc_owed_hf` makes high-first tiles wait for magnitude sum sets owed to ended tiles, and `acc_sums_full`
