@@ -41,6 +41,10 @@ module jnp_pe_array
   logic [DONE_W-1:0] done_count;
   logic [NUM_PE-1:0] eligible;
   logic [PE_IDX_W-1:0] pick;
+  logic [NUM_PE-1:0] pick_hot;  // lowest eligible PE
+  logic [NUM_PE-1:0] eligible_below;
+  logic pick_last;
+  logic [NUM_PE-1:0] take_hot;  // PE in flight
   logic grant;
   logic grant_tile_last;
   logic take_valid;
@@ -145,32 +149,48 @@ module jnp_pe_array
   // The PE in flight is masked for one cycle because it advances its beat only when taken. Every
   // PE drains once a round, so a high-first tile drains in two rounds, the top pass and then the
   // rest, and each round ends with tile_last.
+  // The pick is kept one-hot beside its index, so the tile_done update and the last-beat test
+  // need no decode of an encoded index on the path from the grant.
+  assign eligible = pe_req & ~tile_done & ~take_hot;
+
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_below
+    if (p == 0) begin : g_first
+      assign eligible_below[p] = 1'b0;
+    end else begin : g_rest
+      assign eligible_below[p] = |eligible[p-1:0];
+    end
+  end
+
+  assign pick_hot = eligible & ~eligible_below;
+
   always_comb begin
-    eligible = pe_req & ~tile_done;
-    if (take_valid) eligible[take_pe] = 1'b0;
     pick = '0;
     for (int p = NUM_PE - 1; p >= 0; p--) begin
       if (eligible[p]) pick = PE_IDX_W'(p);
     end
   end
 
+  assign pick_last = (pick_hot & pe_last) != '0;
+
   assign grant = eligible != '0 && !decision_wait &&
       OUT_COUNT_W'(out_count) + OUT_COUNT_W'(take_valid) < OUT_COUNT_W'(OUT_DEPTH);
-  assign grant_tile_last = pe_last[pick] && done_count == DONE_W'(NUM_PE - 1);
+  assign grant_tile_last = pick_last && done_count == DONE_W'(NUM_PE - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       take_valid <= 1'b0;
+      take_hot   <= '0;
       tile_done  <= '0;
       done_count <= '0;
     end else begin
       take_valid <= grant;
+      take_hot   <= grant ? pick_hot : '0;
       if (grant && grant_tile_last) begin
         tile_done  <= '0;
         done_count <= '0;
-      end else if (grant && pe_last[pick]) begin
-        tile_done[pick] <= 1'b1;
-        done_count      <= done_count + 1'b1;
+      end else if (grant && pick_last) begin
+        tile_done  <= tile_done | pick_hot;
+        done_count <= done_count + 1'b1;
       end
     end
   end
@@ -179,7 +199,7 @@ module jnp_pe_array
     if (grant) begin
       take_pe        <= pick;
       take_upper     <= pe_upper[pick];
-      take_pe_last   <= pe_last[pick];
+      take_pe_last   <= pick_last;
       take_tile_last <= grant_tile_last;
       take_zero      <= lower_round && lower_drop[pick];
     end
