@@ -1633,6 +1633,7 @@ module tb_feed;
     /*verilator no_inline_task*/
     int     cycles;
     string  suffix;
+    string  name;
     layer_t layers [3];
     string  names  [3];
     layers[0] = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 8, 8, 64, 40, 3, 1, 1, 1, 1, 1);
@@ -1650,8 +1651,11 @@ module tb_feed;
         policy = POLICY_RANDOM;
         order_policy = ORDER_POLICY_RANDOM;
       end
-      cfg = late ? with_spec(layers[i]) : layers[i];
-      run_layer({names[i], suffix}, 20, 1'b0, cycles);
+      cfg  = late ? with_spec(layers[i]) : layers[i];
+      // The name is built before the call, because a Verilator build freed a concatenation
+      // given straight to this timed task twice.
+      name = {names[i], suffix};
+      run_layer(name, 20, 1'b0, cycles);
     end
   endtask
 
