@@ -101,7 +101,7 @@ architecture's budget where that is said.
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues) | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +51.0 ps with the layout estimate; -17.2 ps before buffering (4 endpoints, in the DMA engine's store row walker and the post-processor's average pooling); 2,782,003 cells, 525,088 registers, 748,027 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 8 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc`, `jnp_dma`), with at least 80.5 ps of setup slack (`jnp_acc`, WC) and 1.6 ps of hold slack (`jnp_dma`, BC); `jnp_vpu` fails with 48 DRC violations, `jnp_dist` and `jnp_spad` in the known issues | `make pnr PNR_UNITS=<unit>` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc`, `jnp_dma`, `jnp_vpu`), with at least 80.5 ps of setup slack (`jnp_acc`, WC) and 1.6 ps of hold slack (`jnp_dma`, BC); `jnp_dist` and `jnp_spad` fail (known issues) | `make pnr PNR_UNITS=<unit>` |
 | Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,119 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,167 cycles, 49 cycles per CPU second) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 17 of 17 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer, recoder, distribution network and monitor) | `make formal` |
@@ -231,16 +231,23 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - The design is about ten times the planned size, mostly PE pipeline and accumulator flops. The PE
   accumulators (2,048 flops a PE) and its queue of four words are read and written across all lanes every
   cycle, so no register-file macro fits them.
-- `make pnr` passes for 8 of the 11 units, on the RTL before the timing and area changes of the PE array,
-  the distribution network, the sequencer, the DMA engine and the post-processor. `jnp_vpu` ended with 61
-  DRC violations at the pin edges of macros 2.2 um apart, and with 48 in a second run on the current RTL
-  with the 6 um macro halo that cleared `jnp_dma`. `jnp_dist` (192 macros) ended with 7,676 violations, most within 1 um of a macro pin
-  edge, and needs more room or a macro whose straps clear its pins. `jnp_spad` misses setup and hold by
-  about 1 ns after clock tree synthesis, because its clock tree adds about 1.3 ns on a 760 um core that the
-  port delays of the constraints do not allow for, and a path runs from a request input to a ready output.
-  `jnp_acc` passed its equivalence check in a run by hand after the run inside the flow was undecided (the
-  flow now gives the check the flow's threads), and `jnp_cmd`, `jnp_pe` and `jnp_acc` were laid out before
-  macros were aligned to the routing tracks.
+- `make pnr` passes for 9 of the 11 units. The port delays now count from a virtual clock with 300 ps of
+  source latency, the clock arrival of the registers across each port, and `jnp_regs`, `jnp_monitor` and
+  `jnp_vpu` were laid out with it, on the current RTL except the post-processor's pipelined average pooling.
+  `jnp_vpu` passes with an M5 keepout of 0.5 um along the pin edges of its macros, 25% utilization and a
+  10 um halo. `jnp_recoder`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc` and `jnp_dma` passed on older RTL with
+  the port delays on the ideal clock, and have not been laid out again. `jnp_dist` now places its 192 macros
+  in column pairs whose pin edges clear the power straps and routes up to M9. From a clock tree database
+  it had 101.3 ps of setup slack after global routing with no edge short of tracks, but detailed routing
+  still had 25,751 violations after three iterations, most of them M4 spacing at pins beside the macro's
+  own M4 straps, and that configuration has not run from start to end. `jnp_spad` with a 55% core has a
+  clock tree of 634 to 664 ps and repairs hold, but 10 port readies miss setup by up to 227.5 ps, because
+  they depend in the same cycle on every port's request through the bank arbiters and only 450 ps are left
+  between the 40% port budgets. It needs a written budget for those ports or registered readies, which
+  would change the read latency that every client counts on. `jnp_acc` passed its equivalence check in a
+  run by hand after the run inside the flow was undecided (the flow now gives the check the flow's
+  threads), and `jnp_cmd`, `jnp_pe` and `jnp_acc` were laid out before macros were aligned to the routing
+  tracks.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only `top_ports_conv`, one 3x3 INT8
   convolution job driven at the ports, runs on the netlist of `make synth`, at about 49 cycles per CPU
   second. Error recovery, the second instance and long layers are not run at gate level, and gate-level
@@ -249,11 +256,18 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   `make coverage-full` adds them outside CI and has not run whole. The coverage data of the 31 one-instance
   top-level tests that ran under Verilator, merged with that of the unit tests, hit no further line or
   branch.
-- Under Verilator the five two-instance top-level tests (`top_dual_instance`, `top_pool_types`,
-  `top_random_ring_s1` to `_s3`) have not run (`dv/xfail_verilator.list`), because their build had not
-  finished after 75 minutes on the loaded machine. `top_modes_int4_sparse` passed under Verilator (2,698
-  cycles against 2,700 dense) before the hold entries of the post-processor, because the two simulators
-  draw other random operands, and a Verilator run reports it as an unexpected pass.
+- Under Verilator every test of `dv/tests.list` has run. `top_random_ring_s1` fails there
+  (`dv/xfail_verilator.list`), because Verilator's random generator draws other layers for its seed, none
+  of its 51 layers drops a speculation group, and the test requires every feature to occur. All 25 of its
+  jobs matched the reference model before that check. The two-instance build of `tb_top` takes about 28
+  minutes of compile CPU, two thirds of it in the 128 PE instances, which Verilator writes out apart.
+- Nothing in CI translates `tb_top` under Verilator, so a testbench change that only Verilator refuses is
+  found only by a Verilator run by hand. A comment that began with the tool's name broke every build of
+  `tb_top` that way until the whole suite was run under Verilator.
+- Every top-level test builds `tb_top` again (7 to 12 s of simulator CPU each, 77 tests), because the
+  simulator keeps no build of a bench that imports DPI-C functions. Its batch mode builds such a bench again
+  for every run as well, so it gives nothing back. The reference model is compiled once into a library
+  that every top-level test loads.
 - `.ci/run` took 84.8 minutes on 2 cores (`taskset -c 0,1`, on a machine whose other cores ran seven
   builds and simulations) on the content before this release, of which `make test` took 37 minutes and
   `make coverage` 34. Since then the accumulator, PE array and scratchpad benches no longer inline their
@@ -269,5 +283,3 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   outputs of the top's internal interfaces.
 - The testbench accepts mode counters that the reference model reproduces for some tile shape of each layer
   and one of four issue orders of each job, because the specification leaves both to the design.
-- `rtl/dist/jnp_dist_patch.sv` holds about 670 lines of logic, above the 600 lines at which a module is
-  split.
