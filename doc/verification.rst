@@ -470,55 +470,60 @@ inline their tasks, and their largest file is now under 18,000 lines (the accumu
 the withdrawn fetch request, took 2,354 s for ``make test`` and stopped on that test, so ``.ci/run`` has not
 been measured whole on 2 cores since.
 
-The last ``.ci/run`` on a clean clone with an empty HOME, alone on the 8-core machine, passed in 1,551 s on
-this release. ``make -j3 lint test elab`` ran 158 simulations and the model cross-check with lint and
-elaboration beside them, and ``make test`` took 616 s of wall time and 4,544 s of simulator CPU (157 passed,
-1 known failure). ``make formal`` took 211 s, ``make coverage`` 503 s (81 unit tests, 99.2% of lines and of
-branches, 51 of 51 cover points), and the installs and the mutant table (65 rows, 62 killed, 3 proved) the
-remaining 221 s. The test command thus takes about 10.5 minutes on 8 cores, above the 10 we aim at.
-
-Since that run the reference model is loaded as a library (about 150 s of CPU time less). Neither ``make test`` nor
-``.ci/run`` has run whole since, so the figures above are the latest for the whole suite. These are the
-CPU times that ``make test T=<test>`` wrote for single tests with the library, on a machine whose load
-average was 25 to 40:
+We measured ``.ci/run`` on clean clones with an empty HOME in these runs. The 2-core runs used
+``taskset -c 0,1`` while the other six cores ran builds, simulations, syntheses and layouts of other work,
+and the 6-core runs used ``taskset -c 2-7`` beside a 2-core run and a synthesis of the whole block.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Cycles
-     - CPU time
-   * - ``top_pool_int8``
-     - 121,035
-     - 150.5 s
-   * - ``top_spec_pool_w``
-     - 112,552
-     - 87.4 s
-   * - ``top_spec_pool_a``
-     - 111,997
-     - 85.0 s
-   * - ``top_spec_relu_w``
-     - 91,308
-     - 74.1 s
-   * - ``top_modes_precision_w``
-     - 68,855
-     - 66.0 s
-   * - ``top_dual_instance`` (two instances)
-     - 5,408
-     - 35.0 s
-   * - ``top_random_init``
-     - 20,437
-     - 21.8 s
-   * - ``top_job_doorbell``
-     - 5,720
-     - 15.9 s
-   * - ``top_regs_first_cycle``
-     - 5,138
-     - 15.4 s
+   * - Content and cores
+     - ``make test`` wall time
+     - Simulator CPU time
+     - ``make formal``
+     - ``make coverage``
+     - Whole run
+   * - last release, 8 cores alone on the machine
+     - 616 s
+     - 4,544 s (158 tests)
+     - 211 s
+     - 503 s
+     - 1,551 s, passed
+   * - last release, 2 cores
+     - 2,700 s
+     - 4,756 s (158 tests)
+     - 294 s
+     - 1,581 s
+     - 5,497 s (91.6 minutes), passed
+   * - this release before the last fixes, 2 cores
+     - 2,626 s
+     - 4,955 s (162 tests)
+     - 197 s
+     - 1,472 s, stopped by the feed bench's double free
+     - 4,316 s up to the coverage failure, no mutants
+   * - this release, 6 cores
+     - 911 s
+     - 4,942 s (162 tests)
+     - 65 s
+     - 553 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 1,878 s, passed (mutants 69 rows, 66 killed, 3 proved)
 
-The long one-instance tests ran 800 to 1,300 cycles per CPU second. ``top_perf_feed`` took 155.1 s for
-99,776 cycles before the change. The longest single tests stay the four performance tests named above,
-whose sizes are fixed.
+In the 2-core runs nearly all of the time beyond ``make test``, ``make formal`` and ``make coverage`` went
+to the mutant table, about 14 minutes. The last release's content thus took 91.6 minutes on 2 cores, and
+this release would take about 87 minutes there, inside CI's 120 but not well under 100. The test command
+took about 15.5 minutes on 6 cores here, so it does not meet the 10 minutes we aim at on 8 cores either.
+
+Two changes cut CPU time since the last release. The reference model is compiled once into a library (about
+150 s of simulator CPU). Verilator's runtime library is compiled once and copied into every coverage build
+whose generated makefile has the same features and defines, instead of 25 s of CPU a bench (about 350 s
+of the coverage run). Three more were tried and dropped:
+
+- The simulator's batch mode builds a bench once for all its runs only when the bench has no foreign code.
+  With the model as a library it needs ``--calls-out`` and then builds ``tb_top`` again for every run, so
+  two tests took 30.1 s of CPU in a batch against 30.4 s under ``make test``. The unit benches already
+  share their builds through the cache and gained nothing either.
+- A ring budget of 70,000 cycles failed the ring test's own check on seeds 101 and 202.
+- A plan stand-in for the sequencer's drain proof saved nothing.
 
 Simulators and coverage
 -----------------------
@@ -1552,6 +1557,10 @@ divide were split, and before the DMA walker fields were taken off the purge), b
 ``tb_gate`` took 2,119 cycles, and ``tb_ports`` ended its job 986 cycles after the doorbell with 0 of the 33
 compared beats differing (3,167 cycles, 69.6 s of CPU, 45.5 cycles per CPU second, 636 s wall on a machine
 loaded about 35 processes deep).
+On the netlist of the last ``make synth`` run (2,784,880 cells, with the speculation and monitor splits
+and the PE array's one-hot drain pick), ``tb_gate`` passed at cycle 2,114, and ``tb_ports`` ended its job
+951 cycles after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 77.7 s of CPU, 40.6
+cycles per CPU second).
 
 =============== ========== ======== ================= ============= ========================
 Bench           Design     Cycles   Simulation        With compile  Rate

@@ -100,41 +100,41 @@ architecture's budget where that is said.
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues) | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal` |
-| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +51.0 ps with the layout estimate; -17.2 ps before buffering (4 endpoints, in the DMA engine's store row walker and the post-processor's average pooling); 2,782,003 cells, 525,088 registers, 748,027 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
+| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +34.0 ps with the layout estimate; -147.3 ps before buffering (496 endpoints, in the queue credits of the distribution network's patch buffer and the PE array); 2,784,880 cells, 529,307 registers, 751,070 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
 | Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc`, `jnp_dma`, `jnp_vpu`), with at least 80.5 ps of setup slack (`jnp_acc`, WC) and 1.6 ps of hold slack (`jnp_dma`, BC); `jnp_dist` and `jnp_spad` fail (known issues) | `make pnr PNR_UNITS=<unit>` |
-| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,119 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,167 cycles, 49 cycles per CPU second) | `make gates` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 41 cycles per CPU second) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
-| Formal proofs | every proof passes | 17 of 17 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer, recoder, distribution network and monitor) | `make formal` |
-| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 65 rows: 62 killed, 3 proved equivalent, none waived | `make mutants` |
+| Formal proofs | every proof passes | 20 of 20 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
+| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 69 rows: 66 killed, 3 proved equivalent, none waived | `make mutants` |
 
 Area by unit, from the same `make synth` run:
 
 | Instance | Cells | Registers | Macros | Area (um2) | Share |
 |---|---|---|---|---|---|
-| `u_pe_array` | 1,909,588 | 338,343 | 640 | 313,303 | 41.9% |
-| `u_spad` | 100,364 | 20,575 | 64 | 228,919 | 30.6% |
-| `u_dist` | 140,217 | 30,878 | 198 | 73,751 | 9.9% |
-| `u_acc` | 196,664 | 42,285 | 16 | 57,026 | 7.6% |
-| `u_vpu` | 289,314 | 58,173 | 30 | 49,897 | 6.7% |
-| `u_dma` | 56,996 | 15,722 | 15 | 12,627 | 1.7% |
-| `u_cmd` | 28,316 | 7,897 | 6 | 4,682 | 0.6% |
-| `u_seq` | 23,245 | 4,587 | 0 | 3,239 | 0.4% |
-| other units and the top | 37,299 | 6,628 | 0 | 4,579 | 0.6% |
+| `u_pe_array` | 1,896,795 | 338,407 | 640 | 313,425 | 41.7% |
+| `u_spad` | 100,925 | 20,575 | 64 | 228,977 | 30.5% |
+| `u_dist` | 148,086 | 32,131 | 198 | 75,330 | 10.0% |
+| `u_acc` | 195,400 | 43,033 | 16 | 57,102 | 7.6% |
+| `u_vpu` | 291,427 | 59,149 | 30 | 50,219 | 6.7% |
+| `u_dma` | 57,468 | 15,811 | 15 | 12,682 | 1.7% |
+| `u_cmd` | 28,302 | 7,899 | 6 | 4,677 | 0.6% |
+| `u_seq` | 24,903 | 4,796 | 0 | 3,453 | 0.5% |
+| other units and the top | 41,574 | 7,506 | 0 | 5,202 | 0.7% |
 
-The PE ring banks keep no read hold and the PE adds its slice products in pairs in the stage that makes
-them, and the distribution network keeps its row buffer in six `fakeregfile_32x46` macros. Against the
-previous `make synth` run (3,104,341 cells, 637,203 registers, 795,499 um2) the block lost 112,115
-registers and 47,472 um2. The synthesis run was made before the sequencer's fetch units kept a waiting
-read across a flush, which adds a register and an address per fetch port. `make gates` ran on the netlist of this run. The
-layout figures of the units that pass come from the RTL before the timing and area changes
-(`doc/verification.rst`).
+The speculation bounds of the accumulator unit and the DMA engine's row walkers now add in 32-bit parts
+with registered carries, the average pooling divides by nine with shifted adds, one add a stage, and the
+monitor registers the sums of its report queue heads. Against the previous `make synth` run (2,782,003
+cells, 525,088 registers, 748,027 um2) the block gained 2,877 cells, 4,219 registers and 3,043 um2. The
+slack before buffering moves by more than 100 ps from run to run of the whole block: a run of the same RTL
+without the last change to the PE array's drain pick missed by 75.9 ps on 11 endpoints, all in that pick,
+and the distribution network's credit path did not fail there. `make gates` ran on the netlist of the run
+in the table. The layout figures of the units that pass come from earlier RTL (`doc/verification.rst`).
 
-`.ci/run` on a clean clone with an empty HOME passed in 1,551 s (25.9 minutes) on 8 cores. Its `make test`
-ran 158 simulations (157 passed, 1 known failure) and the model cross-check (678 cases) in 616 s of wall
-time and 4,544 s of simulator CPU, beside lint and elaboration. `make formal` took 211 s, `make coverage`
-503 s, and the installs and the mutant table the remaining 221 s. On 2 cores `.ci/run` took 84.8 minutes
-on the content before this release, while the other cores of the machine were busy (`make test` 2,210 s,
-`make coverage` 2,031 s, `make formal` 134 s). It has not been measured whole on 2 cores since. The figures
+`.ci/run` on a clean clone with an empty HOME passed in 1,878 s (31.3 minutes) on 6 cores (`taskset -c 2-7`, beside other
+runs). Its `make test` ran 162 simulations (all passed) and the model cross-check (678 cases) in 911 s of wall
+time and 4,942 s of simulator CPU, beside lint and elaboration. `make formal` took 65 s, `make coverage`
+553 s, and the mutant table the rest. On 2 cores the last release's content took 91.6 minutes, and this
+release's about 87 (measured up to the coverage, with the mutant table's time of the earlier run). The figures
 and what was run are in `doc/verification.rst`.
 
 ## Known issues
@@ -220,11 +220,16 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   recoders, the distribution network, the monitor and one PE are proven, while the drains of the
   accumulators (1 cycle), the post-processor (34 cycles) and the DMA behind a slow memory come from the RTL
   and are checked in simulation only (`jnp_drain_sva`). The tests saw at most 439 cycles.
-- `make synth` fails its own check on the slack before buffering: -17.2 ps at 2,500 ps on 4 endpoints, with
-  +51.0 ps with the layout estimate. The paths are the 40-bit address add of the DMA engine's store row
-  walker (-17.2 ps), which also holds more than a 32-bit add in one stage, and the divide by nine of the
-  post-processor's average pooling (-15.6 ps). The same RTL has given figures that differ by more than
-  100 ps from run to run of the whole block, so a margin of a few tens of ps is not certain to hold.
+- `make synth` fails its own check on the slack before buffering: -147.3 ps at 2,500 ps on 496 endpoints,
+  with +34.0 ps with the layout estimate. The worst paths run from the patch buffer's pipeline valid into
+  the per-PE queue credits of the distribution network (176 endpoints, also -112.6 ps in an earlier run of
+  this release), and the rest are in the PE array (320 endpoints, at most -26.9 ps). Runs of the whole
+  block differ by more than 100 ps, and each has shown a different set of paths just short of the clock, so
+  a margin of a few tens of ps is not certain to hold. The old failing paths (the DMA store walker's 40-bit
+  add, the pooling divide, the monitor's load and the speculation compares) no longer fail.
+- The pair stage of the accumulator unit's speculation compares 34-bit signed bounds in one stage. These
+  are compares, not adds, but each is a 34-bit carry chain beside the rule that no stage holds more than a
+  32-bit add.
 - The register file and the DMA engine take `rst_n` from the port with a 40% input delay, in all their
   flops and in the readies of the DMA engine's FIFOs, because the specification ties the port readies to
   the first reset edge. Every other unit enters and leaves reset one cycle later, through its own stage flop.
@@ -249,9 +254,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   threads), and `jnp_cmd`, `jnp_pe` and `jnp_acc` were laid out before macros were aligned to the routing
   tracks.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only `top_ports_conv`, one 3x3 INT8
-  convolution job driven at the ports, runs on the netlist of `make synth`, at about 49 cycles per CPU
+  convolution job driven at the ports, runs on the netlist of `make synth`, at about 41 cycles per CPU
   second. Error recovery, the second instance and long layers are not run at gate level, and gate-level
-  timing is not simulated. The netlist was made before the fetch units kept a waiting read across a flush.
+  timing is not simulated.
 - `make coverage` runs the unit tests only, because the top-level tests take hours of CPU under Verilator.
   `make coverage-full` adds them outside CI and has not run whole. The coverage data of the 31 one-instance
   top-level tests that ran under Verilator, merged with that of the unit tests, hit no further line or
@@ -268,14 +273,14 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   simulator keeps no build of a bench that imports DPI-C functions. Its batch mode builds such a bench again
   for every run as well, so it gives nothing back. The reference model is compiled once into a library
   that every top-level test loads.
-- `.ci/run` took 84.8 minutes on 2 cores (`taskset -c 0,1`, on a machine whose other cores ran seven
-  builds and simulations) on the content before this release, of which `make test` took 37 minutes and
-  `make coverage` 34. Since then the accumulator, PE array and scratchpad benches no longer inline their
-  tasks under Verilator, whose largest C++ file of 340,000 to 485,000 lines took up to 8 GB and a quarter of
-  an hour to compile, and `make coverage` went from 705 s to 503 s on 8 cores. The run on 2 cores is inside
-  CI's 120 minutes but not well under 100, and it has not been measured whole since.
-- The test command `make -j3 lint test elab` takes about 10.5 minutes on 8 cores (`make test` 616 s), above
-  the 10 minutes we aim at. `jnp_drain.seq` takes 208 of the 211 s of `make formal`.
+- `.ci/run` takes about 87 minutes on 2 cores (`taskset -c 0,1`, with the other cores busy): 2,626 s of
+  `make test`, 197 s of `make formal` and 1,472 s of `make coverage` were measured on this release before
+  its last fixes, and the mutant table took about 14 minutes in a whole run of the last release (91.6
+  minutes). That is inside CI's 120 minutes but not well under the 100 we aim at. The top-level tests take
+  most of the simulator's CPU, and none was found whose checks another test makes in full.
+- The test command `make -j3 lint test elab` took about 15.5 minutes on 6 cores beside other runs, and 10.5 minutes
+  on 8 cores alone for the last release, above the 10 minutes we aim at. `make formal` (20 tasks) took
+  65 s.
 - The bound checkers take about a quarter of the simulator's CPU time. On a machine loaded far beyond its
   cores the simulator often restarts a long test from its first cycle after an internal fault, which loses
   the CPU time spent and can exceed the 900 s `TEST_TIMEOUT`.
