@@ -41,6 +41,10 @@ endif
 # vias have that strip to themselves, and syn/dist_pins.tcl keeps the ports of port-to-port paths
 # together. Routing goes up to M9, because over the macro columns M6 was the only horizontal layer, and
 # global routing up to M7 left 13,052 of its 16,746 congested edges on M6 after 30 extra iterations.
+# Without a pin keepout, detailed routing dropped vias straight onto the pins and left 25,751 violations
+# after three iterations, most of them M4 spacing between a via on a pin and the macro's own M4 strap
+# beside that pin's row. The M5 keepout of the post-processor makes the router reach every pin with an
+# M4 wire from the channel instead.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
@@ -48,6 +52,7 @@ export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_macros.tcl
 export MACRO_ROWS_HALO_X = 4
 export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_pins.tcl
 export MAX_ROUTING_LAYER = M9
+export MACRO_PIN_KEEPOUT = 0.5
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
