@@ -45,6 +45,11 @@ endif
 # after three iterations, most of them M4 spacing between a via on a pin and the macro's own M4 strap
 # beside that pin's row. The M5 keepout of the post-processor makes the router reach every pin with an
 # M4 wire from the channel instead.
+# The platform's table of layer parasitics has nothing for M8 and M9, so the estimates of clock tree
+# synthesis and of the repairs after global routing took the clock tree's M8 and M9 trunks as free. After
+# extraction the tree was 100 ps later at WC, and 271 input paths missed hold by up to 40 ps, so
+# syn/layer_rc.tcl adds the two layers. Hold is repaired to 10 ps, because the worst hold slack at BC
+# went from 2.2 ps after global routing to -6.6 ps after extraction.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
@@ -53,6 +58,8 @@ export MACRO_ROWS_HALO_X = 4
 export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_pins.tcl
 export MAX_ROUTING_LAYER = M9
 export MACRO_PIN_KEEPOUT = 0.5
+export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
+export HOLD_SLACK_MARGIN = 10
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
