@@ -1042,6 +1042,337 @@ only the registered initialization flag, and the reset masks the port readies at
 The DMA engine looks up whether a read slot belongs to a descriptor fetch as the R beat lands, so the read
 error that stops AR issue comes straight from flops.
 
+Port budgets
+------------
+
+Every unit is laid out alone, so the constraints split the cycle of each signal between two units. The
+source unit must drive the signal by its source budget after the clock edge, the wire between the units
+takes 100 ps, and the sink unit has what is left of the 2,450 ps that the clock leaves after its setup
+uncertainty. The 100 ps assume that units that share an interface are placed next to each other. No
+layout of the whole block has checked them.
+
+A unit synthesized alone names its interface ports ``port.signal`` (``dma_wr1.req_ready``), and the
+constraints set the budgets by these names. An output gets an output delay of 2,450 ps less its source
+budget, and an input an input delay of its source budget plus 100 ps. The recoder's handshake ports share
+their names with the output port of the accumulator unit and the input port of the post-processor, so the
+recoder is recognized by its ``in.prec`` port. The AXI ports, irq, fault and rst_n keep 40% of the period,
+and so do the flat ports of a PE, which face the logic of the PE array. Every port keeps its minimum delay
+of 5%. The whole block has none of these ports, so its own synthesis does not change.
+
+A signal that leaves a flop gets 500 ps. A unit that forms an output from an input of the same cycle gets
+the input's arrival plus the time of that path, which is why the readies get most. Unit synthesis still
+gives rst_n 40% of the period, although inside the block only the register file and the DMA engine take
+it from the port, so the readies that a reset masks in the same cycle get at least 300 ps after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 20 20 7 6 7 24
+
+   * - Interface
+     - Source
+     - Sink
+     - Signals
+     - Source (ps)
+     - Wire (ps)
+     - Sink (ps)
+     - Reason
+   * - ``jnp_ctl_if``
+     - command processor
+     - sequencer, monitor, network, PE array, accumulators, post-processor
+     - cfg, start, flush
+     - 200
+     - 100
+     - 2,150
+     - flops, fanned out to every pipeline, and the flush gates request valids of the post-processor
+   * - ``jnp_ctl_if``
+     - the same units
+     - command processor
+     - ``*_idle``, done
+     - 900
+     - 100
+     - 1,450
+     - idle is reduced over the 64 PEs or decoded from queue counts
+   * - ``jnp_job_if``
+     - register file, command processor
+     - command processor, register file
+     - all
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_csr_if``
+     - register file, scratchpad
+     - command processor, scratchpad, monitor, register file
+     - all
+     - 500
+     - 100
+     - 1,850
+     - register fields and the initialization flag
+   * - ``jnp_stats_if``
+     - scratchpad, network, sequencer, monitor, accumulators
+     - register file
+     - all
+     - 500
+     - 100
+     - 1,850
+     - flops, registered again at the register file
+   * - ``jnp_err_if``
+     - DMA, scratchpad, accumulators
+     - register file, command processor
+     - all
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_dma_if``
+     - command processor
+     - DMA
+     - xfer_valid, xfer, xfer_tag, desc_valid, desc_addr
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_dma_if``
+     - command processor
+     - DMA
+     - flush
+     - 200
+     - 100
+     - 2,150
+     - the flop of ``ctl.flush``
+   * - ``jnp_dma_if``
+     - DMA
+     - command processor
+     - xfer_ready, desc_ready
+     - 1,300
+     - 100
+     - 1,050
+     - formed from the flush, the transfer and rst_n in the same cycle
+   * - ``jnp_dma_if``
+     - DMA
+     - command processor
+     - xfer_done, xfer_done_tag, ``desc_beat*``, idle
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_spad_if``
+     - DMA, sequencer, post-processor
+     - scratchpad
+     - req_addr, req_write, req_wmask, req_wdata
+     - 600
+     - 100
+     - 1,750
+     - FIFO heads and held requests, steered through the bank arbiters
+   * - ``jnp_spad_if``
+     - DMA, sequencer, post-processor
+     - scratchpad
+     - req_valid
+     - 750
+     - 100
+     - 1,600
+     - the post-processor gates its valids with the flush and its own reads
+   * - ``jnp_spad_if``
+     - scratchpad
+     - DMA, sequencer, post-processor
+     - req_ready
+     - 1,650
+     - 100
+     - 700
+     - bank grants from every request of the cycle, clients only pop or move a pointer
+   * - ``jnp_spad_if``
+     - scratchpad
+     - DMA, sequencer, post-processor
+     - rsp_valid, rsp_rdata, rsp_error
+     - 500
+     - 100
+     - 1,850
+     - response registers
+   * - ``jnp_word_if``
+     - sequencer
+     - recoders
+     - valid
+     - 500
+     - 100
+     - 1,850
+     - output counts
+   * - ``jnp_word_if``
+     - sequencer
+     - recoders
+     - data, prec, meta
+     - 900
+     - 100
+     - 1,450
+     - two output words read through a mux and widened
+   * - ``jnp_word_if``
+     - recoders
+     - sequencer
+     - ready
+     - 1,850
+     - 100
+     - 500
+     - the slice ready passed through the recoder, which moves a pointer and a count
+   * - ``jnp_slice_if``
+     - recoders
+     - network, monitor
+     - valid, word, meta
+     - 500
+     - 100
+     - 1,850
+     - output registers
+   * - ``jnp_slice_if``
+     - network
+     - recoders, monitor
+     - ready
+     - 1,450
+     - 100
+     - 900
+     - decoded from the meta, the flush and rst_n of the cycle
+   * - ``jnp_choice_if``
+     - monitor
+     - sequencer
+     - valid, mode_w, high_first
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_choice_if``
+     - sequencer
+     - monitor
+     - ready, super_tile_end
+     - 1,800
+     - 100
+     - 550
+     - formed with the tile ready of the cycle, registered by the monitor
+   * - ``jnp_tile_if``
+     - sequencer
+     - accumulators
+     - valid, tile
+     - 500
+     - 100
+     - 1,850
+     - tile register
+   * - ``jnp_tile_if``
+     - accumulators
+     - sequencer
+     - ready
+     - 1,350
+     - 100
+     - 1,000
+     - formed from the flush and rst_n of the cycle
+   * - ``jnp_ring_if``
+     - network
+     - PE array
+     - row, q_valid, q_pe, q_word
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_ring_if``
+     - network
+     - PE array
+     - row_valid
+     - 950
+     - 100
+     - 1,400
+     - gated by ring_ok of the cycle
+   * - ``jnp_ring_if``
+     - PE array
+     - network
+     - ring_ok, q_pop
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_mag_if``
+     - network
+     - accumulators
+     - valid, mag, last
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_mag_if``
+     - network
+     - accumulators
+     - index
+     - 900
+     - 100
+     - 1,450
+     - decoded from a count register
+   * - ``jnp_mag_if``
+     - accumulators
+     - network
+     - ready
+     - 500
+     - 100
+     - 1,850
+     - flop
+   * - ``jnp_drain_if``
+     - PE array
+     - accumulators
+     - valid, beat
+     - 500
+     - 100
+     - 1,850
+     - FIFO count and head
+   * - ``jnp_drain_if``
+     - accumulators
+     - PE array
+     - ready
+     - 1,350
+     - 100
+     - 1,000
+     - formed from the flush and rst_n of the cycle
+   * - ``jnp_spec_if``
+     - accumulators
+     - PE array, sequencer
+     - all
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_out_if``
+     - accumulators
+     - post-processor
+     - valid, beat
+     - 500
+     - 100
+     - 1,850
+     - FIFO count and head
+   * - ``jnp_out_if``
+     - post-processor
+     - accumulators
+     - ready
+     - 1,350
+     - 100
+     - 1,000
+     - formed from the flush and rst_n of the cycle
+   * - ``jnp_bias_if``
+     - accumulators
+     - post-processor
+     - req_valid, req_window
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_bias_if``
+     - post-processor
+     - accumulators
+     - req_ready
+     - 1,350
+     - 100
+     - 1,000
+     - formed from the flush and rst_n of the cycle
+   * - ``jnp_bias_if``
+     - post-processor
+     - accumulators
+     - valid, fwd, last
+     - 500
+     - 100
+     - 1,850
+     - entry registers
+
 Area
 ----
 

@@ -1365,9 +1365,10 @@ The block holds about 3 million cells, far past what the router takes in one run
 out the units of ``jnp_top`` one at a time. Each unit is synthesized alone with the parameter values of
 its instance in ``jnp_top``, and one PE (``jnp_pe``) stands for the PE array of 64. No unit is laid out
 at a reduced size. Every layout uses the one configuration ``syn/config.mk`` and the block's
-constraints ``syn/jnp_top.sdc``: a 2,500 ps clock, and on every port of the unit a maximum input and
-output delay of 40% of the period and a minimum of 5%, counted from the clock arrival that the SoC gives
-the registers across the port (below). The router's flow times the ASAP7 slow (WC) and
+constraints ``syn/jnp_top.sdc``: a 2,500 ps clock, a maximum input and output delay of 40% of the period on
+the AXI ports, irq, fault and rst_n, the port budgets of the microarchitecture notes (section Port budgets)
+on the ports between units, and a minimum delay of 5% on every port, all counted from the clock arrival
+that the SoC gives the registers across the port (below). The router's flow times the ASAP7 slow (WC) and
 fast (BC) corners together. A unit passes with every net routed, no DRC violation after detailed
 routing, no negative setup or hold slack at either corner, and a proof by the equivalence checker that
 its routed netlist equals its RTL. ``tools/README.rst`` gives the steps.

@@ -4,7 +4,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Hold gets less uncertainty than setup, because a hold check compares one edge with itself and sees
 # no jitter, and the layout times the clock tree as built. 50 ps of hold uncertainty asked for a hold
 # buffer on most register-to-register paths at the fast corner and ran hold repair out of buffers.
-set_clock_uncertainty -setup 50 [get_clocks clk]
+set setup_uncertainty 50
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # SOC CLOCK
@@ -19,18 +20,104 @@ set soc_clock_arrival 300
 create_clock -name soc_clk -period $clock_period
 set_clock_latency -source $soc_clock_arrival [get_clocks soc_clk]
 set_clock_latency $soc_clock_arrival [get_clocks clk]
-set_clock_uncertainty -setup 50 [get_clocks soc_clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks soc_clk]
 set_clock_uncertainty -hold 20 [get_clocks soc_clk]
 
 # PORT DELAYS
 # Both AXI ports face an interconnect register stage, so each side gets 40% of the cycle at most and
 # at least 5% for hold. irq and fault get the same budget, because the interrupt and safety
-# controllers register them, and so does every port of a unit synthesized alone.
+# controllers register them. Every port starts from these values, and the ports between units take
+# their maximum delays from the interface budgets below.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock soc_clk -max [expr {0.40 * $clock_period}] $data_inputs
 set_input_delay -clock soc_clk -min [expr {0.05 * $clock_period}] $data_inputs
 set_output_delay -clock soc_clk -max [expr {0.40 * $clock_period}] [all_outputs]
 set_output_delay -clock soc_clk -min [expr {0.05 * $clock_period}] [all_outputs]
+
+# INTERFACE BUDGETS
+# A unit synthesized alone names an interface port port.signal, and the whole block has no such port.
+# Each group of signals gets the time by which its source unit must drive it. The wire between two
+# units takes wire_allowance, and the sink unit has the rest of the cycle less the setup uncertainty.
+# The flat ports of a PE face the logic of the PE array and keep 40%.
+set wire_allowance 100
+set cycle_budget [expr {$clock_period - $setup_uncertainty}]
+
+proc set_port_budget {source_budget patterns} {
+  global cycle_budget wire_allowance
+  set inputs {}
+  set outputs {}
+  foreach port [get_ports -quiet $patterns] {
+    if {[get_property $port direction] eq "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock soc_clk -max [expr {$source_budget + $wire_allowance}] $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock soc_clk -max [expr {$cycle_budget - $source_budget}] $outputs
+  }
+}
+
+# Registered at the source
+set_port_budget 500 {*.*}
+
+# Layer control from command processor flops
+# The post-processor gates its scratchpad request valids with the flush, so the flush must leave the
+# command processor early.
+set_port_budget 200 {ctl.cfg ctl.start ctl.flush dma.flush}
+
+# Idle and done, reduced over the PEs or queue counts
+set_port_budget 900 {ctl.*idle ctl.done}
+
+# Scratchpad requests, from FIFO heads and held requests
+# The post-processor gates its valids with the flush and with its own reads of the same cycle.
+set_port_budget 600 {spad_*.req_* dma_wr*.req_* dma_rd*.req_* fetch_*.req_* vpu_*.req_*}
+set_port_budget 750 {
+  spad_*.req_valid dma_wr*.req_valid dma_rd*.req_valid fetch_*.req_valid vpu_*.req_valid
+}
+
+# Scratchpad readies
+# Each is a bank grant formed from every request of the cycle, so the scratchpad keeps 800 ps from a
+# valid and 950 ps from an address, and the clients have 700 ps to pop a FIFO or move a pointer.
+set_port_budget 1650 {
+  spad_*.req_ready dma_wr*.req_ready dma_rd*.req_ready fetch_*.req_ready vpu_*.req_ready
+}
+
+# Fetched words, widened through a mux at the sequencer
+set_port_budget 900 {row_out.data row_out.prec row_out.meta}
+set_port_budget 900 {word_out.data word_out.prec word_out.meta}
+set_port_budget 900 {in.data in.prec in.meta}
+
+# Slice readies, decoded from the word's meta by the distribution network
+set_port_budget 1450 {row_in.ready word_in.ready row_mon.ready word_mon.ready}
+
+# Word readies, the slice ready passed through a recoder
+set_port_budget 1850 {row_out.ready word_out.ready}
+
+# Readies formed from the flush or the reset
+# A unit synthesized alone takes rst_n at 40% of the period, so these readies get 300 ps or more
+# after it.
+set_port_budget 1350 {in.ready out.ready bias.req_ready drain.ready tile.ready}
+set_port_budget 1300 {dma.xfer_ready dma.desc_ready}
+
+# Tile emission, from the tile ready of the same cycle
+set_port_budget 1800 {choice.ready choice.super_tile_end}
+
+# Ring rows, gated by ring_ok
+set_port_budget 950 {ring.row_valid}
+
+# Magnitude index, counted out of a register
+set_port_budget 900 {mag.index}
+
+# The handshake ports of a recoder have the names of the accumulator output and the post-processor
+# input, so a recoder is known by its in.prec port.
+if {[llength [get_ports -quiet in.prec]] > 0} {
+  set_port_budget 1850 {in.ready}
+  set_port_budget 1450 {out.ready}
+}
 
 # RESET
 # rst_n is a synchronous reset that the SoC drives from the last flop of its own reset synchronizer,
