@@ -1045,33 +1045,11 @@ error that stops AR issue comes straight from flops.
 Area
 ----
 
-``make synth`` reports the cells, registers, macros and area of every instance of ``jnp_top``. The figures
-below are from the latest run (2,775,629 cells, 526,223 registers, 747,881 um2), made after the DMA row
-walker and the average-pooling divide were split. The reset stages take one flop each.
-
-That run meets 400 MHz with 4.0 ps to spare with the layout estimate and misses it by 279.2 ps before
-buffering, on 254 endpoints. The worst are in the sparsity monitor (``load_words`` from ``state``, 5
-endpoints, -279.2 ps), the speculation compares of the accumulator unit (``s5_drop_ok``, -214.6 ps), the
-credit flags of the distribution network's patch buffer (192 endpoints, -112.6 ps) and the walker fields
-of the DMA engine's load row walker, which the command processor's flush reached through the transfer
-ready (55 endpoints, -66.1 ps). The DMA paths were fixed after the run and have not been synthesized since.
-The run of the previous release missed by 17.2 ps on four endpoints, in the store row walker's 40-bit
-address add and in the average pooling, and none of the other paths above failed in it. The same RTL has
-given figures that differ by more than 100 ps between runs.
-
-=================== =========== =========== ======== ============ ======
-Instance            Cells       Registers   Macros   Area (um2)   Share
-=================== =========== =========== ======== ============ ======
-``u_pe_array``      1,901,887   338,343     640      312,727      41.8%
-``u_spad``          100,582     20,575      64       228,953      30.6%
-``u_dist``          139,501     30,878      198      73,718       9.9%
-``u_acc``           196,441     42,315      16       57,023       7.6%
-``u_vpu``           291,600     59,149      30       50,286       6.7%
-``u_dma``           56,868      15,811      15       12,656       1.7%
-``u_cmd``           28,324      7,899       6        4,682        0.6%
-``u_seq``           23,324      4,625       0        3,260        0.4%
-other instances     37,102      6,628       0        4,576        0.6%
-=================== =========== =========== ======== ============ ======
+``make synth`` reports the cells, registers, macros and area of every instance of ``jnp_top``, and the
+README's table of measured results gives them by unit from the latest run, beside its timing. The PE array
+and the scratchpad take about three quarters of the area between them. The array's share is nearly all
+flops and adders of the 64 PEs, and the scratchpad's is its 64 ``fakeram7_2048x39`` macros. The reset
+stages take one flop each.
 
 A PE holds 5,243 registers (``make synth TOP=jnp_pe``): 2,048 in its two accumulator banks, 1,232 in its
 queue of four words, 271 in its head word, 384 in the quad sums, 320 in the pair sums, 256 in the high
