@@ -124,6 +124,8 @@ module jnp_cmd
   );
 
   // WATCHDOG
+  // WATCHDOG may be written while a layer runs. The count saturates and is compared with >=, so
+  // a limit below the cycles already counted expires at once.
   logic [31:0] watchdog_count_q;
   logic watchdog_hit_q;
 
@@ -132,8 +134,8 @@ module jnp_cmd
       watchdog_count_q <= '0;
       watchdog_hit_q   <= 1'b0;
     end else if (state_q == JOB_STEP_RUN && !stop) begin
-      watchdog_count_q <= watchdog_count_q + 32'd1;
-      watchdog_hit_q   <= csr.watchdog_limit != '0 && watchdog_count_q == csr.watchdog_limit;
+      if (watchdog_count_q != '1) watchdog_count_q <= watchdog_count_q + 32'd1;
+      watchdog_hit_q <= csr.watchdog_limit != '0 && watchdog_count_q >= csr.watchdog_limit;
     end else begin
       watchdog_hit_q <= 1'b0;
     end

@@ -27,7 +27,12 @@ module jnp_cmd_sva
     input logic                         all_idle,
     input logic                         reported,
     input logic                         fetch_quiet,
-    input int unsigned                  fetch_slots
+    input int unsigned                  fetch_slots,
+    input logic                         watchdog_run,
+    input logic                         watchdog_stop,
+    input logic                         layer_finished,
+    input logic        [          31:0] watchdog_count,
+    input logic        [          31:0] watchdog_limit
 );
 
   default clocking cb @(posedge clk);
@@ -222,6 +227,17 @@ module jnp_cmd_sva
     $error("job succeeded with a descriptor fetch in flight");
   end
 
+  // WATCHDOG
+  // A limit at or below the count stops the job in the next cycle, also when it was just written.
+  a_watchdog_expires :
+  assert property (watchdog_run && !watchdog_stop && !job_start && !layer_finished &&
+                   watchdog_limit != '0 && watchdog_count >= watchdog_limit |=> watchdog_stop)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("watchdog count %0d past the limit %0d without an expiry", $past(watchdog_count),
+           $past(watchdog_limit));
+  end
+
   c_flush :
   cover property ($fell(dma_flush));
   c_success :
@@ -253,5 +269,10 @@ bind jnp_cmd jnp_cmd_sva u_cmd_sva (
     .all_idle       (all_idle),
     .reported       (error_now && active),
     .fetch_quiet    (fetch_quiet),
-    .fetch_slots    (int'(u_fetch.slots_used_q))
+    .fetch_slots    (int'(u_fetch.slots_used_q)),
+    .watchdog_run   (state_q == JOB_STEP_RUN),
+    .watchdog_stop  (stop),
+    .layer_finished (layer_finished),
+    .watchdog_count (watchdog_count_q),
+    .watchdog_limit (csr.watchdog_limit)
 );

@@ -1690,6 +1690,40 @@ module tb_jnp_cmd;
     check_outcome(head, (head + 2) % ring_size, got, "job after idle errors");
   endtask
 
+  // WATCHDOG is written below the cycles the stuck layer has already run, and an expiry is due at once
+  task automatic test_watchdog_late();
+    int head;
+    outcome_t got;
+    longint written_at;
+    logic [39:0] stuck_addr;
+    new_ring(6);
+    head = 0;
+    csr.watchdog_limit <= 0;
+    compute_latency_max = 20;
+    xfer_latency_max = 20;
+    place_job(head, 2);
+    compute_override[0] = 4000;
+    stuck_addr = entry_addr(head);
+    fork
+      run_job(head, (head + 2) % ring_size, none, got);
+      begin
+        repeat (1500) @(posedge clk);
+        csr.watchdog_limit <= 500;
+        written_at = cycle + 1;
+      end
+    join
+    check(got.failed && got.code == ERR_WATCHDOG, $sformatf(
+          "late watchdog: failed %0d code %0d", got.failed, got.code));
+    check(got.addr == stuck_addr, $sformatf(
+          "late watchdog address 0x%0h, expected 0x%0h", got.addr, stuck_addr));
+    check(got.flush_at >= written_at && got.flush_at <= written_at + 8, $sformatf(
+          "late watchdog fired %0d cycles after the write", got.flush_at - written_at));
+    compute_override.delete();
+    csr.watchdog_limit <= 0;
+    compute_latency_max = 40;
+    xfer_latency_max = 30;
+  endtask
+
   // descriptor read error
   task automatic test_fetch_error();
     int head;
@@ -1770,6 +1804,8 @@ module tb_jnp_cmd;
 
   // RESET AND MAIN
   initial begin
+    string case_name;
+    string pass_name;
     job.start = 1'b0;
     job.abort = 1'b0;
     job.ring_base = '0;
@@ -1798,6 +1834,22 @@ module tb_jnp_cmd;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // A test line may run one case alone.
+    if ($value$plusargs("case=%s", case_name)) begin
+      if (!$value$plusargs("name=%s", pass_name)) pass_name = {"cmd_", case_name};
+      case (case_name)
+        "watchdog_late": test_watchdog_late();
+        default: check(1'b0, $sformatf("unknown case %s", case_name));
+      endcase
+      if (errors == 0 && jnp_sva_pkg::failures == 0) begin
+        $display("TEST PASSED %s", pass_name);
+      end else begin
+        $error("%0d of %0d checks and %0d assertions failed", errors, checks,
+               jnp_sva_pkg::failures);
+      end
+      $finish;
+    end
 
     test_sequence(60);
     test_validation(3);
