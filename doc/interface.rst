@@ -979,7 +979,9 @@ AXI4 manager behaviour
 * A descriptor fetch is one 8-beat read of the 256-byte entry.
 * Loads read whole 32-byte beats, so they may read up to 31 bytes before and after each row. Stores write
   only the bytes of their rows, marked by WSTRB.
-* The manager sends the W beats of a burst only after that burst's AW handshake, in AW order.
+* The manager sends W beats in AW order. The first W beat of a burst may be offered from the cycle its
+  AWVALID rises, before AWREADY, so a subordinate may wait for WVALID before it raises AWREADY. No W beat
+  is offered before its burst's AWVALID.
 * A read or write of a layer's transfers may be outstanding while other phases run; a layer's store phase
   finishes when its last B response has arrived.
 

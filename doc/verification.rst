@@ -14,8 +14,8 @@ Top-level testbench
 with random backpressure and random AW and W order, and an AXI4 port model. The two port models share one
 sparse byte memory. A port model applies random latency (or a fixed 300 cycles), reorders responses across
 IDs and interleaves read data, backpressures every channel, and answers SLVERR or DECERR on chosen windows.
-It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID range and reuse, W only after
-AW, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
+It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID range and reuse, no W before
+its AWVALID, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
 arrives after the instance's job was reported failed. A cycle watchdog ends every test.
 
 A test that drives only the first instance carries ``+one_instance`` in ``dv/tests.list`` and is built

@@ -196,7 +196,8 @@ module jnp_dma_formal
                    beats_owed[RD_SLOT_W'(m_axi_rid)] != '0);
 
   // WRITE BURSTS
-  // The memory answers B only for a burst whose last W beat it has taken.
+  // A burst counts from its first cycle of AWVALID, because its W beats may go out before AWREADY.
+  // The memory answers B only for a burst whose AW and last W beat it has both taken.
   localparam int AW_PTR_W = $clog2(DMA_WR_BURSTS);
   localparam logic [1:0] ID_IDLE = 2'd0, ID_ADDRESSED = 2'd1, ID_WRITTEN = 2'd2;
 
@@ -206,22 +207,25 @@ module jnp_dma_formal
   logic [     AW_PTR_W-1:0]              aw_head;
   logic [       AW_PTR_W:0]              aw_count;
   logic [              3:0]              w_beat;
-  logic                                  aw_take;
+  logic                                  aw_waiting;
+  logic                                  aw_issue;
   logic                                  w_take;
   logic                                  b_take;
 
-  assign aw_take = m_axi_awvalid && m_axi_awready;
-  assign w_take  = m_axi_wvalid && m_axi_wready;
-  assign b_take  = m_axi_bvalid && m_axi_bready;
+  assign aw_issue = m_axi_awvalid && !aw_waiting;
+  assign w_take   = m_axi_wvalid && m_axi_wready;
+  assign b_take   = m_axi_bvalid && m_axi_bready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      id_state <= '0;
-      aw_head  <= '0;
-      aw_count <= '0;
-      w_beat   <= '0;
+      id_state   <= '0;
+      aw_head    <= '0;
+      aw_count   <= '0;
+      w_beat     <= '0;
+      aw_waiting <= 1'b0;
     end else begin
-      if (aw_take) begin
+      aw_waiting <= m_axi_awvalid && !m_axi_awready;
+      if (aw_issue) begin
         aw_order_id[AW_PTR_W'(aw_head+aw_count)] <= WR_ID_W'(m_axi_awid);
         aw_order_len[AW_PTR_W'(aw_head+aw_count)] <= m_axi_awlen[3:0];
         id_state[WR_ID_W'(m_axi_awid)] <= ID_ADDRESSED;
@@ -230,7 +234,7 @@ module jnp_dma_formal
         id_state[aw_order_id[aw_head]] <= ID_WRITTEN;
         aw_head <= aw_head + 1'b1;
       end
-      aw_count <= aw_count + (AW_PTR_W + 1)'(aw_take) - (AW_PTR_W + 1)'(w_take && m_axi_wlast);
+      aw_count <= aw_count + (AW_PTR_W + 1)'(aw_issue) - (AW_PTR_W + 1)'(w_take && m_axi_wlast);
       if (w_take) w_beat <= m_axi_wlast ? '0 : w_beat + 1'b1;
       if (b_take) id_state[WR_ID_W'(m_axi_bid)] <= ID_IDLE;
     end
@@ -238,7 +242,8 @@ module jnp_dma_formal
 
   m_b_written :
   assume property (@(posedge clk) !m_axi_bvalid || m_axi_bid < AXI_ID_W'(DMA_WR_BURSTS) &&
-                   id_state[WR_ID_W'(m_axi_bid)] == ID_WRITTEN);
+                   id_state[WR_ID_W'(m_axi_bid)] == ID_WRITTEN &&
+                   !(m_axi_awvalid && m_axi_awid == m_axi_bid));
 
   // FAILED JOB
   // As in the bound checker, a drain starts with flush or with the engine's own error report and
@@ -363,7 +368,7 @@ module jnp_dma_formal
 
   if (CHECK == "writes") begin : g_writes
     a_aw_id_free :
-    assert property (@(posedge clk) !rst_n || !aw_take ||
+    assert property (@(posedge clk) !rst_n || !aw_issue ||
                      m_axi_awid < AXI_ID_W'(DMA_WR_BURSTS) &&
                      id_state[WR_ID_W'(m_axi_awid)] == ID_IDLE);
     a_w_after_aw :

@@ -338,7 +338,7 @@ module tb_axi_port #(
       check_stable();
 
       if (st.failed && awvalid) error("AW issued after the job failed");
-      if (wvalid && writes.size() == 0) error("W beat sent before its AW handshake");
+      if (wvalid && writes.size() == 0 && !awvalid) error("W beat sent before its AW was issued");
 
       if (wvalid && wready) accept_w();
       if (awvalid && awready) accept_aw();

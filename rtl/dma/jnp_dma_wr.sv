@@ -170,6 +170,9 @@ module jnp_dma_wr
   );
 
   // W BEATS IN AW ORDER
+  // A burst's length is queued when its AW is issued, so its W beats may go out before AWREADY.
+  // A subordinate may wait for WVALID before it raises AWREADY, and AXI does not let the manager
+  // wait for AWREADY before it raises WVALID.
   logic       len_valid;
   logic [3:0] len_m1;
   logic [3:0] wbeat_count;
@@ -183,9 +186,9 @@ module jnp_dma_wr
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (m_axi_awvalid && m_axi_awready),
+      .in_valid (issue),
       .in_ready (),
-      .in_data  (m_axi_awlen[3:0]),
+      .in_data  (burst.len_m1),
       .out_valid(len_valid),
       .out_ready(send && send_last),
       .out_data (len_m1),

@@ -217,18 +217,22 @@ module jnp_dma_sva
   end
 
   // W BEATS IN AW ORDER
-  logic [7:0] aw_len  [DMA_WR_BURSTS];
+  // An AW counts from its first cycle of AWVALID, because its W beats may go out before AWREADY.
+  logic [7:0] aw_len     [DMA_WR_BURSTS];
   int         aw_head;
   int         aw_tail;
   int         w_beat;
+  logic       aw_waiting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_head <= 0;
-      aw_tail <= 0;
-      w_beat  <= 0;
+      aw_head    <= 0;
+      aw_tail    <= 0;
+      w_beat     <= 0;
+      aw_waiting <= 1'b0;
     end else begin
-      if (awvalid && awready) begin
+      aw_waiting <= awvalid && !awready;
+      if (awvalid && !aw_waiting) begin
         aw_len[aw_tail%DMA_WR_BURSTS] <= awlen;
         aw_tail <= aw_tail + 1;
       end
@@ -247,7 +251,7 @@ module jnp_dma_sva
   assert property (wvalid |-> aw_head != aw_tail)
   else begin
     jnp_sva_pkg::failures++;
-    $error("W beat before its AW handshake");
+    $error("W beat before its AW was issued");
   end
 
   wlast_a :

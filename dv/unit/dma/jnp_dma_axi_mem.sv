@@ -38,6 +38,7 @@ module jnp_dma_axi_mem
   int latency_min = 1;
   int latency_max = 150;
   int stall = 25;  // percent of cycles each ready or valid is held low
+  int aw_with_w = 0;  // take an address only together with the first beat of its data
   int seed = 1;
   int errors = 0;
 
@@ -100,6 +101,12 @@ module jnp_dma_axi_mem
   burst_t writes     [$];
   burst_t responses  [$];
   bit     seeded = 0;
+
+  // WRITE READIES
+  // A burst is open while its taken address still owes W beats, and a pair is an address waiting
+  // together with its first beat.
+  bit     open_burst;
+  bit     pair;
 
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
@@ -234,8 +241,18 @@ module jnp_dma_axi_mem
         end
       end
       while (writes.size() > 0 && writes[0].sent > writes[0].len) void'(writes.pop_front());
-      awready <= fixed_latency > 0 ? 1'b1 : !chance(stall);
-      wready  <= fixed_latency > 0 ? 1'b1 : !chance(stall);
+
+      // Data is taken only for a taken address, or in the same cycle as its address. In the
+      // aw_with_w mode an address waits for its data, as AXI allows a subordinate to do.
+      open_burst = writes.size() > 0;
+      if (aw_with_w != 0) begin
+        pair = awvalid && wvalid && !(awvalid && awready) && !open_burst;
+        awready <= pair;
+        wready  <= open_burst ? !chance(stall) : pair;
+      end else begin
+        awready <= fixed_latency > 0 ? 1'b1 : !chance(stall);
+        wready  <= open_burst && (fixed_latency > 0 ? 1'b1 : !chance(stall));
+      end
 
       if (bvalid && bready) begin
         int k;

@@ -896,6 +896,8 @@ module jnp_dma_tb;
     u_mem.seed  = seed * 3 + 1;
     u_spad.seed = seed * 5 + 2;
     void'($value$plusargs("mem_stall=%d", u_mem.stall));
+    void'($value$plusargs("aw_with_w=%d", u_mem.aw_with_w));
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
     void'($value$plusargs("spad_stall=%d", u_spad.stall));
     void'($value$plusargs("in_flight=%d", max_in_flight));
     void'($value$plusargs("stores=%d", store_percent));
