@@ -963,7 +963,8 @@ SCRUB_INTERVAL cycles, walking every word in turn, at the lowest priority. A scr
 cycles for its bank goes ahead of every client, so it is accepted at most 18 cycles after it was issued,
 however busy the clients keep the bank. Scrub reads are issued at most ``max(SCRUB_INTERVAL, 19)`` cycles
 apart, so every word is read at least once in any ``32768 * max(SCRUB_INTERVAL, 19) + 18`` cycles while
-the scrubber runs. A single-bit error is corrected in
+the scrubber runs. The interval is counted from the last scrub read, so a read is issued at once when
+SCRUB_INTERVAL is lowered below the cycles that have already passed. A single-bit error is corrected in
 the memory and counted. A double-bit error is reported once (FAULT_STATUS.SPAD_DED, and SPAD_DED for a
 running job) and the word is written back poisoned. A poisoned word is not reported again by the scrubber.
 A client read of a poisoned word fails its job with SPAD_DED, and a full-word write clears the poison.

@@ -244,6 +244,8 @@ module jnp_spad
   end
 
   // SCRUBBER
+  // The wait counts up from the last request and is compared with the interval, so a lower
+  // SCRUB_INTERVAL takes effect at once. It starts full, so the first read goes at INIT_DONE.
   assign scrub_run = csr.scrub_en && !init_busy;
   assign scrub_reload = csr.scrub_interval == '0 ? '0 : csr.scrub_interval - 1'b1;
 
@@ -251,18 +253,18 @@ module jnp_spad
     if (!rst_n) begin
       scrub_pending <= 1'b0;
       scrub_addr    <= '0;
-      scrub_wait    <= '0;
+      scrub_wait    <= '1;
     end else begin
       if (scrub_grant) begin
         scrub_pending <= 1'b0;
         scrub_addr    <= scrub_addr + 1'b1;
       end
       if (scrub_run) begin
-        if (scrub_wait != '0) begin
-          scrub_wait <= scrub_wait - 1'b1;
+        if (scrub_wait < scrub_reload) begin
+          scrub_wait <= scrub_wait + 1'b1;
         end else if (!scrub_pending || scrub_grant) begin
           scrub_pending <= 1'b1;
-          scrub_wait    <= scrub_reload;
+          scrub_wait    <= '0;
         end
       end
     end

@@ -25,6 +25,9 @@ module jnp_spad_sva
     input logic      [SPAD_BANKS-1:0]                      ram_write,
     input logic                                            scrub_request,
     input logic                                            scrub_grant,
+    input logic                                            scrub_run,
+    input logic                                            scrub_pending,
+    input logic      [          15:0]                      scrub_interval,
     input logic                                            err_valid,
     input err_code_e                                       err_code,
     input logic      [           3:0]                      err_extra,
@@ -132,6 +135,22 @@ module jnp_spad_sva
       ##[1:SCRUB_WAIT] scrub_grant || !scrub_request || !rst_n)
   else fail("scrub read waited longer than SCRUB_WAIT");
 
+  // SCRUB INTERVAL
+  // Cycles in a row in which the scrubber runs with no read pending. The next read is raised
+  // once SCRUB_INTERVAL of them have passed, also when the interval was just lowered.
+  logic [16:0] scrub_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scrub_run || scrub_pending) scrub_idle <= '0;
+    else if (scrub_idle != '1) scrub_idle <= scrub_idle + 1'b1;
+  end
+
+  a_scrub_interval :
+  assert property (scrub_run && !scrub_pending &&
+                   scrub_idle >= (scrub_interval == '0 ? 17'd1 : {1'b0, scrub_interval}) |=>
+                   scrub_pending || !scrub_run || !rst_n)
+  else fail("no scrub read raised once SCRUB_INTERVAL had passed");
+
   a_scrub_grant_needs_request :
   assert property (scrub_grant |-> scrub_request)
   else fail("scrub grant without a request");
@@ -188,26 +207,29 @@ bind jnp_spad jnp_spad_sva #(
     .NUM_PORTS(NUM_PORTS),
     .NUM_REQ  (NUM_REQ)
 ) u_spad_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .init_busy    (init_busy),
-    .init_done    (csr.spad_init_done),
-    .port_valid   (port_valid),
-    .port_ready   (port_ready),
-    .port_write   (port_write),
-    .port_addr    (port_addr),
-    .port_wdata   (port_wdata),
-    .port_wmask   (port_wmask),
-    .rsp_valid    (rsp_valid_q),
-    .rsp_error    (rsp_error_q),
-    .bank_req     (bank_req),
-    .bank_grant   (bank_grant),
-    .ram_read     (ram_read),
-    .ram_write    (ram_write),
-    .scrub_request(scrub_request),
-    .scrub_grant  (scrub_grant),
-    .err_valid    (err.valid),
-    .err_code     (err.code),
-    .err_extra    (err.extra),
-    .spad_ce      (stats.spad_ce)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_busy     (init_busy),
+    .init_done     (csr.spad_init_done),
+    .port_valid    (port_valid),
+    .port_ready    (port_ready),
+    .port_write    (port_write),
+    .port_addr     (port_addr),
+    .port_wdata    (port_wdata),
+    .port_wmask    (port_wmask),
+    .rsp_valid     (rsp_valid_q),
+    .rsp_error     (rsp_error_q),
+    .bank_req      (bank_req),
+    .bank_grant    (bank_grant),
+    .ram_read      (ram_read),
+    .ram_write     (ram_write),
+    .scrub_request (scrub_request),
+    .scrub_grant   (scrub_grant),
+    .scrub_run     (scrub_run),
+    .scrub_pending (scrub_pending),
+    .scrub_interval(csr.scrub_interval),
+    .err_valid     (err.valid),
+    .err_code      (err.code),
+    .err_extra     (err.extra),
+    .spad_ce       (stats.spad_ce)
 );

@@ -782,6 +782,34 @@ module jnp_spad_tb;
     check_all_words(0);
   endtask
 
+  // SCRUB_INTERVAL is lowered long after the last scrub read, so the next read is due at once.
+  task automatic phase_scrub_lower();
+    /*verilator no_inline_task*/
+    longint grants;
+    longint written;
+
+    strict = 1'b0;
+    csr_if.scrub_interval = 16'd20000;
+    csr_if.scrub_en = 1'b1;
+    grants = scrub_grants;
+    while (scrub_grants == grants) @(posedge clk);
+    repeat (200) @(posedge clk);
+    grants = scrub_grants;
+    csr_if.scrub_interval = 16'd50;
+    written = cycle;
+    while (scrub_grants == grants && cycle - written < 30_000) @(posedge clk);
+    $display(
+        "  interval lowered from 20000 to 50 cycles after the last read: next read %0d cycles later",
+        cycle - written);
+    if (cycle - written > SCRUB_GAP + SCRUB_WAIT) begin
+      fail($sformatf("scrub read %0d cycles after the interval fell to 50", cycle - written));
+    end
+
+    // the lower interval holds from then on
+    check_interval(1'b1, 16'd50, 14);
+    csr_if.scrub_en = 1'b0;
+  endtask
+
   task automatic check_interval(input bit enable, input bit [15:0] interval, input int expected);
     /*verilator no_inline_task*/
     longint grants;
@@ -958,13 +986,14 @@ module jnp_spad_tb;
     reset_dut(1'b1, 4);
 
     case (phase)
-      "init":       phase_init();
-      "traffic":    phase_traffic();
-      "ecc":        phase_ecc();
-      "scrub":      phase_scrub();
-      "scrub_busy": phase_scrub_busy();
-      "reset":      phase_reset();
-      default:      fail($sformatf("unknown phase %s", phase));
+      "init":        phase_init();
+      "traffic":     phase_traffic();
+      "ecc":         phase_ecc();
+      "scrub":       phase_scrub();
+      "scrub_busy":  phase_scrub_busy();
+      "scrub_lower": phase_scrub_lower();
+      "reset":       phase_reset();
+      default:       fail($sformatf("unknown phase %s", phase));
     endcase
 
     wait_idle();
