@@ -324,7 +324,8 @@ fetched.
 Fetch ahead. Up to four entries are fetched ahead of the one being validated, in ring order, and fetching
 stops once a LAST descriptor has arrived. Entries after the LAST entry and before RING_TAIL may therefore be
 read. They are dropped, and a read error on them is never reported. A read error on an entry of the job is
-reported as AXI_READ when validation reaches that entry.
+reported as AXI_READ when validation reaches that entry, and every further failing beat of that entry counts
+in ERR_CODE.LATER.
 
 Abort. A write of 1 to ABORT[0] while STATE is BUSY ends the job with code ABORTED unless an error has
 already been recorded, in which case the first error stays. STATUS.ABORTING reads 1 until the job ends.

@@ -39,6 +39,7 @@ module jnp_cmd
   logic [AXI_ADDR_W-1:0] head_addr;
   logic [15:0] next_index;
   logic fetch_error;
+  logic [$clog2(DESC_BEATS)-1:0] fetch_extra;
   logic fetch_quiet;
   layer_t desc_layer;
   xfer_t [XFER_SLOTS-1:0] desc_xfer;
@@ -72,6 +73,7 @@ module jnp_cmd
       .head_addr  (head_addr),
       .next_index (next_index),
       .fetch_error(fetch_error),
+      .fetch_extra(fetch_extra),
       .quiet      (fetch_quiet)
   );
 
@@ -203,8 +205,9 @@ module jnp_cmd
 
   assign stop = recorded || error_now;
   assign later_new = (recorded || !(|source_valid)) ? source_count : source_count - 3'd1;
-  assign extra_sum = (source_valid[0] ? 6'(err_dma.extra) : 6'd0) + (source_valid[1] ? 6'(err_spad.extra) : 6'd0) +
-                     (source_valid[2] ? 6'(err_acc.extra) : 6'd0);
+  assign extra_sum = (source_valid[0] ? 6'(err_dma.extra) : 6'd0) +
+      (source_valid[1] ? 6'(err_spad.extra) : 6'd0) + (source_valid[2] ? 6'(err_acc.extra) : 6'd0) +
+      (source_valid[5] ? 6'(fetch_extra) : 6'd0);
   assign later_sum = (job.start ? 17'd0 : {1'b0, err_later_q}) + 17'(later_new) + 17'(extra_sum);
 
   always_ff @(posedge clk) begin

@@ -39,6 +39,7 @@ module jnp_cmd_fetch
     output logic [AXI_ADDR_W-1:0] head_addr,  // head entry of a job starting now
     output logic [15:0] next_index,  // entry after the last one taken
     output logic fetch_error,  // one cycle, the entry at entry_addr read with an error
+    output logic [$clog2(DESC_BEATS)-1:0] fetch_extra,  // its further failing beats
     output logic quiet  // no fetch offered or in flight
 );
 
@@ -81,7 +82,7 @@ module jnp_cmd_fetch
   logic         [      SLOT_W-1:0]                 land_slot_q;
   logic         [BEAT_INDEX_W-1:0]                 land_beat_q;
   logic         [       SLOTS-1:0]                 slot_full_q;
-  logic         [       SLOTS-1:0]                 slot_error_q;
+  logic         [       SLOTS-1:0][BEAT_INDEX_W:0] slot_fails_q;  // failing beats
   logic                                            land_last_seen;
 
   // CONSUMPTION
@@ -96,6 +97,7 @@ module jnp_cmd_fetch
   logic         [            15:0]                 next_index_q;
   logic                                            check_start_q;
   logic                                            fetch_error_q;
+  logic         [BEAT_INDEX_W-1:0]                 fetch_extra_q;
   logic         [  DESC_BEATS-1:0][AXI_DATA_W-1:0] desc_q;
 
   assign head_entry = ring_base + (AXI_ADDR_W - 8)'(ring_head);
@@ -155,12 +157,12 @@ module jnp_cmd_fetch
       land_slot_q  <= '0;
       land_beat_q  <= '0;
       slot_full_q  <= '0;
-      slot_error_q <= '0;
+      slot_fails_q <= '0;
     end else begin
       if (beat_valid) begin
         land_beat_q <= beat_last ? '0 : land_beat_q + 1'b1;
-        if (land_beat_q == '0) slot_error_q[land_slot_q] <= beat_error;
-        else if (beat_error) slot_error_q[land_slot_q] <= 1'b1;
+        if (land_beat_q == '0) slot_fails_q[land_slot_q] <= (BEAT_INDEX_W + 1)'(beat_error);
+        else if (beat_error) slot_fails_q[land_slot_q] <= slot_fails_q[land_slot_q] + 1'b1;
         if (beat_last) begin
           slot_full_q[land_slot_q] <= 1'b1;
           land_slot_q <= land_slot_q + 1'b1;
@@ -201,6 +203,7 @@ module jnp_cmd_fetch
       read_index_q <= '0;
       check_start_q <= 1'b0;
       fetch_error_q <= 1'b0;
+      fetch_extra_q <= '0;
     end else begin
       check_start_q <= 1'b0;
       fetch_error_q <= 1'b0;
@@ -226,10 +229,12 @@ module jnp_cmd_fetch
           end
 
           // An entry read with an error is reported here, in ring order, so that an error on an
-          // entry past the LAST one never reaches the job.
+          // entry past the LAST one never reaches the job. Its other failing beats count as
+          // later errors.
           FETCH_WAIT: begin
-            if (slot_full_q[read_slot_q] && slot_error_q[read_slot_q]) begin
+            if (slot_full_q[read_slot_q] && slot_fails_q[read_slot_q] != '0) begin
               fetch_error_q <= 1'b1;
+              fetch_extra_q <= BEAT_INDEX_W'(slot_fails_q[read_slot_q] - 1'b1);
               state_q <= FETCH_STOP;
             end else if (slot_full_q[read_slot_q]) begin
               read_beat_q <= '0;
@@ -287,6 +292,7 @@ module jnp_cmd_fetch
   assign head_addr = {head_entry, 8'h0};
   assign next_index = next_index_q;
   assign fetch_error = fetch_error_q;
+  assign fetch_extra = fetch_extra_q;
   assign quiet = !desc_valid_q && in_flight_q == '0;
 
 endmodule

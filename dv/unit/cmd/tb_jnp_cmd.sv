@@ -1348,6 +1348,7 @@ module tb_jnp_cmd;
 
   // TESTS
   inject_t none[$];
+  int failing_from[] = '{0, 3, 7};  // first failing beat of a descriptor fetch
 
   task automatic test_sequence(input int jobs);
     int head;
@@ -1756,6 +1757,34 @@ module tb_jnp_cmd;
     error_fetch_addr = '1;
   endtask
 
+  // every failing beat of the entry that fails counts, the first as AXI_READ and the others in LATER
+  task automatic test_fetch_error_later();
+    int head;
+    outcome_t got;
+    new_ring(8);
+    head = 2;
+    foreach (failing_from[k]) begin
+      place_job(head, 3);
+      error_fetch_addr = entry_addr((head + 1) % ring_size);
+      error_fetch_beat = failing_from[k];
+      run_job(head, (head + 3) % ring_size, none, got);
+      check(got.failed && got.code == ERR_AXI_READ && got.addr == error_fetch_addr, $sformatf(
+            "descriptor read error from beat %0d: code %0d at 0x%0h",
+            error_fetch_beat,
+            got.code,
+            got.addr
+            ));
+      check(got.later == DESC_BEATS - 1 - error_fetch_beat, $sformatf(
+            "descriptor read error from beat %0d: LATER %0d, expected %0d",
+            error_fetch_beat,
+            got.later,
+            DESC_BEATS - 1 - error_fetch_beat
+            ));
+      head = got.new_head;
+    end
+    error_fetch_addr = '1;
+  endtask
+
   // LATER saturates while a unit holds the drain
   task automatic test_later_saturation();
     int head;
@@ -1840,6 +1869,7 @@ module tb_jnp_cmd;
       if (!$value$plusargs("name=%s", pass_name)) pass_name = {"cmd_", case_name};
       case (case_name)
         "watchdog_late": test_watchdog_late();
+        "fetch_error_later": test_fetch_error_later();
         default: check(1'b0, $sformatf("unknown case %s", case_name));
       endcase
       if (errors == 0 && jnp_sva_pkg::failures == 0) begin
