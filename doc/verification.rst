@@ -1058,7 +1058,8 @@ distribution network          16      ``jnp_drain.dist``: the last slice word in
 monitor                       2       ``jnp_drain.monitor``
 PE array                      1       ``jnp_pe_credit.prove`` for one PE, and the RTL for the grant
                                       and output queue of the array, which flush clears
-accumulators                  1       the RTL: flush clears every stage, and the flag is combinational
+accumulators                  3       the RTL: flush clears every stage but the last of the SRAM read, so a
+                                      word decoded in the first flush cycle is reported 2 cycles later
 post-processor                34      the RTL: a scratchpad request on offer when flush rises stays until
                                       taken, at most 32 cycles after it was issued (the bank wait of the
                                       specification), and the flag follows 2 cycles later

@@ -651,12 +651,13 @@ module jnp_acc
 
   // ERROR REPORT
   // A double-bit error wins a cycle shared with a residue failure, which follows one cycle later.
-  // The tile check comes before the combine check when both fail together.
+  // The tile check comes before the combine check when both fail together. A flush does not
+  // clear the report, because a detection made before or in its first cycle still counts.
   assign residue_fail = fail_valid || combine_fail;
   assign residue_addr = fail_valid ? fail_addr : combine_fail_addr;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       err.valid       <= 1'b0;
       err.code        <= ERR_NONE;
       err.addr        <= '0;
@@ -728,8 +729,8 @@ module jnp_acc
   // IDLE
   assign ctl.acc_idle = !intake_busy && beat_count == '0 && !tile_started && !p1_valid &&
       write_count == '0 && region_count == '0 && !region_push && !rd_active && meta_count == '0 &&
-      !sram_busy && out_count == '0 && !residue_busy && !err.valid && !residue_pending &&
-      !combine_busy;
+      !sram_busy && out_count == '0 && !residue_busy && !ded_valid && !err.valid &&
+      !residue_pending && !combine_busy;
 
   // BACKDOOR
 `ifndef SYNTHESIS

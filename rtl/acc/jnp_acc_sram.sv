@@ -100,18 +100,26 @@ module jnp_acc_sram
   end
 
   // READ RETURN
+  // A flush drops the reads in flight, but a word already decoded keeps its correction count and
+  // its double-bit report.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       r1_valid  <= 1'b0;
       r2_valid  <= 1'b0;
       ret_valid <= 1'b0;
-      ce_count  <= '0;
-      ded_valid <= 1'b0;
-      ded_extra <= '0;
     end else begin
       r1_valid  <= rd_grant;
       r2_valid  <= r1_valid;
       ret_valid <= r2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ce_count  <= '0;
+      ded_valid <= 1'b0;
+      ded_extra <= '0;
+    end else begin
       ce_count  <= r2_valid ? 4'($countones(corrected & ~uncorrectable)) : '0;
       ded_valid <= r2_valid && uncorrectable != '0;
       ded_extra <= r2_valid && uncorrectable != '0 ? 4'($countones(uncorrectable)) - 1'b1 : '0;

@@ -19,6 +19,7 @@ module jnp_acc_sva
     input out_beat_t              out_beat,
     input logic                   err_valid,
     input err_code_e              err_code,
+    input logic                   ded_valid,
     input logic                   bypass_push,
     input logic                   sram_push,
     input logic                   out_push,
@@ -174,6 +175,16 @@ module jnp_acc_sva
   else begin
     jnp_sva_pkg::failures++;
     $error("unexpected error code %0d", err_code);
+  end
+
+  // A double-bit error decoded from the SRAM is reported in the next cycle, also when a flush
+  // has risen meanwhile.
+  a_ded_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) ded_valid |=> err_valid &&
+                   err_code == ERR_ACC_DED)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("double-bit error of the accumulator SRAM not reported");
   end
 
 endmodule
@@ -444,6 +455,7 @@ bind jnp_acc jnp_acc_sva u_acc_sva (
     .out_beat      (out.beat),
     .err_valid     (err.valid),
     .err_code      (err.code),
+    .ded_valid     (ded_valid),
     .bypass_push   (p1_valid && !p1_sram && p1_emit),
     .sram_push     (meta_pop),
     .out_push      (out_push),

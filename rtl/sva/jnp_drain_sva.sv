@@ -4,7 +4,7 @@ module jnp_drain_sva #(
     parameter int MONITOR_LIMIT = 2,
     parameter int DIST_LIMIT = 16,
     parameter int PE_LIMIT = 1,
-    parameter int ACC_LIMIT = 1,
+    parameter int ACC_LIMIT = 3,
     parameter int VPU_LIMIT = 34,
     parameter int DMA_QUIET_LIMIT = 396,  // counted from the cycle the AXI port went quiet
     parameter int FAIL_LIMIT = 1994  // last flush cycle of a failed job

@@ -732,6 +732,22 @@ module tb_acc;
         error_addr.push_back(40'(3 * BANK_ROWS + half_row));
         beat_limit = -1;
         waited = 0;
+        if ($test$plusargs("ded_at_flush")) begin
+          // The flush rises in the cycle after the combine read decodes the damaged word, and the
+          // detection must still be reported.
+          do begin
+            @(negedge clk);
+            waited++;
+          end while (!(u_acc.u_sram.r2_valid && u_acc.u_sram.uncorrectable != '0) && waited < 2000);
+          if (waited >= 2000) begin
+            $error("the combine read never decoded the damaged word");
+            errors++;
+          end
+          @(posedge clk);
+          #1;
+          ctl_if.flush = 1'b1;
+          repeat (8) @(posedge clk);
+        end
         while (errors_seen == 0 && waited < 2000) begin
           @(posedge clk);
           waited++;
