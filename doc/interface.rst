@@ -324,7 +324,8 @@ fetched.
 Fetch ahead. Up to four entries are fetched ahead of the one being validated, in ring order, and fetching
 stops once a LAST descriptor has arrived. Entries after the LAST entry and before RING_TAIL may therefore be
 read. They are dropped, and a read error on them is never reported. A read error on an entry of the job is
-reported as AXI_READ when validation reaches that entry.
+reported as AXI_READ when validation reaches that entry, and every further failing beat of that entry counts
+in ERR_CODE.LATER.
 
 Abort. A write of 1 to ABORT[0] while STATE is BUSY ends the job with code ABORTED unless an error has
 already been recorded, in which case the first error stays. STATUS.ABORTING reads 1 until the job ends.
@@ -963,7 +964,8 @@ SCRUB_INTERVAL cycles, walking every word in turn, at the lowest priority. A scr
 cycles for its bank goes ahead of every client, so it is accepted at most 18 cycles after it was issued,
 however busy the clients keep the bank. Scrub reads are issued at most ``max(SCRUB_INTERVAL, 19)`` cycles
 apart, so every word is read at least once in any ``32768 * max(SCRUB_INTERVAL, 19) + 18`` cycles while
-the scrubber runs. A single-bit error is corrected in
+the scrubber runs. The interval is counted from the last scrub read, so a read is issued at once when
+SCRUB_INTERVAL is lowered below the cycles that have already passed. A single-bit error is corrected in
 the memory and counted. A double-bit error is reported once (FAULT_STATUS.SPAD_DED, and SPAD_DED for a
 running job) and the word is written back poisoned. A poisoned word is not reported again by the scrubber.
 A client read of a poisoned word fails its job with SPAD_DED, and a full-word write clears the poison.
@@ -979,7 +981,9 @@ AXI4 manager behaviour
 * A descriptor fetch is one 8-beat read of the 256-byte entry.
 * Loads read whole 32-byte beats, so they may read up to 31 bytes before and after each row. Stores write
   only the bytes of their rows, marked by WSTRB.
-* The manager sends the W beats of a burst only after that burst's AW handshake, in AW order.
+* The manager sends W beats in AW order. The first W beat of a burst may be offered from the cycle its
+  AWVALID rises, before AWREADY, so a subordinate may wait for WVALID before it raises AWREADY. No W beat
+  is offered before its burst's AWVALID.
 * A read or write of a layer's transfers may be outstanding while other phases run; a layer's store phase
   finishes when its last B response has arrived.
 

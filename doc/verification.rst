@@ -14,8 +14,8 @@ Top-level testbench
 with random backpressure and random AW and W order, and an AXI4 port model. The two port models share one
 sparse byte memory. A port model applies random latency (or a fixed 300 cycles), reorders responses across
 IDs and interleaves read data, backpressures every channel, and answers SLVERR or DECERR on chosen windows.
-It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID range and reuse, W only after
-AW, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
+It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID range and reuse, no W before
+its AWVALID, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
 arrives after the instance's job was reported failed. A cycle watchdog ends every test.
 
 A test that drives only the first instance carries ``+one_instance`` in ``dv/tests.list`` and is built
@@ -1058,7 +1058,8 @@ distribution network          16      ``jnp_drain.dist``: the last slice word in
 monitor                       2       ``jnp_drain.monitor``
 PE array                      1       ``jnp_pe_credit.prove`` for one PE, and the RTL for the grant
                                       and output queue of the array, which flush clears
-accumulators                  1       the RTL: flush clears every stage, and the flag is combinational
+accumulators                  3       the RTL: flush clears every stage but the last of the SRAM read, so a
+                                      word decoded in the first flush cycle is reported 2 cycles later
 post-processor                34      the RTL: a scratchpad request on offer when flush rises stays until
                                       taken, at most 32 cycles after it was issued (the bank wait of the
                                       specification), and the flag follows 2 cycles later

@@ -39,6 +39,7 @@ module jnp_cmd
   logic [AXI_ADDR_W-1:0] head_addr;
   logic [15:0] next_index;
   logic fetch_error;
+  logic [$clog2(DESC_BEATS)-1:0] fetch_extra;
   logic fetch_quiet;
   layer_t desc_layer;
   xfer_t [XFER_SLOTS-1:0] desc_xfer;
@@ -72,6 +73,7 @@ module jnp_cmd
       .head_addr  (head_addr),
       .next_index (next_index),
       .fetch_error(fetch_error),
+      .fetch_extra(fetch_extra),
       .quiet      (fetch_quiet)
   );
 
@@ -124,6 +126,8 @@ module jnp_cmd
   );
 
   // WATCHDOG
+  // WATCHDOG may be written while a layer runs. The count saturates and is compared with >=, so
+  // a limit below the cycles already counted expires at once.
   logic [31:0] watchdog_count_q;
   logic watchdog_hit_q;
 
@@ -132,8 +136,8 @@ module jnp_cmd
       watchdog_count_q <= '0;
       watchdog_hit_q   <= 1'b0;
     end else if (state_q == JOB_STEP_RUN && !stop) begin
-      watchdog_count_q <= watchdog_count_q + 32'd1;
-      watchdog_hit_q   <= csr.watchdog_limit != '0 && watchdog_count_q == csr.watchdog_limit;
+      if (watchdog_count_q != '1) watchdog_count_q <= watchdog_count_q + 32'd1;
+      watchdog_hit_q <= csr.watchdog_limit != '0 && watchdog_count_q >= csr.watchdog_limit;
     end else begin
       watchdog_hit_q <= 1'b0;
     end
@@ -201,8 +205,9 @@ module jnp_cmd
 
   assign stop = recorded || error_now;
   assign later_new = (recorded || !(|source_valid)) ? source_count : source_count - 3'd1;
-  assign extra_sum = (source_valid[0] ? 6'(err_dma.extra) : 6'd0) + (source_valid[1] ? 6'(err_spad.extra) : 6'd0) +
-                     (source_valid[2] ? 6'(err_acc.extra) : 6'd0);
+  assign extra_sum = (source_valid[0] ? 6'(err_dma.extra) : 6'd0) +
+      (source_valid[1] ? 6'(err_spad.extra) : 6'd0) + (source_valid[2] ? 6'(err_acc.extra) : 6'd0) +
+      (source_valid[5] ? 6'(fetch_extra) : 6'd0);
   assign later_sum = (job.start ? 17'd0 : {1'b0, err_later_q}) + 17'(later_new) + 17'(extra_sum);
 
   always_ff @(posedge clk) begin
