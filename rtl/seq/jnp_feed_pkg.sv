@@ -110,6 +110,16 @@ package jnp_feed_pkg;
     return depthwise && rows_even > PATCH_DIM_W'(1);
   endfunction
 
+  // A mode A tile of a layer with split weights fetches its weight groups on both ports. The
+  // last tile of a super-tile stays whole to leave the word port free for the next patch,
+  // except in the last super-tile of the layer.
+  // verilator lint_off UNUSEDSIGNAL
+  // The rule reads a few fields of the whole plan and tile record.
+  function automatic logic split_groups(input feed_plan_t plan, input tile_rec_t tile);
+    // verilator lint_on UNUSEDSIGNAL
+    return plan.split_weights && !tile.mode_w && (!tile.super_last || tile.final_super);
+  endfunction
+
   // highest slice position of the streamed operand, the first pass of a high-first tile
   function automatic logic [1:0] top_position(input logic [2:0] streamed_elems_log2);
     return 2'((3'd1 << (3'd5 - streamed_elems_log2)) - 3'd1);

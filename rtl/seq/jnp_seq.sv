@@ -562,10 +562,8 @@ module jnp_seq
   // port, so no weight word that waits for ring room can hold back a patch word of its own
   // tile, and the port's words of one super-tile stay ahead of the next one's. The word
   // port's super-tile then ends with the weights when the patch is held.
-  assign act_split = plan.split_weights && !act_tile.mode_w
-      && (!act_tile.super_last || act_tile.final_super);
-  assign upper_split = plan.split_weights && !upper_tile.mode_w
-      && (!upper_tile.super_last || upper_tile.final_super);
+  assign act_split = split_groups(plan, act_tile);
+  assign upper_split = split_groups(plan, upper_tile);
   assign word_from_upper = upper_valid && upper_split && upper_owed;
   assign word_from_act = act_valid && !act_tile.mode_w && act_tile.order == word_next
       && !upper_owed;

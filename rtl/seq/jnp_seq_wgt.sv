@@ -73,16 +73,14 @@ module jnp_seq_wgt
 
   // SPLIT GROUPS
   // The row port takes the lower half of the lanes of a split group and the word port the
-  // upper half, so both fetch one word a cycle for the same group. The last tile of a
-  // super-tile stays whole, which leaves the word port free for the next patch, but for
-  // the last super-tile of the layer.
+  // upper half, so both fetch one word a cycle for the same group.
   localparam logic [5:0] HALF_LANES = 6'(LANES / 2);
 
   logic             split;
   logic [      5:0] first_lane;
   logic [DIM_W-1:0] first_channel;
 
-  assign split = plan.split_weights && !tile.mode_w && (!tile.super_last || tile.final_super);
+  assign split = split_groups(plan, tile);
   assign first_lane = UPPER && split ? HALF_LANES : '0;
   assign first_channel = tile.c0 | DIM_W'(first_lane);
 
