@@ -473,6 +473,14 @@ module jnp_dist_rows
   assign row_valid = held & {2{ring_ok}};
 
   // MAGNITUDE SUMS
+  // Sums saturate at 2^32-1, which only makes the bound looser.
+  function automatic logic [31:0] saturating_add(input logic [31:0] sum,
+                                                 input logic [MAG_W-1:0] word_sum);
+    logic [32:0] total;
+    total = 33'(sum) + 33'(word_sum);
+    return total[32] ? '1 : total[31:0];
+  endfunction
+
   logic super_seen;
 
   always_ff @(posedge clk) begin
@@ -491,16 +499,13 @@ module jnp_dist_rows
   // The sums rotate by one place on every word, within the first group_size places, so the sum
   // of the current lane is always at the head. This keeps the lane mux off the adder and feeds
   // the new sum to a few fixed places only. The word is added before count_mag selects the
-  // result, which keeps the plan fields off the carry chain. Sums saturate at 2^32-1, which only
-  // makes the bound looser.
+  // result, which keeps the plan fields off the carry chain.
   logic [5:0] rotate_size;
-  logic [32:0] mag_add;
   logic [31:0] mag_final;
   logic [31:0] mag_next[LANES];
 
   assign rotate_size = plan.depthwise ? 6'd1 : row_lanes;
-  assign mag_add = 33'(mag_acc[0]) + 33'(row_in.word.mag_sum);
-  assign mag_final = !count_mag ? mag_acc[0] : mag_add[32] ? '1 : mag_add[31:0];
+  assign mag_final   = !count_mag ? mag_acc[0] : saturating_add(mag_acc[0], row_in.word.mag_sum);
 
   always_comb begin
     for (int g = 0; g < LANES; g++) begin
@@ -521,17 +526,14 @@ module jnp_dist_rows
   // UPPER SUMS
   // The upper lanes rotate through their own sums in the same way, and the lower half of the
   // tile's last group waits for them.
-  logic [31:0] upper_acc [HALF];
-  logic [32:0] upper_add;
-
-  assign upper_add = 33'(upper_acc[0]) + 33'(upper_entry.mag_sum);
+  logic [31:0] upper_acc[HALF];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || take && sums_end) begin
       for (int g = 0; g < HALF; g++) upper_acc[g] <= '0;
     end else if (upper_take) begin
       for (int g = 0; g < HALF - 1; g++) upper_acc[g] <= upper_acc[g+1];
-      upper_acc[HALF-1] <= upper_add[32] ? '1 : upper_add[31:0];
+      upper_acc[HALF-1] <= saturating_add(upper_acc[0], upper_entry.mag_sum);
     end
   end
 
