@@ -314,15 +314,22 @@ endmodule
 
 // A tile whose lower passes come from the weight buffer must walk them all, so no decision
 // may cut it or hold it.
-module jnp_seq_wgt_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic flush,
-    input logic walking,
-    input logic passes_held,
-    input logic cut,
-    input logic hold_lower
+module jnp_seq_wgt_sva
+  import jnp_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             flush,
+    input logic             walking,
+    input logic             passes_held,
+    input logic             cut,
+    input logic             hold_lower,
+    input logic             tile_valid,
+    input logic             split,
+    input logic [DIM_W-1:0] c0
 );
+
+  localparam int GROUP_BITS = $clog2(LANES);  // log2 of the channels of a weight group
 
   default clocking cb @(posedge clk);
   endclocking
@@ -331,6 +338,16 @@ module jnp_seq_wgt_sva (
   else begin
     jnp_sva_pkg::failures++;
     $error("a tile with replayed weight passes was cut or held for its decision");
+  end
+
+  // The upper walker forms its first channel as c0 | 16, which is c0 + 16 only when c0 is a
+  // multiple of the 32-channel group. Both tiles of a layer's last super-tile are split, so
+  // the second one starts 32 channels past a multiple of 64.
+  split_tile_aligned_a :
+  assert property (tile_valid && split |-> c0[GROUP_BITS-1:0] == '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("split tile starts at channel %0d, not a multiple of %0d", c0, LANES);
   end
 
 endmodule
@@ -420,5 +437,8 @@ bind jnp_seq_wgt jnp_seq_wgt_sva u_wgt_sva (
     .walking    (state != WGT_IDLE),
     .passes_held(passes_held),
     .cut        (cut),
-    .hold_lower (tile.hold_lower)
+    .hold_lower (tile.hold_lower),
+    .tile_valid (tile_valid),
+    .split      (split),
+    .c0         (tile.c0)
 );
