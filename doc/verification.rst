@@ -1310,7 +1310,7 @@ eqy is not on the path while a selected row has a proof.
 Two jobs cover the current proofs:
 
 - ``jnp_seq_act.eqy`` proves m21 and m24. Only the low 15 bits of the tile address chain reach
-  ``item_addr``, so the chain registers are split into bits and bits 15 to 23 are left unmatched.
+  ``item.addr``, so the chain registers are split into bits and bits 15 to 23 are left unmatched.
 - ``jnp_acc_intake.eqy`` proves m35. ``t1_column_mask`` differs in its top bits and is left
   unmatched. The tile queue (``jnp_fifo``) is read as a black box on both sides to keep the
   partition count near 140.

@@ -13,20 +13,13 @@ module jnp_seq_act
     output logic      tile_pop,
     input  tile_rec_t tile,
 
-    output logic                          item_valid,
-    input  logic                          item_ready,
-    output logic                          item_fetch,
-    output logic       [SPAD_WADDR_W-1:0] item_addr,
-    output prec_e                         item_prec,
-    output logic       [             1:0] item_widen,
-    output logic       [             1:0] item_part,
-    output word_meta_t                    item_meta,
+    output logic       item_valid,
+    input  logic       item_ready,
+    output feed_item_t item,
 
-    output logic                          odd_valid,
-    input  logic                          odd_ready,
-    output logic                          odd_fetch,
-    output logic       [SPAD_WADDR_W-1:0] odd_addr,
-    output word_meta_t                    odd_meta,
+    output logic       odd_valid,
+    input  logic       odd_ready,
+    output feed_item_t odd,
 
     input  logic              cut,
     input  logic [UNIT_W-1:0] cut_target,
@@ -41,32 +34,18 @@ module jnp_seq_act
   // Undriven nets take one free value a cycle in the proof.
   wire free_tile_pop;
   wire free_item_valid;
-  wire free_item_fetch;
-  wire [SPAD_WADDR_W-1:0] free_item_addr;
-  wire prec_e free_item_prec;
-  wire [1:0] free_item_widen;
-  wire [1:0] free_item_part;
-  wire word_meta_t free_item_meta;
+  wire feed_item_t free_item;
   wire free_odd_valid;
-  wire free_odd_fetch;
-  wire [SPAD_WADDR_W-1:0] free_odd_addr;
-  wire word_meta_t free_odd_meta;
+  wire feed_item_t free_odd;
   wire [UNIT_W-1:0] free_unit;
   wire free_waiting;
   wire free_idle;
 
   assign tile_pop   = free_tile_pop;
   assign item_valid = free_item_valid;
-  assign item_fetch = free_item_fetch;
-  assign item_addr  = free_item_addr;
-  assign item_prec  = free_item_prec;
-  assign item_widen = free_item_widen;
-  assign item_part  = free_item_part;
-  assign item_meta  = free_item_meta;
+  assign item       = free_item;
   assign odd_valid  = free_odd_valid;
-  assign odd_fetch  = free_odd_fetch;
-  assign odd_addr   = free_odd_addr;
-  assign odd_meta   = free_odd_meta;
+  assign odd        = free_odd;
   assign unit       = free_unit;
   assign waiting    = free_waiting;
   assign idle       = free_idle;

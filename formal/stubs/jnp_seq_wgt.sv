@@ -15,14 +15,9 @@ module jnp_seq_wgt
     output logic      tile_pop,
     input  tile_rec_t tile,
 
-    output logic                          item_valid,
-    input  logic                          item_ready,
-    output logic                          item_fetch,
-    output logic       [SPAD_WADDR_W-1:0] item_addr,
-    output prec_e                         item_prec,
-    output logic       [             1:0] item_widen,
-    output logic       [             1:0] item_part,
-    output word_meta_t                    item_meta,
+    output logic       item_valid,
+    input  logic       item_ready,
+    output feed_item_t item,
 
     input  logic              cut,
     input  logic [UNIT_W-1:0] cut_target,
@@ -37,24 +32,14 @@ module jnp_seq_wgt
   // Undriven nets take one free value a cycle in the proof.
   wire free_tile_pop;
   wire free_item_valid;
-  wire free_item_fetch;
-  wire [SPAD_WADDR_W-1:0] free_item_addr;
-  wire prec_e free_item_prec;
-  wire [1:0] free_item_widen;
-  wire [1:0] free_item_part;
-  wire word_meta_t free_item_meta;
+  wire feed_item_t free_item;
   wire [UNIT_W-1:0] free_unit;
   wire free_waiting;
   wire free_idle;
 
   assign tile_pop   = free_tile_pop;
   assign item_valid = free_item_valid;
-  assign item_fetch = free_item_fetch;
-  assign item_addr  = free_item_addr;
-  assign item_prec  = free_item_prec;
-  assign item_widen = free_item_widen;
-  assign item_part  = free_item_part;
-  assign item_meta  = free_item_meta;
+  assign item       = free_item;
   assign unit       = free_unit;
   assign waiting    = free_waiting;
   assign idle       = free_idle;

@@ -90,6 +90,16 @@ package jnp_feed_pkg;
     logic                 hold_lower;   // predicted to drop, lower passes wait for the decision
   } tile_rec_t;
 
+  // word request from a walker to a fetch port
+  typedef struct packed {
+    logic                    fetch;  // 0: a zero word without a fetch
+    logic [SPAD_WADDR_W-1:0] addr;
+    prec_e                   prec;   // as stored
+    logic [1:0]              widen;  // log2 of recoded words per stored word
+    logic [1:0]              part;   // which of them
+    word_meta_t              meta;
+  } feed_item_t;
+
   // Next stride plane that holds words, or 0 when the patch ends. A patch one row high or
   // one column wide has no odd rows or columns.
   function automatic logic [1:0] following_plane(

@@ -417,36 +417,19 @@ module jnp_seq
   end
 
   // WALKERS
-  logic                          act_item_valid;
-  logic                          act_item_ready;
-  logic                          act_item_fetch;
-  logic       [SPAD_WADDR_W-1:0] act_item_addr;
-  prec_e                         act_item_prec;
-  logic       [             1:0] act_item_widen;
-  logic       [             1:0] act_item_part;
-  word_meta_t                    act_item_meta;
-  logic                          act_odd_valid;
-  logic                          act_odd_ready;
-  logic                          act_odd_fetch;
-  logic       [SPAD_WADDR_W-1:0] act_odd_addr;
-  word_meta_t                    act_odd_meta;
-  logic                          wgt_item_valid;
-  logic                          wgt_item_ready;
-  logic                          wgt_item_fetch;
-  logic       [SPAD_WADDR_W-1:0] wgt_item_addr;
-  prec_e                         wgt_item_prec;
-  logic       [             1:0] wgt_item_widen;
-  logic       [             1:0] wgt_item_part;
-  word_meta_t                    wgt_item_meta;
-  logic                          upper_item_valid;
-  logic                          upper_item_ready;
-  logic                          upper_item_fetch;
-  logic       [SPAD_WADDR_W-1:0] upper_item_addr;
-  prec_e                         upper_item_prec;
-  logic       [             1:0] upper_item_widen;
-  logic       [             1:0] upper_item_part;
-  word_meta_t                    upper_item_meta;
-  logic                          upper_walk_idle;
+  logic       act_item_valid;
+  logic       act_item_ready;
+  feed_item_t act_item;
+  logic       act_odd_valid;
+  logic       act_odd_ready;
+  feed_item_t act_odd;
+  logic       wgt_item_valid;
+  logic       wgt_item_ready;
+  feed_item_t wgt_item;
+  logic       upper_item_valid;
+  logic       upper_item_ready;
+  feed_item_t upper_item;
+  logic       upper_walk_idle;
 
   jnp_seq_act u_act (
       .clk       (clk),
@@ -459,17 +442,10 @@ module jnp_seq
       .tile      (act_tile),
       .item_valid(act_item_valid),
       .item_ready(act_item_ready),
-      .item_fetch(act_item_fetch),
-      .item_addr (act_item_addr),
-      .item_prec (act_item_prec),
-      .item_widen(act_item_widen),
-      .item_part (act_item_part),
-      .item_meta (act_item_meta),
+      .item      (act_item),
       .odd_valid (act_odd_valid),
       .odd_ready (act_odd_ready),
-      .odd_fetch (act_odd_fetch),
-      .odd_addr  (act_odd_addr),
-      .odd_meta  (act_odd_meta),
+      .odd       (act_odd),
       .cut       (act_cut),
       .cut_target(cut_target),
       .unit      (act_unit),
@@ -490,12 +466,7 @@ module jnp_seq
       .tile      (wgt_tile),
       .item_valid(wgt_item_valid),
       .item_ready(wgt_item_ready),
-      .item_fetch(wgt_item_fetch),
-      .item_addr (wgt_item_addr),
-      .item_prec (wgt_item_prec),
-      .item_widen(wgt_item_widen),
-      .item_part (wgt_item_part),
-      .item_meta (wgt_item_meta),
+      .item      (wgt_item),
       .cut       (wgt_cut),
       .cut_target(cut_target),
       .unit      (wgt_unit),
@@ -518,12 +489,7 @@ module jnp_seq
       .tile      (upper_tile),
       .item_valid(upper_item_valid),
       .item_ready(upper_item_ready),
-      .item_fetch(upper_item_fetch),
-      .item_addr (upper_item_addr),
-      .item_prec (upper_item_prec),
-      .item_widen(upper_item_widen),
-      .item_part (upper_item_part),
-      .item_meta (upper_item_meta),
+      .item      (upper_item),
       .cut       (1'b0),
       .cut_target('0),
       .unit      (),
@@ -585,14 +551,14 @@ module jnp_seq
 
   assign row_pick_odd = row_from_odd && act_odd_valid
       && (row_odd_waits || !(row_from_wgt && wgt_item_valid));
-  assign row_odd_last = row_pick_odd && row_item_ready && act_odd_meta.last;
+  assign row_odd_last = row_pick_odd && row_item_ready && act_odd.meta.last;
   assign row_weights_last = row_from_wgt && wgt_pop;
 
   always_comb begin
-    row_odd_meta = act_odd_meta;
-    row_odd_meta.super_end = act_odd_meta.super_end && row_weights_done;
-    row_wgt_meta = wgt_item_meta;
-    if (split) row_wgt_meta.super_end = wgt_item_meta.super_end && row_odd_done;
+    row_odd_meta = act_odd.meta;
+    row_odd_meta.super_end = act_odd.meta.super_end && row_weights_done;
+    row_wgt_meta = wgt_item.meta;
+    if (split) row_wgt_meta.super_end = wgt_item.meta.super_end && row_odd_done;
   end
 
   assign act_item_ready = row_from_act && row_item_ready || word_from_act && word_item_ready;
@@ -629,76 +595,27 @@ module jnp_seq
   // FETCH REQUESTS
   // Each path passes its items through a two-entry queue, so the scratchpad sees requests from
   // flops and its grant reaches neither the path select nor the walkers.
-  typedef struct packed {
-    logic                    fetch;
-    logic [SPAD_WADDR_W-1:0] addr;
-    prec_e                   prec;
-    logic [1:0]              widen;
-    logic [1:0]              part;
-    word_meta_t              meta;
-  } item_t;
+  feed_item_t word_act_item;
+  feed_item_t odd_item;
+  feed_item_t row_wgt_item;
+  feed_item_t row_item;
+  feed_item_t word_item;
+  logic       row_item_valid;
+  logic       word_item_valid;
+  logic       row_fetch_ready;
+  logic       word_fetch_ready;
 
-  item_t act_item;
-  item_t word_act_item;
-  item_t wgt_item;
-  item_t upper_item;
-  item_t odd_item;
-  item_t row_wgt_item;
-  item_t row_item;
-  item_t word_item;
-  logic  row_item_valid;
-  logic  word_item_valid;
-  logic  row_fetch_ready;
-  logic  word_fetch_ready;
-
-  assign act_item = '{
-          fetch: act_item_fetch,
-          addr: act_item_addr,
-          prec: act_item_prec,
-          widen: act_item_widen,
-          part: act_item_part,
-          meta: act_item_meta
-      };
   always_comb begin
     word_act_item = act_item;
     if (act_split) word_act_item.meta.super_end = 1'b0;
+    odd_item = act_odd;
+    odd_item.meta = row_odd_meta;
+    row_wgt_item = wgt_item;
+    row_wgt_item.meta = row_wgt_meta;
   end
 
-  assign upper_item = '{
-          fetch: upper_item_fetch,
-          addr: upper_item_addr,
-          prec: upper_item_prec,
-          widen: upper_item_widen,
-          part: upper_item_part,
-          meta: upper_item_meta
-      };
-  assign odd_item = '{
-          fetch: act_odd_fetch,
-          addr: act_odd_addr,
-          prec: act_item_prec,
-          widen: act_item_widen,
-          part: act_item_part,
-          meta: row_odd_meta
-      };
-  assign row_wgt_item = '{
-          fetch: wgt_item_fetch,
-          addr: wgt_item_addr,
-          prec: wgt_item_prec,
-          widen: wgt_item_widen,
-          part: wgt_item_part,
-          meta: row_wgt_meta
-      };
-  assign wgt_item = '{
-          fetch: wgt_item_fetch,
-          addr: wgt_item_addr,
-          prec: wgt_item_prec,
-          widen: wgt_item_widen,
-          part: wgt_item_part,
-          meta: wgt_item_meta
-      };
-
   jnp_fifo #(
-      .WIDTH($bits(item_t)),
+      .WIDTH($bits(feed_item_t)),
       .DEPTH(2)
   ) u_row_items (
       .clk      (clk),
@@ -714,7 +631,7 @@ module jnp_seq
   );
 
   jnp_fifo #(
-      .WIDTH($bits(item_t)),
+      .WIDTH($bits(feed_item_t)),
       .DEPTH(2)
   ) u_word_items (
       .clk(clk),
@@ -739,12 +656,7 @@ module jnp_seq
       .flush     (flush),
       .item_valid(row_item_valid),
       .item_ready(row_fetch_ready),
-      .item_fetch(row_item.fetch),
-      .item_addr (row_item.addr),
-      .item_prec (row_item.prec),
-      .item_widen(row_item.widen),
-      .item_part (row_item.part),
-      .item_meta (row_item.meta),
+      .item      (row_item),
       .spad      (spad_row),
       .out       (row_out),
       .idle      (row_fetch_idle)
@@ -759,12 +671,7 @@ module jnp_seq
       .flush     (flush),
       .item_valid(word_item_valid),
       .item_ready(word_fetch_ready),
-      .item_fetch(word_item.fetch),
-      .item_addr (word_item.addr),
-      .item_prec (word_item.prec),
-      .item_widen(word_item.widen),
-      .item_part (word_item.part),
-      .item_meta (word_item.meta),
+      .item      (word_item),
       .spad      (spad_word),
       .out       (word_out),
       .idle      (word_fetch_idle)

@@ -19,21 +19,14 @@ module jnp_seq_act
     input  tile_rec_t tile,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic                          item_valid,
-    input  logic                          item_ready,
-    output logic                          item_fetch,
-    output logic       [SPAD_WADDR_W-1:0] item_addr,
-    output prec_e                         item_prec,
-    output logic       [             1:0] item_widen,
-    output logic       [             1:0] item_part,
-    output word_meta_t                    item_meta,
+    output logic       item_valid,
+    input  logic       item_ready,
+    output feed_item_t item,
 
     // ODD PATCH ROWS, on the row port
-    output logic                          odd_valid,
-    input  logic                          odd_ready,
-    output logic                          odd_fetch,
-    output logic       [SPAD_WADDR_W-1:0] odd_addr,
-    output word_meta_t                    odd_meta,
+    output logic       odd_valid,
+    input  logic       odd_ready,
+    output feed_item_t odd,
 
     // EARLY TILE END
     input  logic              cut,         // the tile was dropped while walked
@@ -412,42 +405,43 @@ module jnp_seq_act
   logic last_word;
 
   assign first_word = plane == '0 && row == '0 && col == '0;
-  assign last_word = last_plane && last_row && last_col;
+  assign last_word  = last_plane && last_row && last_col;
 
   assign item_valid = state == ACT_WORDS && !even_done;
-  assign item_fetch = row >= row_first && row < row_stop && col >= col_first && col < col_stop
-      && word_ok && state == ACT_WORDS;
-  assign item_addr = SPAD_WADDR_W'(addr);
-  assign item_prec = cfg.act_prec;
-  assign item_widen = plan.act_widen;
-  assign item_part = part;
 
   always_comb begin
-    item_meta = '0;
-    item_meta.operand = 1'b0;
-    item_meta.first = first_word;
-    item_meta.last = last_word;
-    item_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
-    item_meta.high_first = tile.high_first;
-    item_meta.position = pass;
-    item_meta.pass_end = pass_group;
-    item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && pass == first_pass;
-    item_meta.tag[TAG_TILE_END] = pass_group && pass == '0;
-    item_meta.super_end = (tile.super_last || hold) && pass_done && pass == '0 && last_row
+    item = '0;
+    item.fetch = row >= row_first && row < row_stop && col >= col_first && col < col_stop
+        && word_ok && state == ACT_WORDS;
+    item.addr = SPAD_WADDR_W'(addr);
+    item.prec = cfg.act_prec;
+    item.widen = plan.act_widen;
+    item.part = part;
+
+    item.meta.operand = 1'b0;
+    item.meta.first = first_word;
+    item.meta.last = last_word;
+    item.meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
+    item.meta.high_first = tile.high_first;
+    item.meta.position = pass;
+    item.meta.pass_end = pass_group;
+    item.meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && pass == first_pass;
+    item.meta.tag[TAG_TILE_END] = pass_group && pass == '0;
+    item.meta.super_end = (tile.super_last || hold) && pass_done && pass == '0 && last_row
         && last_col;
     if (hold) begin
-      item_meta.first = first_word && block == '0;
-      item_meta.last = last_word && last_block;
-      item_meta.tag[TAG_TILE_END] = 1'b1;
-      item_meta.tag[TAG_HOLD] = 1'b1;
-      item_meta.tag[TAG_LAST_CHUNK] = tile.c0 + DIM_W'(NUM_PE) >= plan.channels;
+      item.meta.first = first_word && block == '0;
+      item.meta.last = last_word && last_block;
+      item.meta.tag[TAG_TILE_END] = 1'b1;
+      item.meta.tag[TAG_HOLD] = 1'b1;
+      item.meta.tag[TAG_LAST_CHUNK] = tile.c0 + DIM_W'(NUM_PE) >= plan.channels;
     end
     if (tile.mode_w) begin
-      item_meta.first = row == '0 && col == '0;
-      item_meta.last = last_row && last_col;
-      item_meta.tag[TAG_FIRST_GROUP] = block == '0 && kernel_y == '0 && kernel_x == '0
+      item.meta.first = row == '0 && col == '0;
+      item.meta.last = last_row && last_col;
+      item.meta.tag[TAG_FIRST_GROUP] = block == '0 && kernel_y == '0 && kernel_x == '0
           && piece == '0 && pass == first_pass;
-      item_meta.tag[TAG_PART_W-1:0] = pixel_part;
+      item.meta.tag[TAG_PART_W-1:0] = pixel_part;
     end
   end
 
@@ -459,20 +453,24 @@ module jnp_seq_act
   assign odd_last_word = odd_last_plane && odd_last_row && odd_last_col;
 
   assign odd_valid = state == ACT_WORDS && !odd_done;
-  assign odd_fetch = odd_row >= row_first && odd_row < row_stop && odd_col >= col_first
-      && odd_col < col_stop && state == ACT_WORDS;
-  assign odd_addr = SPAD_WADDR_W'(odd_word_addr);
 
   always_comb begin
-    odd_meta = '0;
-    odd_meta.operand = 1'b0;
-    odd_meta.first = plane == '0 && odd_row == PATCH_DIM_W'(1) && odd_col == '0;
-    odd_meta.last = odd_last_word;
-    odd_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
-    odd_meta.pass_end = pass_group;
-    odd_meta.tag[TAG_NEW_BLOCK] = tile.new_block;
-    odd_meta.tag[TAG_TILE_END] = 1'b1;
-    odd_meta.super_end = tile.super_last && odd_last_word;
+    odd = '0;
+    odd.fetch = odd_row >= row_first && odd_row < row_stop && odd_col >= col_first
+        && odd_col < col_stop && state == ACT_WORDS;
+    odd.addr = SPAD_WADDR_W'(odd_word_addr);
+    odd.prec = cfg.act_prec;
+    odd.widen = plan.act_widen;
+    odd.part = part;
+
+    odd.meta.operand = 1'b0;
+    odd.meta.first = plane == '0 && odd_row == PATCH_DIM_W'(1) && odd_col == '0;
+    odd.meta.last = odd_last_word;
+    odd.meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
+    odd.meta.pass_end = pass_group;
+    odd.meta.tag[TAG_NEW_BLOCK] = tile.new_block;
+    odd.meta.tag[TAG_TILE_END] = 1'b1;
+    odd.meta.super_end = tile.super_last && odd_last_word;
   end
 
   assign idle = state == ACT_IDLE;

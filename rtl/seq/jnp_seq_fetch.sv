@@ -8,14 +8,9 @@ module jnp_seq_fetch
     input logic flush,
 
     // WORD REQUESTS
-    input  logic                          item_valid,
-    output logic                          item_ready,
-    input  logic                          item_fetch,  // 0: a zero word without a fetch
-    input  logic       [SPAD_WADDR_W-1:0] item_addr,
-    input  prec_e                         item_prec,   // as stored
-    input  logic       [             1:0] item_widen,  // log2 of recoded words per stored word
-    input  logic       [             1:0] item_part,   // which of them
-    input  word_meta_t                    item_meta,
+    input  logic       item_valid,
+    output logic       item_ready,
+    input  feed_item_t item,
 
     jnp_spad_if.client spad,
     jnp_word_if.src    out,
@@ -62,12 +57,12 @@ module jnp_seq_fetch
   // taken stays offered until it is taken, also after a flush has emptied the item queue,
   // because a port must not withdraw a request. Its data is dropped like any other in flight.
   assign has_room = slot_count < FETCH_COUNT_W'(FETCH_DEPTH) && live;
-  assign spad.req_valid = held || item_valid && item_fetch && has_room;
+  assign spad.req_valid = held || item_valid && item.fetch && has_room;
   assign spad.req_write = 1'b0;
-  assign spad.req_addr = held ? held_addr : item_addr;
+  assign spad.req_addr = held ? held_addr : item.addr;
   assign spad.req_wdata = '0;
   assign spad.req_wmask = '0;
-  assign item_ready = has_room && (!item_fetch || spad.req_ready);
+  assign item_ready = has_room && (!item.fetch || spad.req_ready);
   assign take = item_valid && item_ready;
   assign fetched = spad.rsp_valid && !flush;
 
@@ -85,11 +80,11 @@ module jnp_seq_fetch
   always_ff @(posedge clk) begin
     if (take) begin
       slot_mem[slot_wr] <= '{
-          fetch: item_fetch,
-          prec: item_prec,
-          widen: item_widen,
-          part: item_part,
-          meta: item_meta
+          fetch: item.fetch,
+          prec: item.prec,
+          widen: item.widen,
+          part: item.part,
+          meta: item.meta
       };
     end
     if (fetched) data_mem[data_wr] <= spad.rsp_rdata;

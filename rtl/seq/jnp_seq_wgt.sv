@@ -21,14 +21,9 @@ module jnp_seq_wgt
     input  tile_rec_t tile,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic                          item_valid,
-    input  logic                          item_ready,
-    output logic                          item_fetch,
-    output logic       [SPAD_WADDR_W-1:0] item_addr,
-    output prec_e                         item_prec,
-    output logic       [             1:0] item_widen,
-    output logic       [             1:0] item_part,
-    output word_meta_t                    item_meta,
+    output logic       item_valid,
+    input  logic       item_ready,
+    output feed_item_t item,
 
     // EARLY TILE END
     input  logic              cut,         // the tile was dropped while walked
@@ -237,43 +232,44 @@ module jnp_seq_wgt
 
   // WORD REQUEST
   assign item_valid = state == WGT_WORDS;
-  // A reused tile pops with the fetch ready but requests nothing, so the fetch flag must not
-  // keep the channel of the last walk, which would make the pop wait for a scratchpad grant.
-  assign item_fetch = state == WGT_WORDS && channel < plan.channels && stored_word < plan.wgt_words;
-  assign item_addr = SPAD_WADDR_W'(addr);
-  assign item_prec = cfg.wgt_prec;
-  assign item_widen = plan.wgt_widen;
-  assign item_part = part;
 
   always_comb begin
-    item_meta = '0;
-    item_meta.operand = 1'b1;
-    item_meta.first = lane == first_lane;
-    item_meta.last = last_lane;
-    item_meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
-    item_meta.high_first = tile.high_first;
-    item_meta.position = !split ? pass : UPPER ? POSITION_UPPER : POSITION_LOWER;
-    item_meta.pass_end = last_group;
-    item_meta.tag[TAG_FIRST_GROUP] = block == '0 && tap == '0 && subgroup == '0
+    item = '0;
+    // A reused tile pops with the fetch ready but requests nothing, so the fetch flag must not
+    // keep the channel of the last walk, which would make the pop wait for a scratchpad grant.
+    item.fetch = state == WGT_WORDS && channel < plan.channels && stored_word < plan.wgt_words;
+    item.addr = SPAD_WADDR_W'(addr);
+    item.prec = cfg.wgt_prec;
+    item.widen = plan.wgt_widen;
+    item.part = part;
+
+    item.meta.operand = 1'b1;
+    item.meta.first = lane == first_lane;
+    item.meta.last = last_lane;
+    item.meta.tag[7:TAG_SUPER_LSB] = tile.super_id;
+    item.meta.high_first = tile.high_first;
+    item.meta.position = !split ? pass : UPPER ? POSITION_UPPER : POSITION_LOWER;
+    item.meta.pass_end = last_group;
+    item.meta.tag[TAG_FIRST_GROUP] = block == '0 && tap == '0 && subgroup == '0
         && pass == first_pass;
-    item_meta.tag[TAG_TILE_END] = last_group && walk_end;
-    item_meta.super_end = (tile.super_last || hold && !tile.high_first) && last_group && walk_end
+    item.meta.tag[TAG_TILE_END] = last_group && walk_end;
+    item.meta.super_end = (tile.super_last || hold && !tile.high_first) && last_group && walk_end
         && last_lane;
 
     // A mode A super-tile of INT4 weights has at most two tiles. With a held patch the last
     // tile sends no activation words, so the upper lanes of the first tile end the super-tile
     // on the word port unless the last tile is split too.
     if (UPPER) begin
-      item_meta.super_end = (tile.super_last || plan.hold && !tile.final_super) && last_group
+      item.meta.super_end = (tile.super_last || plan.hold && !tile.final_super) && last_group
           && last_lane;
     end
-    item_meta.tag[TAG_PART_W-1:0] = shared_part;
+    item.meta.tag[TAG_PART_W-1:0] = shared_part;
     if (tile.mode_w) begin
-      item_meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && tap == '0
+      item.meta.tag[TAG_NEW_BLOCK] = tile.new_block && block == '0 && tap == '0
           && pass == first_pass;
-      item_meta.tag[TAG_PART_W-1:0] = '0;
-      item_meta.tag[TAG_CHANNEL] = channel < plan.channels;
-      item_meta.tag[TAG_HOLD_WEIGHTS] = hold;
+      item.meta.tag[TAG_PART_W-1:0] = '0;
+      item.meta.tag[TAG_CHANNEL] = channel < plan.channels;
+      item.meta.tag[TAG_HOLD_WEIGHTS] = hold;
     end
   end
 
