@@ -90,6 +90,16 @@ package jnp_feed_pkg;
     logic                 hold_lower;   // predicted to drop, lower passes wait for the decision
   } tile_rec_t;
 
+  // word request from a walker to a fetch port
+  typedef struct packed {
+    logic                    fetch;  // 0: a zero word without a fetch
+    logic [SPAD_WADDR_W-1:0] addr;
+    prec_e                   prec;   // as stored
+    logic [1:0]              widen;  // log2 of recoded words per stored word
+    logic [1:0]              part;   // which of them
+    word_meta_t              meta;
+  } feed_item_t;
+
   // Next stride plane that holds words, or 0 when the patch ends. A patch one row high or
   // one column wide has no odd rows or columns.
   function automatic logic [1:0] following_plane(
@@ -108,6 +118,16 @@ package jnp_feed_pkg;
   function automatic logic split_patch(input logic depthwise,
                                        input logic [PATCH_DIM_W-1:0] rows_even);
     return depthwise && rows_even > PATCH_DIM_W'(1);
+  endfunction
+
+  // A mode A tile of a layer with split weights fetches its weight groups on both ports. The
+  // last tile of a super-tile stays whole to leave the word port free for the next patch,
+  // except in the last super-tile of the layer.
+  // verilator lint_off UNUSEDSIGNAL
+  // The rule reads a few fields of the whole plan and tile record.
+  function automatic logic split_groups(input feed_plan_t plan, input tile_rec_t tile);
+    // verilator lint_on UNUSEDSIGNAL
+    return plan.split_weights && !tile.mode_w && (!tile.super_last || tile.final_super);
   endfunction
 
   // highest slice position of the streamed operand, the first pass of a high-first tile
