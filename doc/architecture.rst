@@ -869,7 +869,9 @@ outputs, 37 channels) need 540, and a 56x56x64 layer with 2x2 windows at stride 
 first beat of a pooled layer the stage writes every entry free, which takes 640 cycles and overlaps the first tile, because a flushed layer can leave windows open.
 
 The stage relies on output bands of eight rows arriving in order, and on each pixel of a window arriving
-exactly once. The order of beats inside a band does not matter. Checker assertions catch a window update
+exactly once. The order of beats inside a band does not matter. The PEs of a block drain in the order they
+finish, so a block taller than one band would mix its bands, and the sequencer therefore never gives a pooled
+layer blocks narrower than 8 columns. Checker assertions catch a window update
 outside the pooled output, a beat that starts inside half a group, and a count past ``P*P``, which is how a
 slot shared by two open windows would show.
 

@@ -737,7 +737,8 @@ needs ``R' = 0``. The window's maximum is therefore unchanged even when two outp
 The sequencer cuts the output into blocks of 64 pixels, ``2^w`` columns wide and ``64/2^w`` rows high,
 starting at pixel (0, 0). It picks ``w`` once per layer: 3 (8 by 8) unless the output is fewer than 8
 rows high or fewer than 8 columns wide, or the input patch of such a block does not fit half the patch
-buffer. Pixel ``i`` of a block lies at row ``i >> w`` and column ``i mod 2^w`` of the block. A mode A tile
+buffer. A layer with pooling never takes ``w`` below 3, so its blocks are at most 8 rows high.
+Pixel ``i`` of a block lies at row ``i >> w`` and column ``i mod 2^w`` of the block. A mode A tile
 holds the 64 pixels of its block, and a mode W tile holds ``E_a`` consecutive pixels of it (``i`` from
 ``k * E_a`` to ``k * E_a + E_a - 1``). A window that reaches a pixel outside the group never lets an output
 be dropped, because the rest of the window is decided in another group or tile.

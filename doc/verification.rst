@@ -74,11 +74,13 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
        residue and ECC errors, requantization corners, elementwise add
    * - pooling
-     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``
+     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``,
+       ``top_pool_narrow``
      - max and average pooling, 2x2 and 3x3, stride 1 and 2, at each output precision on a 23x19 output of 37
        channels with padding, pooled depthwise and matrix multiply layers, average windows that tie, pooled
        layers in forced mode W and high-first order, and a pooled output read by the next layer of the job, on
-       both instances
+       both instances. A 16x4 output with zero inputs in its last four rows checks that a narrow pooled layer
+       keeps blocks of 8 rows
    * - random ring
      - ``top_random_ring_s1`` to ``_s3``
      - jobs of one to four random layers on both instances at once, with random memory latency, reordering

@@ -205,10 +205,37 @@ task automatic test_pool_types();
   join
 endtask
 
+// NARROW OUTPUT
+// An output of 4 columns, which an unpooled layer cuts into blocks of 4 by 16 pixels. Input rows 12 to
+// 15 are zero, so in such a block their PEs drain first and reach the pooling stage ahead of rows 0 to 11.
+task automatic test_pool_narrow();
+  layer_t layer = layout::conv_layer(16, 4, 64, 16, 1, 1, 0);
+  place_t place = place_default();
+  byte unsigned zeros[$];
+  outcome_t outcome;
+  int row_bytes;
+
+  layer.pool_mode = POOL_MAX;
+  layer.pool_size = 2;
+  layer.pool_stride = 1;
+  layer.bias_en = 1'b1;
+  layer.skip_mode = SKIP_MODE_A;
+  layer.slice_order = ORDER_MERGED;
+  place.act_style = STYLE_DENSE;
+  place_layer(0, layer, place);
+  row_bytes = 16 * int'(layer.in_w) * channel_words(layer.in_c, layer.act_prec);
+  repeat (4 * row_bytes) zeros.push_back(0);
+  memory::init_bytes(layer.xfer[0].ext_addr + 12 * row_bytes, zeros);
+  run_layer(0, layer, "pool narrow output", outcome);
+  $display("LAYER pool narrow output: %s, %0d cycles", layer_text(layer), outcome.job_cycles);
+  check_value("pool narrow output: state", outcome.state, STATE_DONE);
+endtask
+
 // DISPATCH
 function automatic bit pooling_test(string name);
   case (name)
-    "top_pool_int4", "top_pool_int8", "top_pool_int16", "top_pool_types": return 1'b1;
+    "top_pool_int4", "top_pool_int8", "top_pool_int16", "top_pool_types", "top_pool_narrow":
+    return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -220,6 +247,7 @@ task automatic run_pooling_test(string name);
     "top_pool_int4": test_pool_precision(PREC_INT4);
     "top_pool_int8": test_pool_precision(PREC_INT8);
     "top_pool_int16": test_pool_precision(PREC_INT16);
+    "top_pool_narrow": test_pool_narrow();
     default: test_pool_types();
   endcase
 endtask

@@ -110,13 +110,17 @@ module jnp_seq_plan
   logic [2:0] width_span;
   logic [2:0] height_span;
   logic [2:0] preferred;
+  logic       pooled;
 
   assign width_span  = span_log2(cfg.out_w);
   assign height_span = span_log2(cfg.out_h);
+  assign pooled      = cfg.pool_mode != POOL_NONE;
 
+  // A pooled layer keeps blocks of 8 rows or fewer, because the pooling stage holds open
+  // windows for one band of 8 output rows and the PEs of a taller block drain out of row order.
   always_comb begin
     preferred = 3'd6 - height_span > 3'd3 ? 3'd6 - height_span : 3'd3;
-    if (width_span < preferred) preferred = width_span;
+    if (width_span < preferred && !pooled) preferred = width_span;
   end
 
   always_ff @(posedge clk) begin

@@ -335,6 +335,28 @@ module jnp_seq_wgt_sva (
 
 endmodule
 
+// The pooling stage keeps open windows for one band of 8 output rows, which blocks of more than
+// 8 rows would overrun. The plan stays ready after its layer while the next layer's fields come
+// in, so the shape is checked as the plan turns ready.
+module jnp_seq_plan_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ready,
+    input logic       pooled,
+    input logic [2:0] width_log2
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); pooled_block_rows_a :
+  assert property ($rose(ready) && pooled |-> width_log2 >= 3'd3)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a pooled layer took blocks of more than 8 rows");
+  end
+
+endmodule
+
 bind jnp_seq jnp_seq_sva u_seq_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -421,4 +443,12 @@ bind jnp_seq_wgt jnp_seq_wgt_sva u_wgt_sva (
     .passes_held(passes_held),
     .cut        (cut),
     .hold_lower (tile.hold_lower)
+);
+
+bind jnp_seq_plan jnp_seq_plan_sva u_plan_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ready     (ready),
+    .pooled    (pooled),
+    .width_log2(plan.width_log2)
 );
