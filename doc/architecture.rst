@@ -333,12 +333,13 @@ current one is replayed. The buffer issues only while no mode A word is on its w
 the buffer to drain, so every queue keeps tile order. It costs 160 register file macros (about 44,000 um2).
 
 A layer holds its weights when a super-tile's weight words fit the buffer (``64 * W * K <= 4096``), which
-covers 3x3 layers up to 112 input channels at INT8. When such a layer does not allow speculation, a
-high-first tile sends its weights on the top pass only, and the buffer replays them for each lower pass,
-repacked to the digits of that pass. A flag per set of held weights tells the buffer whether to
-replay the set for the tiles of a super-tile or for the passes of one tile. Where speculation is allowed,
-high-first tiles still stream their weights on every pass, because a dropped tile skips lower-pass words
-that a replay cannot leave out. The figures below were printed by ``make test T=feed_mode_w_perf``.
+covers 3x3 layers up to 112 input channels at INT8. In such a layer a high-first tile sends its weights on
+the top pass only, and the buffer replays them for each lower pass, repacked to the digits of that pass. A
+flag per set of held weights tells the buffer whether to replay the set for the tiles of a super-tile or
+for the passes of one tile. A replay cannot leave out the lower-pass words of a dropped tile, so where
+speculation is allowed the sequencer never cuts or holds such a tile, and its dropped groups are zeroed at
+the drain as in a tile decided too late to be cut. Streaming the weights on every pass instead took 4.9
+times the merged cycles in ``top_modes_high_first_spec_w``, against the 4.0 the specification allows. The figures below were printed by ``make test T=feed_mode_w_perf``.
 
 .. list-table::
    :header-rows: 1

@@ -751,13 +751,15 @@ every output it holds is irrelevant. The post-processor then receives the 32-bit
 accumulator of every output of the group, and the output words are the same as without speculation. A
 tile whose groups are all dropped can end before its lower passes are complete. Its lower-pass words
 after the decision may then be missing, except those of the last input-channel block (mode A) or weight
-word (mode W) of the final pass, which are always sent. The monitor counts only the top pass, so its
+word (mode W) of the final pass, which are always sent. A mode W tile of a layer that holds its weights
+(see Sparsity monitor) always sends every pass, because the weight buffer replays its lower passes. The monitor counts only the top pass, so its
 counts are not affected.
 
 The sequencer also holds some tiles at the end of their top pass until the tile's own decision has
 arrived. A tile waits when all of the following hold:
 
 * its layer allows speculation and it runs in high-first order;
+* it runs in mode A, or in mode W in a layer that does not hold its weights;
 * it is predicted to drop;
 * its lower passes take at least 512 cycles on dense operands, which is ``32 * U * K * (N - 1) / N`` for
   ``U = B`` input-channel blocks in mode A or ``U = W`` weight words in mode W (see Sparsity monitor),
@@ -867,8 +869,8 @@ MARGIN and THRESHOLD the MONITOR_MARGIN and MONITOR_THRESHOLD registers:
   high-first order is taken when that mode is mode A, the activations are INT8 or INT16 and ``floor(c/2) <=
   E + floor(E * MARGIN / 64)``. Otherwise the order is merged. The term ``floor(c/2)`` is the cost of
   passing every ring row once per slice position at two rows a cycle, which bounds high-first order from
-  below. Mode W is never given high-first order by this rule, because a layer that allows speculation
-  fetches its weights again for every pass, which costs at least ``2c``.
+  below. Mode W is never given high-first order by this rule, because a layer that does not hold its
+  weights fetches them again for every pass, which costs at least ``2c``.
 
 When a field is automatic, the choice for super-tile ``t+1`` is offered about 20 cycles after super-tile
 ``t`` is reported, and the sequencer waits for it at the super-tile edge. Otherwise it is offered when the

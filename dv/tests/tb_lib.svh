@@ -1047,6 +1047,7 @@ task automatic run_test(string name);
     "top_modes_matmul_w": test_modes_matmul_w();
     "top_modes_int4_sparse": test_modes_int4_sparse();
     "top_modes_high_first": test_modes_high_first();
+    "top_modes_high_first_spec_w": test_modes_high_first_spec_w();
     "top_modes_high_first_errors": test_modes_high_first_errors();
     "top_modes_monitor": test_modes_monitor();
     "top_review_high_first_w": test_review_high_first_w();

@@ -497,6 +497,44 @@ task automatic test_modes_high_first();
          ));
 endtask
 
+// HIGH-FIRST ORDER IN MODE W WITH SPECULATION
+// The layer of test_modes_high_first with ReLU, SPEC_EN 1 and half the weight slices zero, in mode W.
+// The layer holds its weights, and the four-times bound of high-first order holds in either skip mode.
+task automatic test_modes_high_first_spec_w();
+  layer_t layer = layout::conv_layer(8, 8, 32, 32, 3, 1, 1);
+  place_t place = place_default();
+  mode_counts_t merged;
+  mode_counts_t high_first;
+  longint allowed;
+
+  cycle_limit = 2_000_000;
+  layer.act_prec = PREC_INT16;
+  layer.wgt_prec = PREC_INT8;
+  layer.out_prec = PREC_INT16;
+  layer.relu_en = 1'b1;
+  layer.spec_en = 1'b1;
+  place.wgt_style = STYLE_HALF_ZERO;
+  port(0).random_mode();
+  load_operands(0, layer, place);
+  port(0).fixed_mode(20);
+  compute_mode_layer(0, with_modes(layer, SKIP_MODE_W, ORDER_MERGED), "mode W speculation merged",
+                     merged);
+  compute_mode_layer(0, with_modes(layer, SKIP_MODE_W, ORDER_HIGH_FIRST),
+                     "mode W speculation high-first", high_first);
+  check_value("mode W speculation high-first: TILES_HIGH_FIRST", high_first.high_first,
+              high_first.mode_w);
+  allowed = 4 * merged.cycles;
+  $display(
+      "PERF mode W speculation high-first: %0d cycles against %0d merged, %0.2f times, allowed %0d",
+      high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles), allowed);
+  if (high_first.cycles > allowed)
+    fail($sformatf(
+         "mode W high-first order %0d cycles, above 4.0 times merged %0d",
+         high_first.cycles,
+         merged.cycles
+         ));
+endtask
+
 // ERRORS INSIDE A HIGH-FIRST TILE
 task automatic wait_high_first_tile(int inst, int limit, string what);
   logic [31:0] tiles = 0;

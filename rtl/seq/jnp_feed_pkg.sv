@@ -68,7 +68,7 @@ package jnp_feed_pkg;
     logic hold;  // the patches of all blocks fit one half
     logic [PATCH_ADDR_W-1:0] block_words;  // patch buffer words of one block
     logic hold_weights;  // a mode W super-tile fits the weight buffer
-    logic hold_passes;  // and a high-first tile of a layer without speculation
+    logic hold_passes;  // and so does a high-first tile
     logic [WEIGHT_ROW_W:0] weight_rows;  // weight buffer rows of a mode W tile
     logic split_weights;  // mode A weight groups are fetched on both ports
   } feed_plan_t;

@@ -269,7 +269,8 @@ module jnp_seq
     record.final_super = last_chunk && last_col && last_row;
     record.order = order;
     record.spec_id = spec_issued;
-    record.hold_lower = spec_allowed && high_first && predict_drop && (mode_w ? worth_w : worth_a);
+    record.hold_lower = spec_allowed && high_first && predict_drop &&
+        (mode_w ? worth_w && !plan.hold_passes : worth_a);
   end
 
   jnp_seq_queue u_act_queue (
@@ -310,7 +311,8 @@ module jnp_seq
 
   // EARLY TILE END
   // The decisions arrive once per high-first tile in issue order, so counting them names the
-  // tile. A dropped tile is cut only while both walkers are still on it. Reset and flush
+  // tile. A dropped tile is cut only while both walkers are still on it, and never when the
+  // weight buffer replays its lower passes, because a replay sends every pass. Reset and flush
   // clear both counts, and they are equal at every job start because every tile is decided.
   logic [SPEC_ID_W-1:0] spec_decided;
   logic                 act_on_tile;
@@ -335,7 +337,7 @@ module jnp_seq
   assign wgt_on_tile = wgt_valid && !wgt_walk_idle && wgt_tile.high_first
       && wgt_tile.spec_id == spec_decided;
   assign cut_match = spec.drop_valid && spec.tile_dropped && act_on_tile && wgt_on_tile
-      && !act_pop && !wgt_pop && !act_tile.hold_lower;
+      && !act_pop && !wgt_pop && !act_tile.hold_lower && !(act_tile.mode_w && plan.hold_passes);
 
   // A tile that holds its lower passes is ended by the walkers themselves at its top pass
   // end. An earlier tile that did not hold may still be undecided when a walker gets there,

@@ -163,13 +163,6 @@ module jnp_seq_plan
     end
   end
 
-  // A dropped tile skips part of its lower passes, which a replay of held weights cannot
-  // follow, so high-first tiles hold their weights only where no tile can drop.
-  logic speculates;
-
-  assign speculates = (cfg.layer_type == LAYER_CONV || cfg.layer_type == LAYER_MATMUL)
-      && cfg.spec_en && !cfg.table_en && (cfg.relu_en || cfg.pool_mode == POOL_MAX);
-
   // OFFSETS OF THE CHOSEN SHAPE
   always_ff @(posedge clk) begin
     if (state == PLAN_OFFSETS) begin
@@ -177,7 +170,7 @@ module jnp_seq_plan
       plan.block_words <= PATCH_ADDR_W'(patch_size);
       plan.hold_weights <= !plan.depthwise
           && 32'(plan.wgt_words) * 32'(plan.taps) * 32'(NUM_PE) <= 32'(WEIGHT_BANKS * WEIGHT_ROWS);
-      plan.hold_passes <= !plan.depthwise && !speculates
+      plan.hold_passes <= !plan.depthwise
           && 32'(plan.wgt_words) * 32'(plan.taps) * 32'(NUM_PE) <= 32'(WEIGHT_BANKS * WEIGHT_ROWS);
       plan.weight_rows <= (WEIGHT_ROW_W + 1)'(32'(plan.wgt_words) * 32'(plan.taps)
           * 32'(NUM_PE / WEIGHT_BANKS));

@@ -1953,9 +1953,10 @@ module tb_feed;
       cfg = with_spec(
           make_layer(LAYER_CONV, PREC_INT16, PREC_INT16, 5, 12, 192, 40, 1, 1, 0, 0, 0, 0));
       run_layer("conv 1x1 5x12x192 INT16 x INT16, every tile dropped late", 20, 1'b0, cycles);
+      // 64 input channels keep the weights out of the weight buffer, whose replayed passes never wait
       policy = POLICY_MODE_W;
       cfg =
-          with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 9, 9, 24, 40, 3, 1, 1, 1, 1, 1));
+          with_spec(make_layer(LAYER_CONV, PREC_INT8, PREC_INT16, 9, 9, 64, 40, 3, 1, 1, 1, 1, 1));
       run_layer("conv 3x3 s1 INT8 x INT16 in mode W, every tile dropped late", 20, 1'b0, cycles);
       $display("%0d dropped groups of PE 0 ended at their top pass", top_cuts);
       if (top_cuts == 0) begin
