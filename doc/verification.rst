@@ -49,9 +49,9 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - ``common_*``
      - SECDED codes (every single-bit error, many double-bit errors, poison), FIFOs, RAM wrappers
    * - registers, command processor
-     - ``regs``, ``cmd``
+     - ``regs``, ``cmd``, ``cmd_pool_area``
      - every register, races, doorbell and abort rules, phases and fences, every validation sub-code,
-       watchdog, head after success and failure
+       watchdog, head after success and failure, and a pooling buffer product that passes 2^18
    * - DMA
      - ``dma_*``
      - random unaligned 4-D loads and stores with stalls, 40-byte rows, flush with reads and writes in

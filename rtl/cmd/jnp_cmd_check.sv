@@ -323,6 +323,15 @@ module jnp_cmd_check
   logic        pool_area_big_q;
   logic        bad_pool_buffer_q;
 
+  // The slot products are formed four bits wider than the area, because ten times an area of
+  // 18 bits would wrap past the limit.
+  localparam int POOL_NEED_W = 22;
+  localparam logic [POOL_NEED_W-1:0] POOL_NEED_MAX = POOL_NEED_W'(POOL_BUFFER_ENTRIES);
+
+  logic [POOL_NEED_W-1:0] pool_need;
+
+  assign pool_need = POOL_NEED_W'(pool_area_q);
+
   always_ff @(posedge clk) begin
     if (active_q && step_q == 5'd1) begin
       pool_area_q <= 18'(pooled_w_q[8:0]) * 18'(9'((layer.out_c + 16'd15) >> 4));
@@ -332,10 +341,10 @@ module jnp_cmd_check
       case ({
         layer.pool_stride == 2'd2, layer.pool_size == 2'd3
       })
-        2'b00:   bad_pool_buffer_q <= (pool_area_q << 3) + pool_area_q > POOL_BUFFER_ENTRIES;
-        2'b01:   bad_pool_buffer_q <= (pool_area_q << 3) + (pool_area_q << 1) > POOL_BUFFER_ENTRIES;
-        2'b10:   bad_pool_buffer_q <= pool_area_q << 2 > POOL_BUFFER_ENTRIES;
-        default: bad_pool_buffer_q <= (pool_area_q << 2) + pool_area_q > POOL_BUFFER_ENTRIES;
+        2'b00:   bad_pool_buffer_q <= (pool_need << 3) + pool_need > POOL_NEED_MAX;
+        2'b01:   bad_pool_buffer_q <= (pool_need << 3) + (pool_need << 1) > POOL_NEED_MAX;
+        2'b10:   bad_pool_buffer_q <= pool_need << 2 > POOL_NEED_MAX;
+        default: bad_pool_buffer_q <= (pool_need << 2) + pool_need > POOL_NEED_MAX;
       endcase
       if (pool_area_big_q) bad_pool_buffer_q <= 1'b1;
       if (layer.pool_mode == POOL_NONE) bad_pool_buffer_q <= 1'b0;

@@ -255,3 +255,53 @@ bind jnp_cmd jnp_cmd_sva u_cmd_sva (
     .fetch_quiet    (fetch_quiet),
     .fetch_slots    (int'(u_fetch.slots_used_q))
 );
+
+// The pooling buffer rule of validation, recomputed without a width limit.
+module jnp_cmd_check_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        area_step,       // the rule is decided this cycle
+    input logic        pooled,
+    input logic [ 1:0] pool_size,
+    input logic [ 1:0] pool_stride,
+    input logic [17:0] pool_area,
+    input logic        pool_area_big,
+    input logic        bad_pool_buffer
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic bit too_big(input logic [1:0] size, input logic [1:0] stride,
+                                 input logic [17:0] area, input logic big);
+    int slots;
+    if (stride == 2'd2) slots = size == 2'd3 ? 5 : 4;
+    else slots = size == 2'd3 ? 10 : 9;
+    return big || longint'(slots) * longint'(area) > 640;
+  endfunction
+
+  pool_buffer_rule_a :
+  assert property (area_step |=> bad_pool_buffer == ($past(
+      pooled
+  ) && too_big(
+      $past(pool_size), $past(pool_stride), $past(pool_area), $past(pool_area_big)
+  )))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("pooling buffer rule decided against its product");
+  end
+
+endmodule
+
+bind jnp_cmd_check jnp_cmd_check_sva u_check_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .area_step      (active_q && step_q == 5'd2),
+    .pooled         (layer.pool_mode != POOL_NONE),
+    .pool_size      (layer.pool_size),
+    .pool_stride    (layer.pool_stride),
+    .pool_area      (pool_area_q),
+    .pool_area_big  (pool_area_big_q),
+    .bad_pool_buffer(bad_pool_buffer_q)
+);

@@ -1768,6 +1768,29 @@ module tb_jnp_cmd;
     xfer_latency_max = 30;
   endtask
 
+  // POOL BUFFER PRODUCT
+  // 3x3 windows at stride 1 take 10 slots, and 245 pooled columns of 107 channel groups need
+  // 10 * 26,215 = 262,150 entries, which lies 6 past 2^18. Every other rule holds.
+  task automatic test_pool_area();
+    outcome_t got;
+    desc_t d;
+    new_ring(4);
+    d = '0;
+    put(d, 0, 4, 1, 1);
+    put(d, 2, 0, 16, 3);
+    put(d, 2, 16, 16, 247);
+    put(d, 3, 0, 16, 16);
+    put(d, 3, 16, 16, 1700);
+    put(d, 4, 0, 8, 8'h11);
+    put(d, 4, 8, 2, 1);
+    fix_out_shape(d);
+    put(d, 1, 8, 6, {2'd1, 2'd3, 2'd1});
+    ring_mem[entry_addr(0)] = d;
+    run_job(0, 1, none, got);
+    check_outcome(0, 1, got, "pool buffer of 262,150 entries");
+    check(got.failed, "pool buffer of 262,150 entries: the layer was accepted");
+  endtask
+
   // RESET AND MAIN
   initial begin
     job.start = 1'b0;
@@ -1798,6 +1821,16 @@ module tb_jnp_cmd;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if ($test$plusargs("pool_area")) begin
+      test_pool_area();
+      if (errors == 0 && jnp_sva_pkg::failures == 0) $display("TEST PASSED cmd_pool_area");
+      else
+        $error(
+            "%0d of %0d checks and %0d assertions failed", errors, checks, jnp_sva_pkg::failures
+        );
+      $finish;
+    end
 
     test_sequence(60);
     test_validation(3);
