@@ -169,6 +169,13 @@ second tile runs from the row port alone, except in the last super-tile of a lay
 split. With a held patch the upper words of the first tile end the super-tile on the word port, because the
 second tile sends no activation words.
 
+All activation words of a split tile must find room in the patch buffer before any upper word is sent,
+because a PE queue takes only four words of a block and the rest wait for weights that need the upper
+lanes. A patch that is not held takes one half a block, so a layer splits its weight groups only when its
+patch is held or it has at most two input-channel blocks. A 3x3 stride 2 layer of 96 input channels
+(three blocks of 306 words) hung before this rule, with its third block waiting for the first half
+(``top_modes_int4_blocks``), and now runs from the row port alone.
+
 In mode W a tile is ``E_a`` pixels (32 at INT4, 16 at INT8, 8 at INT16 activations) by the 64 channels of
 its super-tile, and PE ``p`` holds channel ``c0+p``. We cut the 64-pixel block of the super-tile into
 ``64/E_a`` tiles in pixel order, so a tile is a run of whole rows of the block when ``E_a`` is at least the

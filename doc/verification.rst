@@ -97,7 +97,8 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
        in each mode, INT16 extremes, streamed operands of zero slices only, a change of mode inside a layer,
        mode W on a weight-sparse layer and on a matrix multiply with K = 16 and N = 64, cycle counts of sparse
-       INT4 and of high-first INT16 x INT8 layers (in mode W also with speculation), an abort and a double-bit error in a high-first tile, and
+       INT4 and of high-first INT16 x INT8 layers (in mode W also with speculation), an INT4 x INT4 layer of
+       three input-channel blocks whose patch is not held, an abort and a double-bit error in a high-first tile, and
        the MONITOR registers against a model of the monitor
    * - speculation cases
      - ``top_spec_review``, ``top_spec_bias_wrap``, ``top_spec_pool_tie``, ``top_spec_cycles``,

@@ -1046,6 +1046,7 @@ task automatic run_test(string name);
     "top_modes_wgt_sparse": test_modes_wgt_sparse();
     "top_modes_matmul_w": test_modes_matmul_w();
     "top_modes_int4_sparse": test_modes_int4_sparse();
+    "top_modes_int4_blocks": test_modes_int4_blocks();
     "top_modes_high_first": test_modes_high_first();
     "top_modes_high_first_spec_w": test_modes_high_first_spec_w();
     "top_modes_high_first_errors": test_modes_high_first_errors();

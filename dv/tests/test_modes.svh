@@ -497,6 +497,18 @@ task automatic test_modes_high_first();
          ));
 endtask
 
+// INT4 X INT4 WITH THREE INPUT-CHANNEL BLOCKS
+// A 3x3 stride 2 layer of 96 input channels: the patch of its three blocks is not held, and each
+// block gives every PE nine activation words, more than its queue holds before the weights come.
+task automatic test_modes_int4_blocks();
+  layer_t layer = layout::conv_layer(16, 16, 96, 32, 3, 2, 1);
+
+  layer.act_prec = PREC_INT4;
+  layer.wgt_prec = PREC_INT4;
+  run_placed_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place_default(),
+                   "int4 x int4, three blocks");
+endtask
+
 // HIGH-FIRST ORDER IN MODE W WITH SPECULATION
 // The layer of test_modes_high_first with ReLU, SPEC_EN 1 and half the weight slices zero, in mode W.
 // The layer holds its weights, and the four-times bound of high-first order holds in either skip mode.

@@ -52,6 +52,7 @@ module jnp_seq_plan
   assign ready = state == PLAN_READY;
 
   // LAYER FIELDS
+  logic       int4_pair;  // both operands INT4 outside depthwise
   logic [2:0] act_stored_log2;
   logic [2:0] wgt_stored_log2;
   logic [2:0] shared_log2;
@@ -72,7 +73,7 @@ module jnp_seq_plan
 
       // An INT4 x INT4 mode A tile needs a weight word per PE cycle of dense work, more than
       // the row port alone delivers once activation slices are skipped.
-      plan.split_weights <= !depthwise && act_stored_log2 == 3'd5 && wgt_stored_log2 == 3'd5;
+      int4_pair <= !depthwise && act_stored_log2 == 3'd5 && wgt_stored_log2 == 3'd5;
 
       // Depthwise lanes pair channel c of both operands, so the narrower operand is
       // sign-extended to the wider precision.
@@ -168,6 +169,11 @@ module jnp_seq_plan
     if (state == PLAN_OFFSETS) begin
       plan.hold <= !plan.depthwise && 32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS);
       plan.block_words <= PATCH_ADDR_W'(patch_size);
+      // A split tile sends the upper lanes of its weights after all of its activation words, and
+      // a PE takes only a few of those words before the weights come. Every block of the tile must
+      // therefore find a place in the patch buffer, which holds a held patch or two blocks.
+      plan.split_weights <= int4_pair && (32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS)
+          || plan.blocks <= DIM_W'(2));
       plan.hold_weights <= !plan.depthwise
           && 32'(plan.wgt_words) * 32'(plan.taps) * 32'(NUM_PE) <= 32'(WEIGHT_BANKS * WEIGHT_ROWS);
       plan.hold_passes <= !plan.depthwise

@@ -336,14 +336,20 @@ module jnp_seq_wgt_sva (
 endmodule
 
 // The pooling stage keeps open windows for one band of 8 output rows, which blocks of more than
-// 8 rows would overrun. The plan stays ready after its layer while the next layer's fields come
-// in, so the shape is checked as the plan turns ready.
-module jnp_seq_plan_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       ready,
-    input logic       pooled,
-    input logic [2:0] width_log2
+// 8 rows would overrun. A split tile sends its upper weight lanes after every activation word,
+// so all of its blocks must fit the patch buffer at once. The plan stays ready after its layer
+// while the next layer's fields come in, so both are checked as the plan turns ready.
+module jnp_seq_plan_sva
+  import jnp_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             ready,
+    input logic             pooled,
+    input logic [      2:0] width_log2,
+    input logic             split_weights,
+    input logic             hold,
+    input logic [DIM_W-1:0] blocks
 );
 
   default clocking cb @(posedge clk);
@@ -353,6 +359,13 @@ module jnp_seq_plan_sva (
   else begin
     jnp_sva_pkg::failures++;
     $error("a pooled layer took blocks of more than 8 rows");
+  end
+
+  split_fits_a :
+  assert property ($rose(ready) && split_weights |-> hold || blocks <= DIM_W'(2))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("split weight groups in a layer whose blocks do not fit the patch buffer");
   end
 
 endmodule
@@ -446,9 +459,12 @@ bind jnp_seq_wgt jnp_seq_wgt_sva u_wgt_sva (
 );
 
 bind jnp_seq_plan jnp_seq_plan_sva u_plan_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ready     (ready),
-    .pooled    (pooled),
-    .width_log2(plan.width_log2)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ready        (ready),
+    .pooled       (pooled),
+    .width_log2   (plan.width_log2),
+    .split_weights(plan.split_weights),
+    .hold         (plan.hold),
+    .blocks       (plan.blocks)
 );
