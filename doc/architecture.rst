@@ -169,6 +169,13 @@ second tile runs from the row port alone, except in the last super-tile of a lay
 split. With a held patch the upper words of the first tile end the super-tile on the word port, because the
 second tile sends no activation words.
 
+All activation words of a split tile must find room in the patch buffer before any upper word is sent,
+because a PE queue takes only four words of a block and the rest wait for weights that need the upper
+lanes. A patch that is not held takes one half a block, so a layer splits its weight groups only when its
+patch is held or it has at most two input-channel blocks. A 3x3 stride 2 layer of 96 input channels
+(three blocks of 306 words) hung before this rule, with its third block waiting for the first half
+(``top_modes_int4_blocks``), and now runs from the row port alone.
+
 In mode W a tile is ``E_a`` pixels (32 at INT4, 16 at INT8, 8 at INT16 activations) by the 64 channels of
 its super-tile, and PE ``p`` holds channel ``c0+p``. We cut the 64-pixel block of the super-tile into
 ``64/E_a`` tiles in pixel order, so a tile is a run of whole rows of the block when ``E_a`` is at least the
@@ -333,12 +340,13 @@ current one is replayed. The buffer issues only while no mode A word is on its w
 the buffer to drain, so every queue keeps tile order. It costs 160 register file macros (about 44,000 um2).
 
 A layer holds its weights when a super-tile's weight words fit the buffer (``64 * W * K <= 4096``), which
-covers 3x3 layers up to 112 input channels at INT8. When such a layer does not allow speculation, a
-high-first tile sends its weights on the top pass only, and the buffer replays them for each lower pass,
-repacked to the digits of that pass. A flag per set of held weights tells the buffer whether to
-replay the set for the tiles of a super-tile or for the passes of one tile. Where speculation is allowed,
-high-first tiles still stream their weights on every pass, because a dropped tile skips lower-pass words
-that a replay cannot leave out. The figures below were printed by ``make test T=feed_mode_w_perf``.
+covers 3x3 layers up to 112 input channels at INT8. In such a layer a high-first tile sends its weights on
+the top pass only, and the buffer replays them for each lower pass, repacked to the digits of that pass. A
+flag per set of held weights tells the buffer whether to replay the set for the tiles of a super-tile or
+for the passes of one tile. A replay cannot leave out the lower-pass words of a dropped tile, so where
+speculation is allowed the sequencer never cuts or holds such a tile, and its dropped groups are zeroed at
+the drain as in a tile decided too late to be cut. Streaming the weights on every pass instead took 4.9
+times the merged cycles in ``top_modes_high_first_spec_w``, against the 4.0 the specification allows. The figures below were printed by ``make test T=feed_mode_w_perf``.
 
 .. list-table::
    :header-rows: 1
@@ -869,7 +877,9 @@ outputs, 37 channels) need 540, and a 56x56x64 layer with 2x2 windows at stride 
 first beat of a pooled layer the stage writes every entry free, which takes 640 cycles and overlaps the first tile, because a flushed layer can leave windows open.
 
 The stage relies on output bands of eight rows arriving in order, and on each pixel of a window arriving
-exactly once. The order of beats inside a band does not matter. Checker assertions catch a window update
+exactly once. The order of beats inside a band does not matter. The PEs of a block drain in the order they
+finish, so a block taller than one band would mix its bands, and the sequencer therefore never gives a pooled
+layer blocks narrower than 8 columns. Checker assertions catch a window update
 outside the pooled output, a beat that starts inside half a group, and a count past ``P*P``, which is how a
 slot shared by two open windows would show.
 

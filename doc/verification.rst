@@ -49,9 +49,9 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - ``common_*``
      - SECDED codes (every single-bit error, many double-bit errors, poison), FIFOs, RAM wrappers
    * - registers, command processor
-     - ``regs``, ``cmd``
+     - ``regs``, ``cmd``, ``cmd_pool_area``
      - every register, races, doorbell and abort rules, phases and fences, every validation sub-code,
-       watchdog, head after success and failure
+       watchdog, head after success and failure, and a pooling buffer product that passes 2^18
    * - DMA
      - ``dma_*``
      - random unaligned 4-D loads and stores with stalls, 40-byte rows, flush with reads and writes in
@@ -74,11 +74,13 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
        residue and ECC errors, requantization corners, elementwise add
    * - pooling
-     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``
+     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``,
+       ``top_pool_narrow``
      - max and average pooling, 2x2 and 3x3, stride 1 and 2, at each output precision on a 23x19 output of 37
        channels with padding, pooled depthwise and matrix multiply layers, average windows that tie, pooled
        layers in forced mode W and high-first order, and a pooled output read by the next layer of the job, on
-       both instances
+       both instances. A 16x4 output with zero inputs in its last four rows checks that a narrow pooled layer
+       keeps blocks of 8 rows
    * - random ring
      - ``top_random_ring_s1`` to ``_s3``
      - jobs of one to four random layers on both instances at once, with random memory latency, reordering
@@ -95,7 +97,8 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
        in each mode, INT16 extremes, streamed operands of zero slices only, a change of mode inside a layer,
        mode W on a weight-sparse layer and on a matrix multiply with K = 16 and N = 64, cycle counts of sparse
-       INT4 and of high-first INT16 x INT8 layers, an abort and a double-bit error in a high-first tile, and
+       INT4 and of high-first INT16 x INT8 layers (in mode W also with speculation), an INT4 x INT4 layer of
+       three input-channel blocks whose patch is not held, an abort and a double-bit error in a high-first tile, and
        the MONITOR registers against a model of the monitor
    * - speculation cases
      - ``top_spec_review``, ``top_spec_bias_wrap``, ``top_spec_pool_tie``, ``top_spec_cycles``,
