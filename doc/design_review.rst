@@ -276,3 +276,109 @@ layer. The review showed these faults, none of them a data corruption or a hang.
        fetch the next patch.
      - ``top_modes_int4_sparse`` (2,105 against 2,749 dense cycles, every output checked), and ``feed``
        (every precision pairing against direct convolution, with flushes)
+
+Review of the RTL before release
+--------------------------------
+
+Before release the RTL was read by two reviewers who had not written it, one on the control side (command
+processor, DMA engine, scratchpad, register file, and the error, abort and recovery paths) and one on the data
+side (sequencer, recoder, monitor, distribution network, PE array, accumulators and post-processor). They
+looked for operations that meet on one state, full queues, an error or abort in every phase, resets in
+mid-operation and features simplified against the specification, and each stopped at five faults or at the
+end of its time. The control side showed five faults and the data side four. Three of them are a data
+corruption or a hang: a pooled layer that stored wrong outputs, an INT4 layer that hung, and store bursts that
+hung against a memory that waits for write data before it takes the address. Every fault has a test that
+failed before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A 3x3 INT8 store layer against an AXI4 memory that raises AWREADY only once it sees WVALID, as
+       the AXI4 write rules allow a subordinate to do. The DMA queued a burst's length only at its AW
+       handshake, so it never raised WVALID first, and the first store burst hung. ``dma_aw_with_w``
+       ended at its cycle watchdog (400,001 cycles). This also broke the AXI4 rule that a manager must
+       not wait for AWREADY before raising WVALID.
+     - high
+     - The length is queued when the AW is issued. W beats may go out from AWVALID on, still in AW
+       order. The specification's AXI4 rule, the port models, the DMA checker and the formal write
+       model follow.
+     - ``dma_aw_with_w`` (a memory mode that takes an address only with its first data beat), the
+       other ``dma_*`` tests, the ``jnp_dma`` write, drain, abort and read proofs, and the top-level
+       store and error tests
+   * - WATCHDOG is written to 500 while a layer has already run 1,500 cycles. The watchdog compared its
+       count for equality, so it never expired, and the stuck layer ran on to its end (the job
+       succeeded). A limit below the elapsed count would fire only after the 32-bit count wraps, about
+       10.7 s at 400 MHz.
+     - medium
+     - The count saturates and expires at or above the limit. The command processor checker states it
+       (``a_watchdog_expires``).
+     - ``cmd_watchdog_late``, ``cmd``, ``top_err_watchdog``, ``top_err_watchdog_acc``
+   * - An accumulator SRAM word with a double-bit error is decoded in the cycle before flush rises
+       (for example just before an abort or watchdog drain). Flush cleared the decoded flag and the
+       unit's error report, so FAULT_STATUS.ACC_DED and ``fault`` never rose and ERR_CODE.LATER did not
+       count it, while the specification says every detection sets its flag at any time.
+     - medium
+     - Flush drops only the reads in flight. The decoded flags, the correction count and the report
+       carry on, and the unit stays busy until the report has gone out. Its drain limit becomes 3 flush
+       cycles in ``jnp_drain_sva`` and the bound proof. ``a_ded_reported`` is added.
+     - ``acc_ded_flush``, every ``acc_*`` test, ``top_err_acc_ded``, ``top_err_residue``,
+       ``top_err_watchdog_acc``, the ``jnp_cmd`` bound and sequence proofs
+   * - SCRUB_INTERVAL is lowered from 20,000 to 50 cycles 200 cycles after a scrub read. The scrubber
+       counted down from the old interval, so the next read came 19,800 cycles later, while the
+       specification puts reads at most max(SCRUB_INTERVAL, 19) cycles apart.
+     - low
+     - The wait counts up from the last read and is compared with the interval. It starts full, so the
+       first read still goes at INIT_DONE. ``a_scrub_interval`` is added, and the specification states
+       the rule.
+     - ``spad_scrub_lower``, the other ``spad_*`` tests, ``top_err_scrub_ded``, ``top_err_later``
+   * - A descriptor fetch of a job entry returns SLVERR on all eight beats. The job failed with AXI_READ
+       and LATER 0, while every further failing R beat of a load counts in LATER.
+     - low
+     - The fetcher counts the failing beats of each entry and adds those beyond the first to LATER, so
+       eight failing beats give 7. The specification states the rule.
+     - ``cmd_fetch_error_later`` (failing from beats 0, 3 and 7), ``cmd``
+   * - A 1x1 INT8 convolution, 16x4x64 to 16 channels, bias, 2x2 max pooling at stride 1, mode A, merged
+       order, input rows 12 to 15 all zero. An output 4 columns wide took blocks of 4 by 16 pixels. The
+       PEs of the zero rows drained first, so outputs of the second band of 8 rows reached pooling before
+       the first band was complete. Two open windows then shared a buffer slot, and 8 of 23 stored beats
+       differed from the reference model with no error raised.
+     - high
+     - The sequencer never gives a pooled layer blocks narrower than 8 columns, so blocks are at most 8
+       rows high. A checker asserts it when the plan is ready, and the specification's rule for the
+       block width says so.
+     - ``top_pool_narrow``, ``top_pool_int8``, ``top_layer_pool``
+   * - Forced high-first order in mode W on an INT16 x INT8 3x3 layer, 8x8x32 to 32, ReLU, SPEC_EN 1, half
+       the weight slices zero. The layer holds its weights, but because it allows speculation every tile
+       fetched its weights again on every pass. It took 19,084 cycles against 3,885 in merged order,
+       4.91 times, above the 4.0 times that the specification guarantees in either skip mode.
+     - medium
+     - In a layer that holds its weights, mode W high-first tiles replay their lower passes from the
+       weight buffer even where speculation is allowed. The sequencer never cuts them short or holds
+       them for their decision, and their dropped groups are zeroed at the drain. The layer now takes
+       10,010 cycles, 2.58 times merged order.
+     - ``top_modes_high_first_spec_w``, ``feed_drop``, ``feed_drop_wait``, ``feed_high_first``,
+       ``feed_mode_w``, ``top_spec_relu_w``, ``top_spec_pool_w``, ``top_spec_hold``,
+       ``top_modes_high_first``, ``top_modes_types_w``
+   * - Validation of a convolution with 3x3 max pooling at stride 1, OUT_W 247 (245 pooled columns), OUT_C
+       1,700 (107 groups of 16 channels). The layer needs 10 x 26,215 = 262,150 window entries against
+       640. The product was formed in 18 bits and wrapped to 6, so the descriptor was accepted instead of
+       failing with DESC_INVALID sub-code 8, and the pooling buffer would have been overrun.
+     - medium
+     - The slot products are formed in 22 bits. A checker recomputes the rule without a width limit.
+     - ``cmd_pool_area``, ``cmd``, ``regs``
+   * - INT4 x INT4 3x3 convolution, stride 2, padding 1, 16x16x96 to 32 channels, mode A, merged order. The
+       job hung with no interrupt. A split tile sends the upper half of its weight groups on the word port
+       only after all its activation words, an unheld patch takes one half of the patch buffer a block,
+       and a PE queue holds only four words of a block. The third block waited for the first half, while
+       the upper weights that would free it waited behind the third block. A random ring (seed 7002) first
+       showed it on a 7x1 stride 2 layer of 76 channels.
+     - high
+     - The weight groups are split only when the patch is held or the layer has at most two input-channel
+       blocks. A checker asserts it.
+     - ``top_modes_int4_blocks``, ``top_modes_int4_sparse`` (still 2,105 cycles), ``feed``, ``feed_perf``,
+       ``feed_sparse``, ``top_modes_precision_a``, ``top_layer_precision``
