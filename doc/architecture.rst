@@ -169,6 +169,13 @@ second tile runs from the row port alone, except in the last super-tile of a lay
 split. With a held patch the upper words of the first tile end the super-tile on the word port, because the
 second tile sends no activation words.
 
+All activation words of a split tile must find room in the patch buffer before any upper word is sent,
+because a PE queue takes only four words of a block and the rest wait for weights that need the upper
+lanes. A patch that is not held takes one half a block, so a layer splits its weight groups only when its
+patch is held or it has at most two input-channel blocks. A 3x3 stride 2 layer of 96 input channels
+(three blocks of 306 words) hung before this rule, with its third block waiting for the first half
+(``top_modes_int4_blocks``), and now runs from the row port alone.
+
 In mode W a tile is ``E_a`` pixels (32 at INT4, 16 at INT8, 8 at INT16 activations) by the 64 channels of
 its super-tile, and PE ``p`` holds channel ``c0+p``. We cut the 64-pixel block of the super-tile into
 ``64/E_a`` tiles in pixel order, so a tile is a run of whole rows of the block when ``E_a`` is at least the
@@ -333,12 +340,13 @@ current one is replayed. The buffer issues only while no mode A word is on its w
 the buffer to drain, so every queue keeps tile order. It costs 160 register file macros (about 44,000 um2).
 
 A layer holds its weights when a super-tile's weight words fit the buffer (``64 * W * K <= 4096``), which
-covers 3x3 layers up to 112 input channels at INT8. When such a layer does not allow speculation, a
-high-first tile sends its weights on the top pass only, and the buffer replays them for each lower pass,
-repacked to the digits of that pass. A flag per set of held weights tells the buffer whether to
-replay the set for the tiles of a super-tile or for the passes of one tile. Where speculation is allowed,
-high-first tiles still stream their weights on every pass, because a dropped tile skips lower-pass words
-that a replay cannot leave out. The figures below were printed by ``make test T=feed_mode_w_perf``.
+covers 3x3 layers up to 112 input channels at INT8. In such a layer a high-first tile sends its weights on
+the top pass only, and the buffer replays them for each lower pass, repacked to the digits of that pass. A
+flag per set of held weights tells the buffer whether to replay the set for the tiles of a super-tile or
+for the passes of one tile. A replay cannot leave out the lower-pass words of a dropped tile, so where
+speculation is allowed the sequencer never cuts or holds such a tile, and its dropped groups are zeroed at
+the drain as in a tile decided too late to be cut. Streaming the weights on every pass instead took 4.9
+times the merged cycles in ``top_modes_high_first_spec_w``, against the 4.0 the specification allows. The figures below were printed by ``make test T=feed_mode_w_perf``.
 
 .. list-table::
    :header-rows: 1
@@ -869,7 +877,9 @@ outputs, 37 channels) need 540, and a 56x56x64 layer with 2x2 windows at stride 
 first beat of a pooled layer the stage writes every entry free, which takes 640 cycles and overlaps the first tile, because a flushed layer can leave windows open.
 
 The stage relies on output bands of eight rows arriving in order, and on each pixel of a window arriving
-exactly once. The order of beats inside a band does not matter. Checker assertions catch a window update
+exactly once. The order of beats inside a band does not matter. The PEs of a block drain in the order they
+finish, so a block taller than one band would mix its bands, and the sequencer therefore never gives a pooled
+layer blocks narrower than 8 columns. Checker assertions catch a window update
 outside the pooled output, a beat that starts inside half a group, and a count past ``P*P``, which is how a
 slot shared by two open windows would show.
 
@@ -1042,36 +1052,345 @@ only the registered initialization flag, and the reset masks the port readies at
 The DMA engine looks up whether a read slot belongs to a descriptor fetch as the R beat lands, so the read
 error that stops AR issue comes straight from flops.
 
+Port budgets
+------------
+
+Every unit is laid out alone, so the constraints split the cycle of each signal between two units. The
+source unit must drive the signal by its source budget after the clock edge, the wire between the units
+takes 100 ps, and the sink unit has what is left of the 2,450 ps that the clock leaves after its setup
+uncertainty. The 100 ps assume that units that share an interface are placed next to each other. No
+layout of the whole block has checked them.
+
+A unit synthesized alone names its interface ports ``port.signal`` (``dma_wr1.req_ready``), and the
+constraints set the budgets by these names. An output gets an output delay of 2,450 ps less its source
+budget, and an input an input delay of its source budget plus 100 ps. The recoder's handshake ports share
+their names with the output port of the accumulator unit and the input port of the post-processor, so the
+recoder is recognized by its ``in.prec`` port. The AXI ports, irq, fault and rst_n keep 40% of the period,
+and so do the flat ports of a PE, which face the logic of the PE array. Every port keeps its minimum delay
+of 5%. The whole block has none of these ports, so its own synthesis does not change.
+
+A signal that leaves a flop gets 500 ps. A unit that forms an output from an input of the same cycle gets
+the input's arrival plus the time of that path, which is why the readies get most. Unit synthesis still
+gives rst_n 40% of the period, although inside the block only the register file and the DMA engine take
+it from the port, so the readies that a reset masks in the same cycle get at least 300 ps after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 20 20 7 6 7 24
+
+   * - Interface
+     - Source
+     - Sink
+     - Signals
+     - Source (ps)
+     - Wire (ps)
+     - Sink (ps)
+     - Reason
+   * - ``jnp_ctl_if``
+     - command processor
+     - sequencer, monitor, network, PE array, accumulators, post-processor
+     - cfg, start, flush
+     - 200
+     - 100
+     - 2,150
+     - flops, fanned out to every pipeline, and the flush gates request valids of the post-processor
+   * - ``jnp_ctl_if``
+     - the same units
+     - command processor
+     - ``*_idle``, done
+     - 900
+     - 100
+     - 1,450
+     - idle is reduced over the 64 PEs or decoded from queue counts
+   * - ``jnp_job_if``
+     - register file, command processor
+     - command processor, register file
+     - all
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_csr_if``
+     - register file, scratchpad
+     - command processor, scratchpad, monitor, register file
+     - all
+     - 500
+     - 100
+     - 1,850
+     - register fields and the initialization flag
+   * - ``jnp_stats_if``
+     - scratchpad, network, sequencer, monitor, accumulators
+     - register file
+     - all
+     - 500
+     - 100
+     - 1,850
+     - flops, registered again at the register file
+   * - ``jnp_err_if``
+     - DMA, scratchpad, accumulators
+     - register file, command processor
+     - all
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_dma_if``
+     - command processor
+     - DMA
+     - xfer_valid, xfer, xfer_tag, desc_valid, desc_addr
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_dma_if``
+     - command processor
+     - DMA
+     - flush
+     - 200
+     - 100
+     - 2,150
+     - the flop of ``ctl.flush``
+   * - ``jnp_dma_if``
+     - DMA
+     - command processor
+     - xfer_ready, desc_ready
+     - 1,300
+     - 100
+     - 1,050
+     - formed from the flush, the transfer and rst_n in the same cycle
+   * - ``jnp_dma_if``
+     - DMA
+     - command processor
+     - xfer_done, xfer_done_tag, ``desc_beat*``, idle
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_spad_if``
+     - DMA, sequencer, post-processor
+     - scratchpad
+     - req_addr, req_write, req_wmask, req_wdata
+     - 600
+     - 100
+     - 1,750
+     - FIFO heads and held requests, steered through the bank arbiters
+   * - ``jnp_spad_if``
+     - DMA, sequencer, post-processor
+     - scratchpad
+     - req_valid
+     - 750
+     - 100
+     - 1,600
+     - the post-processor gates its valids with the flush and its own reads
+   * - ``jnp_spad_if``
+     - scratchpad
+     - DMA, sequencer, post-processor
+     - req_ready
+     - 1,650
+     - 100
+     - 700
+     - bank grants from every request of the cycle, clients only pop or move a pointer
+   * - ``jnp_spad_if``
+     - scratchpad
+     - DMA, sequencer, post-processor
+     - rsp_valid, rsp_rdata, rsp_error
+     - 500
+     - 100
+     - 1,850
+     - response registers
+   * - ``jnp_word_if``
+     - sequencer
+     - recoders
+     - valid
+     - 500
+     - 100
+     - 1,850
+     - output counts
+   * - ``jnp_word_if``
+     - sequencer
+     - recoders
+     - data, prec, meta
+     - 900
+     - 100
+     - 1,450
+     - two output words read through a mux and widened
+   * - ``jnp_word_if``
+     - recoders
+     - sequencer
+     - ready
+     - 1,850
+     - 100
+     - 500
+     - the slice ready passed through the recoder, which moves a pointer and a count
+   * - ``jnp_slice_if``
+     - recoders
+     - network, monitor
+     - valid, word, meta
+     - 500
+     - 100
+     - 1,850
+     - output registers
+   * - ``jnp_slice_if``
+     - network
+     - recoders, monitor
+     - ready
+     - 1,450
+     - 100
+     - 900
+     - decoded from the meta, the flush and rst_n of the cycle
+   * - ``jnp_choice_if``
+     - monitor
+     - sequencer
+     - valid, mode_w, high_first
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_choice_if``
+     - sequencer
+     - monitor
+     - ready, super_tile_end
+     - 1,800
+     - 100
+     - 550
+     - formed with the tile ready of the cycle, registered by the monitor
+   * - ``jnp_tile_if``
+     - sequencer
+     - accumulators
+     - valid, tile
+     - 500
+     - 100
+     - 1,850
+     - tile register
+   * - ``jnp_tile_if``
+     - accumulators
+     - sequencer
+     - ready
+     - 1,350
+     - 100
+     - 1,000
+     - formed from the flush and rst_n of the cycle
+   * - ``jnp_ring_if``
+     - network
+     - PE array
+     - row, q_valid, q_pe, q_word
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_ring_if``
+     - network
+     - PE array
+     - row_valid
+     - 950
+     - 100
+     - 1,400
+     - gated by ring_ok of the cycle
+   * - ``jnp_ring_if``
+     - PE array
+     - network
+     - ring_ok, q_pop
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_mag_if``
+     - network
+     - accumulators
+     - valid, mag, last
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_mag_if``
+     - network
+     - accumulators
+     - index
+     - 900
+     - 100
+     - 1,450
+     - decoded from a count register
+   * - ``jnp_mag_if``
+     - accumulators
+     - network
+     - ready
+     - 500
+     - 100
+     - 1,850
+     - flop
+   * - ``jnp_drain_if``
+     - PE array
+     - accumulators
+     - valid, beat
+     - 500
+     - 100
+     - 1,850
+     - FIFO count and head
+   * - ``jnp_drain_if``
+     - accumulators
+     - PE array
+     - ready
+     - 1,350
+     - 100
+     - 1,000
+     - formed from the flush and rst_n of the cycle
+   * - ``jnp_spec_if``
+     - accumulators
+     - PE array, sequencer
+     - all
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_out_if``
+     - accumulators
+     - post-processor
+     - valid, beat
+     - 500
+     - 100
+     - 1,850
+     - FIFO count and head
+   * - ``jnp_out_if``
+     - post-processor
+     - accumulators
+     - ready
+     - 1,350
+     - 100
+     - 1,000
+     - formed from the flush and rst_n of the cycle
+   * - ``jnp_bias_if``
+     - accumulators
+     - post-processor
+     - req_valid, req_window
+     - 500
+     - 100
+     - 1,850
+     - flops
+   * - ``jnp_bias_if``
+     - post-processor
+     - accumulators
+     - req_ready
+     - 1,350
+     - 100
+     - 1,000
+     - formed from the flush and rst_n of the cycle
+   * - ``jnp_bias_if``
+     - post-processor
+     - accumulators
+     - valid, fwd, last
+     - 500
+     - 100
+     - 1,850
+     - entry registers
+
 Area
 ----
 
-``make synth`` reports the cells, registers, macros and area of every instance of ``jnp_top``. The figures
-below are from the latest run (2,775,629 cells, 526,223 registers, 747,881 um2), made after the DMA row
-walker and the average-pooling divide were split. The reset stages take one flop each.
-
-That run meets 400 MHz with 4.0 ps to spare with the layout estimate and misses it by 279.2 ps before
-buffering, on 254 endpoints. The worst are in the sparsity monitor (``load_words`` from ``state``, 5
-endpoints, -279.2 ps), the speculation compares of the accumulator unit (``s5_drop_ok``, -214.6 ps), the
-credit flags of the distribution network's patch buffer (192 endpoints, -112.6 ps) and the walker fields
-of the DMA engine's load row walker, which the command processor's flush reached through the transfer
-ready (55 endpoints, -66.1 ps). The DMA paths were fixed after the run and have not been synthesized since.
-The run of the previous release missed by 17.2 ps on four endpoints, in the store row walker's 40-bit
-address add and in the average pooling, and none of the other paths above failed in it. The same RTL has
-given figures that differ by more than 100 ps between runs.
-
-=================== =========== =========== ======== ============ ======
-Instance            Cells       Registers   Macros   Area (um2)   Share
-=================== =========== =========== ======== ============ ======
-``u_pe_array``      1,901,887   338,343     640      312,727      41.8%
-``u_spad``          100,582     20,575      64       228,953      30.6%
-``u_dist``          139,501     30,878      198      73,718       9.9%
-``u_acc``           196,441     42,315      16       57,023       7.6%
-``u_vpu``           291,600     59,149      30       50,286       6.7%
-``u_dma``           56,868      15,811      15       12,656       1.7%
-``u_cmd``           28,324      7,899       6        4,682        0.6%
-``u_seq``           23,324      4,625       0        3,260        0.4%
-other instances     37,102      6,628       0        4,576        0.6%
-=================== =========== =========== ======== ============ ======
+``make synth`` reports the cells, registers, macros and area of every instance of ``jnp_top``, and the
+README's table of measured results gives them by unit from the latest run, beside its timing. The PE array
+and the scratchpad take about three quarters of the area between them. The array's share is nearly all
+flops and adders of the 64 PEs, and the scratchpad's is its 64 ``fakeram7_2048x39`` macros. The reset
+stages take one flop each.
 
 A PE holds 5,243 registers (``make synth TOP=jnp_pe``): 2,048 in its two accumulator banks, 1,232 in its
 queue of four words, 271 in its head word, 384 in the quad sums, 320 in the pair sums, 256 in the high

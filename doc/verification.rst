@@ -14,8 +14,8 @@ Top-level testbench
 with random backpressure and random AW and W order, and an AXI4 port model. The two port models share one
 sparse byte memory. A port model applies random latency (or a fixed 300 cycles), reorders responses across
 IDs and interleaves read data, backpressures every channel, and answers SLVERR or DECERR on chosen windows.
-It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID range and reuse, W only after
-AW, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
+It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID range and reuse, no W before
+its AWVALID, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
 arrives after the instance's job was reported failed. A cycle watchdog ends every test.
 
 A test that drives only the first instance carries ``+one_instance`` in ``dv/tests.list`` and is built
@@ -49,9 +49,9 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - ``common_*``
      - SECDED codes (every single-bit error, many double-bit errors, poison), FIFOs, RAM wrappers
    * - registers, command processor
-     - ``regs``, ``cmd``
+     - ``regs``, ``cmd``, ``cmd_pool_area``
      - every register, races, doorbell and abort rules, phases and fences, every validation sub-code,
-       watchdog, head after success and failure
+       watchdog, head after success and failure, and a pooling buffer product that passes 2^18
    * - DMA
      - ``dma_*``
      - random unaligned 4-D loads and stores with stalls, 40-byte rows, flush with reads and writes in
@@ -74,11 +74,13 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
        residue and ECC errors, requantization corners, elementwise add
    * - pooling
-     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``
+     - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``,
+       ``top_pool_narrow``
      - max and average pooling, 2x2 and 3x3, stride 1 and 2, at each output precision on a 23x19 output of 37
        channels with padding, pooled depthwise and matrix multiply layers, average windows that tie, pooled
        layers in forced mode W and high-first order, and a pooled output read by the next layer of the job, on
-       both instances
+       both instances. A 16x4 output with zero inputs in its last four rows checks that a narrow pooled layer
+       keeps blocks of 8 rows
    * - random ring
      - ``top_random_ring_s1`` to ``_s3``
      - jobs of one to four random layers on both instances at once, with random memory latency, reordering
@@ -95,7 +97,8 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
        in each mode, INT16 extremes, streamed operands of zero slices only, a change of mode inside a layer,
        mode W on a weight-sparse layer and on a matrix multiply with K = 16 and N = 64, cycle counts of sparse
-       INT4 and of high-first INT16 x INT8 layers, an abort and a double-bit error in a high-first tile, and
+       INT4 and of high-first INT16 x INT8 layers (in mode W also with speculation), an INT4 x INT4 layer of
+       three input-channel blocks whose patch is not held, an abort and a double-bit error in a high-first tile, and
        the MONITOR registers against a model of the monitor
    * - speculation cases
      - ``top_spec_review``, ``top_spec_bias_wrap``, ``top_spec_pool_tie``, ``top_spec_cycles``,
@@ -1058,7 +1061,8 @@ distribution network          16      ``jnp_drain.dist``: the last slice word in
 monitor                       2       ``jnp_drain.monitor``
 PE array                      1       ``jnp_pe_credit.prove`` for one PE, and the RTL for the grant
                                       and output queue of the array, which flush clears
-accumulators                  1       the RTL: flush clears every stage, and the flag is combinational
+accumulators                  3       the RTL: flush clears every stage but the last of the SRAM read, so a
+                                      word decoded in the first flush cycle is reported 2 cycles later
 post-processor                34      the RTL: a scratchpad request on offer when flush rises stays until
                                       taken, at most 32 cycles after it was issued (the bank wait of the
                                       specification), and the flag follows 2 cycles later
@@ -1310,7 +1314,7 @@ eqy is not on the path while a selected row has a proof.
 Two jobs cover the current proofs:
 
 - ``jnp_seq_act.eqy`` proves m21 and m24. Only the low 15 bits of the tile address chain reach
-  ``item_addr``, so the chain registers are split into bits and bits 15 to 23 are left unmatched.
+  ``item.addr``, so the chain registers are split into bits and bits 15 to 23 are left unmatched.
 - ``jnp_acc_intake.eqy`` proves m35. ``t1_column_mask`` differs in its top bits and is left
   unmatched. The tile queue (``jnp_fifo``) is read as a black box on both sides to keep the
   partition count near 140.
@@ -1365,9 +1369,10 @@ The block holds about 3 million cells, far past what the router takes in one run
 out the units of ``jnp_top`` one at a time. Each unit is synthesized alone with the parameter values of
 its instance in ``jnp_top``, and one PE (``jnp_pe``) stands for the PE array of 64. No unit is laid out
 at a reduced size. Every layout uses the one configuration ``syn/config.mk`` and the block's
-constraints ``syn/jnp_top.sdc``: a 2,500 ps clock, and on every port of the unit a maximum input and
-output delay of 40% of the period and a minimum of 5%, counted from the clock arrival that the SoC gives
-the registers across the port (below). The router's flow times the ASAP7 slow (WC) and
+constraints ``syn/jnp_top.sdc``: a 2,500 ps clock, a maximum input and output delay of 40% of the period on
+the AXI ports, irq, fault and rst_n, the port budgets of the microarchitecture notes (section Port budgets)
+on the ports between units, and a minimum delay of 5% on every port, all counted from the clock arrival
+that the SoC gives the registers across the port (below). The router's flow times the ASAP7 slow (WC) and
 fast (BC) corners together. A unit passes with every net routed, no DRC violation after detailed
 routing, no negative setup or hold slack at either corner, and a proof by the equivalence checker that
 its routed netlist equals its RTL. ``tools/README.rst`` gives the steps.

@@ -52,6 +52,7 @@ module jnp_seq_plan
   assign ready = state == PLAN_READY;
 
   // LAYER FIELDS
+  logic       int4_pair;  // both operands INT4 outside depthwise
   logic [2:0] act_stored_log2;
   logic [2:0] wgt_stored_log2;
   logic [2:0] shared_log2;
@@ -72,7 +73,7 @@ module jnp_seq_plan
 
       // An INT4 x INT4 mode A tile needs a weight word per PE cycle of dense work, more than
       // the row port alone delivers once activation slices are skipped.
-      plan.split_weights <= !depthwise && act_stored_log2 == 3'd5 && wgt_stored_log2 == 3'd5;
+      int4_pair <= !depthwise && act_stored_log2 == 3'd5 && wgt_stored_log2 == 3'd5;
 
       // Depthwise lanes pair channel c of both operands, so the narrower operand is
       // sign-extended to the wider precision.
@@ -110,13 +111,17 @@ module jnp_seq_plan
   logic [2:0] width_span;
   logic [2:0] height_span;
   logic [2:0] preferred;
+  logic       pooled;
 
   assign width_span  = span_log2(cfg.out_w);
   assign height_span = span_log2(cfg.out_h);
+  assign pooled      = cfg.pool_mode != POOL_NONE;
 
+  // A pooled layer keeps blocks of 8 rows or fewer, because the pooling stage holds open
+  // windows for one band of 8 output rows and the PEs of a taller block drain out of row order.
   always_comb begin
     preferred = 3'd6 - height_span > 3'd3 ? 3'd6 - height_span : 3'd3;
-    if (width_span < preferred) preferred = width_span;
+    if (width_span < preferred && !pooled) preferred = width_span;
   end
 
   always_ff @(posedge clk) begin
@@ -159,21 +164,19 @@ module jnp_seq_plan
     end
   end
 
-  // A dropped tile skips part of its lower passes, which a replay of held weights cannot
-  // follow, so high-first tiles hold their weights only where no tile can drop.
-  logic speculates;
-
-  assign speculates = (cfg.layer_type == LAYER_CONV || cfg.layer_type == LAYER_MATMUL)
-      && cfg.spec_en && !cfg.table_en && (cfg.relu_en || cfg.pool_mode == POOL_MAX);
-
   // OFFSETS OF THE CHOSEN SHAPE
   always_ff @(posedge clk) begin
     if (state == PLAN_OFFSETS) begin
       plan.hold <= !plan.depthwise && 32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS);
       plan.block_words <= PATCH_ADDR_W'(patch_size);
+      // A split tile sends the upper lanes of its weights after all of its activation words, and
+      // a PE takes only a few of those words before the weights come. Every block of the tile must
+      // therefore find a place in the patch buffer, which holds a held patch or two blocks.
+      plan.split_weights <= int4_pair && (32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS)
+          || plan.blocks <= DIM_W'(2));
       plan.hold_weights <= !plan.depthwise
           && 32'(plan.wgt_words) * 32'(plan.taps) * 32'(NUM_PE) <= 32'(WEIGHT_BANKS * WEIGHT_ROWS);
-      plan.hold_passes <= !plan.depthwise && !speculates
+      plan.hold_passes <= !plan.depthwise
           && 32'(plan.wgt_words) * 32'(plan.taps) * 32'(NUM_PE) <= 32'(WEIGHT_BANKS * WEIGHT_ROWS);
       plan.weight_rows <= (WEIGHT_ROW_W + 1)'(32'(plan.wgt_words) * 32'(plan.taps)
           * 32'(NUM_PE / WEIGHT_BANKS));

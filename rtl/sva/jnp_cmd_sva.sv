@@ -27,7 +27,12 @@ module jnp_cmd_sva
     input logic                         all_idle,
     input logic                         reported,
     input logic                         fetch_quiet,
-    input int unsigned                  fetch_slots
+    input int unsigned                  fetch_slots,
+    input logic                         watchdog_run,
+    input logic                         watchdog_stop,
+    input logic                         layer_finished,
+    input logic        [          31:0] watchdog_count,
+    input logic        [          31:0] watchdog_limit
 );
 
   default clocking cb @(posedge clk);
@@ -222,6 +227,17 @@ module jnp_cmd_sva
     $error("job succeeded with a descriptor fetch in flight");
   end
 
+  // WATCHDOG
+  // A limit at or below the count stops the job in the next cycle, also when it was just written.
+  a_watchdog_expires :
+  assert property (watchdog_run && !watchdog_stop && !job_start && !layer_finished &&
+                   watchdog_limit != '0 && watchdog_count >= watchdog_limit |=> watchdog_stop)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("watchdog count %0d past the limit %0d without an expiry", $past(watchdog_count),
+           $past(watchdog_limit));
+  end
+
   c_flush :
   cover property ($fell(dma_flush));
   c_success :
@@ -253,5 +269,60 @@ bind jnp_cmd jnp_cmd_sva u_cmd_sva (
     .all_idle       (all_idle),
     .reported       (error_now && active),
     .fetch_quiet    (fetch_quiet),
-    .fetch_slots    (int'(u_fetch.slots_used_q))
+    .fetch_slots    (int'(u_fetch.slots_used_q)),
+    .watchdog_run   (state_q == JOB_STEP_RUN),
+    .watchdog_stop  (stop),
+    .layer_finished (layer_finished),
+    .watchdog_count (watchdog_count_q),
+    .watchdog_limit (csr.watchdog_limit)
+);
+
+// The pooling buffer rule of validation, recomputed without a width limit.
+module jnp_cmd_check_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        area_step,       // the rule is decided this cycle
+    input logic        pooled,
+    input logic [ 1:0] pool_size,
+    input logic [ 1:0] pool_stride,
+    input logic [17:0] pool_area,
+    input logic        pool_area_big,
+    input logic        bad_pool_buffer
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic bit too_big(input logic [1:0] size, input logic [1:0] stride,
+                                 input logic [17:0] area, input logic big);
+    int slots;
+    if (stride == 2'd2) slots = size == 2'd3 ? 5 : 4;
+    else slots = size == 2'd3 ? 10 : 9;
+    return big || longint'(slots) * longint'(area) > 640;
+  endfunction
+
+  pool_buffer_rule_a :
+  assert property (area_step |=> bad_pool_buffer == ($past(
+      pooled
+  ) && too_big(
+      $past(pool_size), $past(pool_stride), $past(pool_area), $past(pool_area_big)
+  )))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("pooling buffer rule decided against its product");
+  end
+
+endmodule
+
+bind jnp_cmd_check jnp_cmd_check_sva u_check_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .area_step      (active_q && step_q == 5'd2),
+    .pooled         (layer.pool_mode != POOL_NONE),
+    .pool_size      (layer.pool_size),
+    .pool_stride    (layer.pool_stride),
+    .pool_area      (pool_area_q),
+    .pool_area_big  (pool_area_big_q),
+    .bad_pool_buffer(bad_pool_buffer_q)
 );

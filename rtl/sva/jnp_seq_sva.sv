@@ -314,15 +314,22 @@ endmodule
 
 // A tile whose lower passes come from the weight buffer must walk them all, so no decision
 // may cut it or hold it.
-module jnp_seq_wgt_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic flush,
-    input logic walking,
-    input logic passes_held,
-    input logic cut,
-    input logic hold_lower
+module jnp_seq_wgt_sva
+  import jnp_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             flush,
+    input logic             walking,
+    input logic             passes_held,
+    input logic             cut,
+    input logic             hold_lower,
+    input logic             tile_valid,
+    input logic             split,
+    input logic [DIM_W-1:0] c0
 );
+
+  localparam int GROUP_BITS = $clog2(LANES);  // log2 of the channels of a weight group
 
   default clocking cb @(posedge clk);
   endclocking
@@ -331,6 +338,51 @@ module jnp_seq_wgt_sva (
   else begin
     jnp_sva_pkg::failures++;
     $error("a tile with replayed weight passes was cut or held for its decision");
+  end
+
+  // The upper walker forms its first channel as c0 | 16, which is c0 + 16 only when c0 is a
+  // multiple of the 32-channel group. Both tiles of a layer's last super-tile are split, so
+  // the second one starts 32 channels past a multiple of 64.
+  split_tile_aligned_a :
+  assert property (tile_valid && split |-> c0[GROUP_BITS-1:0] == '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("split tile starts at channel %0d, not a multiple of %0d", c0, LANES);
+  end
+
+endmodule
+
+// The pooling stage keeps open windows for one band of 8 output rows, which blocks of more than
+// 8 rows would overrun. A split tile sends its upper weight lanes after every activation word,
+// so all of its blocks must fit the patch buffer at once. The plan stays ready after its layer
+// while the next layer's fields come in, so both are checked as the plan turns ready.
+module jnp_seq_plan_sva
+  import jnp_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             ready,
+    input logic             pooled,
+    input logic [      2:0] width_log2,
+    input logic             split_weights,
+    input logic             hold,
+    input logic [DIM_W-1:0] blocks
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); pooled_block_rows_a :
+  assert property ($rose(ready) && pooled |-> width_log2 >= 3'd3)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a pooled layer took blocks of more than 8 rows");
+  end
+
+  split_fits_a :
+  assert property ($rose(ready) && split_weights |-> hold || blocks <= DIM_W'(2))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("split weight groups in a layer whose blocks do not fit the patch buffer");
   end
 
 endmodule
@@ -420,5 +472,19 @@ bind jnp_seq_wgt jnp_seq_wgt_sva u_wgt_sva (
     .walking    (state != WGT_IDLE),
     .passes_held(passes_held),
     .cut        (cut),
-    .hold_lower (tile.hold_lower)
+    .hold_lower (tile.hold_lower),
+    .tile_valid (tile_valid),
+    .split      (split),
+    .c0         (tile.c0)
+);
+
+bind jnp_seq_plan jnp_seq_plan_sva u_plan_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ready        (ready),
+    .pooled       (pooled),
+    .width_log2   (plan.width_log2),
+    .split_weights(plan.split_weights),
+    .hold         (plan.hold),
+    .blocks       (plan.blocks)
 );

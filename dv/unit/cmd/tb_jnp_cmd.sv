@@ -1348,6 +1348,7 @@ module tb_jnp_cmd;
 
   // TESTS
   inject_t none[$];
+  int failing_from[] = '{0, 3, 7};  // first failing beat of a descriptor fetch
 
   task automatic test_sequence(input int jobs);
     int head;
@@ -1690,6 +1691,40 @@ module tb_jnp_cmd;
     check_outcome(head, (head + 2) % ring_size, got, "job after idle errors");
   endtask
 
+  // WATCHDOG is written below the cycles the stuck layer has already run, and an expiry is due at once
+  task automatic test_watchdog_late();
+    int head;
+    outcome_t got;
+    longint written_at;
+    logic [39:0] stuck_addr;
+    new_ring(6);
+    head = 0;
+    csr.watchdog_limit <= 0;
+    compute_latency_max = 20;
+    xfer_latency_max = 20;
+    place_job(head, 2);
+    compute_override[0] = 4000;
+    stuck_addr = entry_addr(head);
+    fork
+      run_job(head, (head + 2) % ring_size, none, got);
+      begin
+        repeat (1500) @(posedge clk);
+        csr.watchdog_limit <= 500;
+        written_at = cycle + 1;
+      end
+    join
+    check(got.failed && got.code == ERR_WATCHDOG, $sformatf(
+          "late watchdog: failed %0d code %0d", got.failed, got.code));
+    check(got.addr == stuck_addr, $sformatf(
+          "late watchdog address 0x%0h, expected 0x%0h", got.addr, stuck_addr));
+    check(got.flush_at >= written_at && got.flush_at <= written_at + 8, $sformatf(
+          "late watchdog fired %0d cycles after the write", got.flush_at - written_at));
+    compute_override.delete();
+    csr.watchdog_limit <= 0;
+    compute_latency_max = 40;
+    xfer_latency_max = 30;
+  endtask
+
   // descriptor read error
   task automatic test_fetch_error();
     int head;
@@ -1717,6 +1752,34 @@ module tb_jnp_cmd;
       run_job(head, (head + 5) % ring_size, none, got);
       check_outcome(head, (head + 5) % ring_size, got, "read error past the LAST entry");
       check(fetched >= 2, "fewer fetches than layers");
+      head = got.new_head;
+    end
+    error_fetch_addr = '1;
+  endtask
+
+  // every failing beat of the entry that fails counts, the first as AXI_READ and the others in LATER
+  task automatic test_fetch_error_later();
+    int head;
+    outcome_t got;
+    new_ring(8);
+    head = 2;
+    foreach (failing_from[k]) begin
+      place_job(head, 3);
+      error_fetch_addr = entry_addr((head + 1) % ring_size);
+      error_fetch_beat = failing_from[k];
+      run_job(head, (head + 3) % ring_size, none, got);
+      check(got.failed && got.code == ERR_AXI_READ && got.addr == error_fetch_addr, $sformatf(
+            "descriptor read error from beat %0d: code %0d at 0x%0h",
+            error_fetch_beat,
+            got.code,
+            got.addr
+            ));
+      check(got.later == DESC_BEATS - 1 - error_fetch_beat, $sformatf(
+            "descriptor read error from beat %0d: LATER %0d, expected %0d",
+            error_fetch_beat,
+            got.later,
+            DESC_BEATS - 1 - error_fetch_beat
+            ));
       head = got.new_head;
     end
     error_fetch_addr = '1;
@@ -1768,8 +1831,33 @@ module tb_jnp_cmd;
     xfer_latency_max = 30;
   endtask
 
+  // POOL BUFFER PRODUCT
+  // 3x3 windows at stride 1 take 10 slots, and 245 pooled columns of 107 channel groups need
+  // 10 * 26,215 = 262,150 entries, which lies 6 past 2^18. Every other rule holds.
+  task automatic test_pool_area();
+    outcome_t got;
+    desc_t d;
+    new_ring(4);
+    d = '0;
+    put(d, 0, 4, 1, 1);
+    put(d, 2, 0, 16, 3);
+    put(d, 2, 16, 16, 247);
+    put(d, 3, 0, 16, 16);
+    put(d, 3, 16, 16, 1700);
+    put(d, 4, 0, 8, 8'h11);
+    put(d, 4, 8, 2, 1);
+    fix_out_shape(d);
+    put(d, 1, 8, 6, {2'd1, 2'd3, 2'd1});
+    ring_mem[entry_addr(0)] = d;
+    run_job(0, 1, none, got);
+    check_outcome(0, 1, got, "pool buffer of 262,150 entries");
+    check(got.failed, "pool buffer of 262,150 entries: the layer was accepted");
+  endtask
+
   // RESET AND MAIN
   initial begin
+    string case_name;
+    string pass_name;
     job.start = 1'b0;
     job.abort = 1'b0;
     job.ring_base = '0;
@@ -1798,6 +1886,24 @@ module tb_jnp_cmd;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // A test line may run one case alone.
+    if ($value$plusargs("case=%s", case_name)) begin
+      if (!$value$plusargs("name=%s", pass_name)) pass_name = {"cmd_", case_name};
+      case (case_name)
+        "watchdog_late": test_watchdog_late();
+        "fetch_error_later": test_fetch_error_later();
+        "pool_area": test_pool_area();
+        default: check(1'b0, $sformatf("unknown case %s", case_name));
+      endcase
+      if (errors == 0 && jnp_sva_pkg::failures == 0) begin
+        $display("TEST PASSED %s", pass_name);
+      end else begin
+        $error("%0d of %0d checks and %0d assertions failed", errors, checks,
+               jnp_sva_pkg::failures);
+      end
+      $finish;
+    end
 
     test_sequence(60);
     test_validation(3);
