@@ -48,8 +48,11 @@ endif
 # The platform's table of layer parasitics has nothing for M8 and M9, so the estimates of clock tree
 # synthesis and of the repairs after global routing took the clock tree's M8 and M9 trunks as free. After
 # extraction the tree was 100 ps later at WC, and 271 input paths missed hold by up to 40 ps, so
-# syn/layer_rc.tcl adds the two layers. Hold is repaired to 10 ps, because the worst hold slack at BC
-# went from 2.2 ps after global routing to -6.6 ps after extraction.
+# syn/layer_rc.tcl adds the two layers. Hold is repaired to 15 ps, because paths repaired to 10 ps ended
+# at -1.4 ps at BC after extraction, and 1,367 endpoints lay between 10 and 15 ps there.
+# Pins stay off the left and right edges. The macros block M1 to M4 over every column, so a pin there
+# sends its net across the columns on M6 or M8, and 3,127 of the 3,826 pins went there. Two layouts left
+# one or two M8 violations in the first channel, where the router found more nets than tracks.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
@@ -59,7 +62,8 @@ export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_pins.tcl
 export MAX_ROUTING_LAYER = M9
 export MACRO_PIN_KEEPOUT = 0.5
 export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 15
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
