@@ -51,8 +51,10 @@ endif
 # syn/layer_rc.tcl adds the two layers. Hold is repaired to 15 ps, because paths repaired to 10 ps ended
 # at -1.4 ps at BC after extraction, and 1,367 endpoints lay between 10 and 15 ps there.
 # Pins stay off the left and right edges. The macros block M1 to M4 over every column, so a pin there
-# sends its net across the columns on M6 or M8, and 3,127 of the 3,826 pins went there. Two layouts left
-# one or two M8 violations in the first channel, where the router found more nets than tracks.
+# sends its net across the columns on M6 or M8, and 3,127 of the 3,826 pins went there. That took the
+# overflow of global routing from 7,005 to 1,132 tracks, but detailed routing still left six Min Step
+# violations on M8 in the channels, as it had left one and two before, so syn/dist_fastroute.tcl leaves
+# more of M8 to it.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
@@ -64,6 +66,7 @@ export MACRO_PIN_KEEPOUT = 0.5
 export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
 export HOLD_SLACK_MARGIN = 15
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+export FASTROUTE_TCL = $(JNP_ROOT)/syn/dist_fastroute.tcl
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
