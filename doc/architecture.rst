@@ -1010,6 +1010,13 @@ runs back into a walker. The magnitude sums of the rows unit rotate by one place
 reads a fixed register and not a 32-way lane mux, and the magnitude of a word is added before the count
 selects the result.
 
+The credit count of each PE is kept in the patch buffer as a four-bit thermometer, in which bit k is set
+while more than k credits are left. A spend shifts it down and a returned credit shifts it up, so the credit
+flag is the low bit and only a shift select follows the spend. The spend is decided late in the cycle, by the
+issue of the patch, the issue of the weight buffer or a direct mode W word. With a binary count an add and a
+compare followed it, and the flags missed the clock by up to 147 ps in the timing of the whole block. The
+thermometer moves no cycle.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The

@@ -1,9 +1,7 @@
 // Queue credits of every PE, as the distribution network counts them.
 module jnp_dist_credits
   import jnp_pkg::*;
-#(
-    parameter int CREDIT_W = 3
-) (
+(
     input  logic              clk,
     input  logic              rst_n,
     input  logic              flush,
@@ -12,28 +10,25 @@ module jnp_dist_credits
     output logic [NUM_PE-1:0] has_credit
 );
 
-  // COUNTS
-  // has_credit is registered beside the count rather than decoded from it, because it gates
-  // the ready of the word port.
-  logic [CREDIT_W-1:0] credit     [NUM_PE];
-  logic [CREDIT_W-1:0] credit_next[NUM_PE];
-
-  always_comb begin
-    for (int p = 0; p < NUM_PE; p++) begin
-      credit_next[p] = credit[p] - CREDIT_W'(spend[p]) + CREDIT_W'(q_pop[p]);
-    end
-  end
+  // LEVELS
+  // Each count is kept as a thermometer (bit k set while more than k credits are left), so a
+  // spend or a return only shifts it and has_credit is a flop. A binary count put an add and a
+  // compare behind the late spend, and the flags missed the clock in the whole block.
+  logic [QUEUE_DEPTH-1:0] level[NUM_PE];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      for (int p = 0; p < NUM_PE; p++) credit[p] <= CREDIT_W'(QUEUE_DEPTH);
-      has_credit <= '1;
+      for (int p = 0; p < NUM_PE; p++) level[p] <= '1;
     end else begin
       for (int p = 0; p < NUM_PE; p++) begin
-        credit[p] <= credit_next[p];
-        has_credit[p] <= credit_next[p] != '0;
+        if (spend[p] && !q_pop[p]) level[p] <= level[p] >> 1;
+        else if (q_pop[p] && !spend[p]) level[p] <= {level[p][QUEUE_DEPTH-2:0], 1'b1};
       end
     end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PE; p++) has_credit[p] = level[p][0];
   end
 
 endmodule

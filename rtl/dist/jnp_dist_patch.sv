@@ -39,7 +39,6 @@ module jnp_dist_patch
   localparam int GROUPS = NUM_PE / QUEUE_LANES;
   localparam int BANK_DEPTH = 2 * PATCH_WORDS / PATCH_BANKS;
   localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam int CREDIT_W = 3;
 
   typedef struct packed {
     slice_t [LANES-1:0]    slices;
@@ -456,9 +455,7 @@ module jnp_dist_patch
   end
 
   // CREDITS
-  jnp_dist_credits #(
-      .CREDIT_W(CREDIT_W)
-  ) u_credits (
+  jnp_dist_credits u_credits (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),

@@ -53,37 +53,37 @@ module jnp_dist_patch_sva
   import jnp_pkg::*;
   import jnp_feed_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              flush,
-    input logic [       2:0] credit        [NUM_PE],
-    input logic [NUM_PE-1:0] spend,
-    input logic [NUM_PE-1:0] q_pop,
-    input logic              take,
-    input logic              first,
-    input logic              last,
-    input logic [       1:0] half_full,
-    input logic              write_half,
-    input logic              read_half,
-    input logic              issue,
-    input logic              hold,
-    input logic              at_start,
-    input logic              at_end,
-    input logic              direct_take,
-    input logic              read_idle,
-    input logic [       3:0] replay,
-    input logic [       3:0] replays,
-    input logic              fill_take,
-    input logic              weights_valid,
-    input logic              data_valid,
-    input logic [       8:0] blocks_written,
-    input logic [       8:0] read_block,
-    input logic              write_done,
-    input logic              split,
-    input logic              odd_take,
-    input logic              odd_full,
-    input logic [       7:0] word_banks,
-    input logic [       7:0] odd_banks
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   flush,
+    input logic [QUEUE_DEPTH-1:0] credit_level  [NUM_PE],
+    input logic [     NUM_PE-1:0] spend,
+    input logic [     NUM_PE-1:0] q_pop,
+    input logic                   take,
+    input logic                   first,
+    input logic                   last,
+    input logic [            1:0] half_full,
+    input logic                   write_half,
+    input logic                   read_half,
+    input logic                   issue,
+    input logic                   hold,
+    input logic                   at_start,
+    input logic                   at_end,
+    input logic                   direct_take,
+    input logic                   read_idle,
+    input logic [            3:0] replay,
+    input logic [            3:0] replays,
+    input logic                   fill_take,
+    input logic                   weights_valid,
+    input logic                   data_valid,
+    input logic [            8:0] blocks_written,
+    input logic [            8:0] read_block,
+    input logic                   write_done,
+    input logic                   split,
+    input logic                   odd_take,
+    input logic                   odd_full,
+    input logic [            7:0] word_banks,
+    input logic [            7:0] odd_banks
 );
 
   default clocking cb @(posedge clk);
@@ -91,23 +91,28 @@ module jnp_dist_patch_sva
   default disable iff (!rst_n || flush);
 
   // CREDITS
+  // A level is a thermometer, so it can never count more than QUEUE_DEPTH credits.
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
-    credit_bound_a :
-    assert property (credit[p] <= 3'(QUEUE_DEPTH))
+    logic [2:0] credit;
+
+    assign credit = 3'($countones(credit_level[p]));
+
+    credit_level_a :
+    assert property ((credit_level[p] & (credit_level[p] + 1'b1)) == '0)
     else begin
       jnp_sva_pkg::failures++;
-      $error("PE %0d holds %0d credits", p, credit[p]);
+      $error("PE %0d holds a credit level of %b", p, credit_level[p]);
     end
 
     credit_spent_a :
-    assert property (spend[p] |-> credit[p] != '0)
+    assert property (spend[p] |-> credit != '0)
     else begin
       jnp_sva_pkg::failures++;
       $error("queue word sent to PE %0d without a credit", p);
     end
 
     credit_returned_a :
-    assert property (q_pop[p] |-> credit[p] - 3'(spend[p]) < 3'(QUEUE_DEPTH))
+    assert property (q_pop[p] |-> credit - 3'(spend[p]) < 3'(QUEUE_DEPTH))
     else begin
       jnp_sva_pkg::failures++;
       $error("PE %0d returned a credit it did not hold", p);
@@ -383,7 +388,7 @@ bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
-    .credit(u_credits.credit),
+    .credit_level(u_credits.level),
     .spend(spend),
     .q_pop(q_pop),
     .take(take),
