@@ -1017,6 +1017,12 @@ issue of the patch, the issue of the weight buffer or a direct mode W word. With
 compare followed it, and the flags missed the clock by up to 147 ps in the timing of the whole block. The
 thermometer moves no cycle.
 
+The pixel block of the patch buffer registers its column step, its row step and the first block column
+that ends a row, each cycle from the plan and the layer. A block step then holds one compare or one add
+instead of a shift, an add and a compare in series, which missed the clock by 29 ps from the plan in a
+synthesis of ``jnp_dist``. The plan settles in its shape state, several cycles ahead of its ready and of the
+first block step, so the registers hold their values before any step moves the block.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The

@@ -28,7 +28,21 @@ module jnp_dist_pixels
   logic [NUM_PE-1:0] active_next;  // and of the one after it
   logic              row_done;
 
-  assign row_done = block_x + (DIM_W'(1) << plan.width_log2) >= cfg.out_w;
+  // LAYER STEPS
+  // The block steps and the first block column that ends a row are registered, so a step holds
+  // one compare or one add. The plan settles in its shape state, several cycles ahead of its
+  // ready and of the first block step.
+  logic [ DIM_W-1:0] step_x;
+  logic [ DIM_W-1:0] step_y;
+  logic [ DIM_W-1:0] last_x;
+
+  always_ff @(posedge clk) begin
+    step_x <= DIM_W'(1) << plan.width_log2;
+    step_y <= DIM_W'(NUM_PE) >> plan.width_log2;
+    last_x <= cfg.out_w > step_x ? cfg.out_w - step_x : '0;
+  end
+
+  assign row_done = block_x >= last_x;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -40,9 +54,9 @@ module jnp_dist_pixels
       if (block_seen) begin
         if (row_done) begin
           block_x <= '0;
-          block_y <= block_y + (DIM_W'(NUM_PE) >> plan.width_log2);
+          block_y <= block_y + step_y;
         end else begin
-          block_x <= block_x + (DIM_W'(1) << plan.width_log2);
+          block_x <= block_x + step_x;
         end
       end
     end
@@ -63,9 +77,9 @@ module jnp_dist_pixels
   always_ff @(posedge clk) begin
     if (row_done) begin
       next_x <= '0;
-      next_y <= block_y + (DIM_W'(NUM_PE) >> plan.width_log2);
+      next_y <= block_y + step_y;
     end else begin
-      next_x <= block_x + (DIM_W'(1) << plan.width_log2);
+      next_x <= block_x + step_x;
       next_y <= block_y;
     end
     active_here <= pixel_mask(
