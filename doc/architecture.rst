@@ -1023,6 +1023,16 @@ instead of a shift, an add and a compare in series, which missed the clock by 29
 synthesis of ``jnp_dist``. The plan settles in its shape state, several cycles ahead of its ready and of the
 first block step, so the registers hold their values before any step moves the block.
 
+The drain grant of the PE array finds the lowest eligible PE with a prefix OR in six levels, and the index
+and the flags of that PE (last beat, upper half, top pass, dropped group) with a tree of 2:1 steps, instead
+of a priority loop and a 64-way mux on the encoded index. The PE in flight takes its beat from the one-hot
+take register, so no index is decoded on the way to the PEs. The end of a drain round is found without the
+pick, because once 63 PEs have drained only the last one can be eligible. It flips a round bit instead of
+clearing 64 done flags, since each PE keeps the parity of the rounds it has drained, and it leaves the drop
+flags of the lower round as they are, because they are read only in a lower round. In the timing of the
+whole block the priority chain from the drain requests to the done flags and the grant registers missed
+the clock by 27 ps on 320 endpoints. No cycle moves.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The

@@ -38,12 +38,17 @@ module jnp_pe_array
 
   // DRAIN ARBITER
   logic [NUM_PE-1:0] tile_done;  // PE already drained the current tile
+  logic [NUM_PE-1:0] done_round;  // parity of the rounds each PE has drained
+  logic round;  // parity of the current round
   logic [DONE_W-1:0] done_count;
   logic [NUM_PE-1:0] eligible;
   logic [PE_IDX_W-1:0] pick;
   logic [NUM_PE-1:0] pick_hot;  // lowest eligible PE
   logic [NUM_PE-1:0] eligible_below;
   logic pick_last;
+  logic pick_upper;
+  logic pick_top;
+  logic pick_drop;
   logic [NUM_PE-1:0] take_hot;  // PE in flight
   logic grant;
   logic grant_tile_last;
@@ -53,6 +58,15 @@ module jnp_pe_array
   logic take_pe_last;
   logic take_tile_last;
   drain_beat_t take_beat;
+
+  typedef struct packed {
+    logic                any;
+    logic [PE_IDX_W-1:0] index;
+    logic                last;
+    logic                upper;
+    logic                top;
+    logic                drop;
+  } pick_node_t;
 
   // SPECULATION
   logic decision_wait;  // top round drained, decision not yet in
@@ -149,47 +163,67 @@ module jnp_pe_array
   // The PE in flight is masked for one cycle because it advances its beat only when taken. Every
   // PE drains once a round, so a high-first tile drains in two rounds, the top pass and then the
   // rest, and each round ends with tile_last.
-  // The pick is kept one-hot beside its index, so the tile_done update and the last-beat test
-  // need no decode of an encoded index on the path from the grant.
+  // The pick is kept one-hot beside its index, and the PE in flight takes its beat from take_hot.
+  // The index and the flags of the picked PE come from a tree of 2:1 steps, and the one-hot pick
+  // from a prefix OR in six levels, because the priority loop and the per-bit reductions were
+  // built as long chains that missed the clock in the timing of the whole block.
+  // A PE has drained the round when its own parity differs from the round's. The last grant of a
+  // round flips the round bit and the parity of the last PE, rather than clearing 64 flags behind
+  // the late grant.
+  assign tile_done = done_round ^ {NUM_PE{round}};
   assign eligible = pe_req & ~tile_done & ~take_hot;
-
-  for (genvar p = 0; p < NUM_PE; p++) begin : g_below
-    if (p == 0) begin : g_first
-      assign eligible_below[p] = 1'b0;
-    end else begin : g_rest
-      assign eligible_below[p] = |eligible[p-1:0];
-    end
-  end
-
+  assign eligible_below = prefix_or(eligible) << 1;
   assign pick_hot = eligible & ~eligible_below;
 
   always_comb begin
-    pick = '0;
-    for (int p = NUM_PE - 1; p >= 0; p--) begin
-      if (eligible[p]) pick = PE_IDX_W'(p);
+    pick_node_t node[NUM_PE];
+    for (int p = 0; p < NUM_PE; p++) begin
+      node[p] = '{
+          any: eligible[p],
+          index: PE_IDX_W'(p),
+          last: pe_last[p],
+          upper: pe_upper[p],
+          top: pe_top[p],
+          drop: lower_drop[p]
+      };
     end
+    for (int level = 0; level < PE_IDX_W; level++) begin
+      for (int i = 0; i < (NUM_PE >> (level + 1)); i++) begin
+        logic any;
+        any = node[2*i].any || node[2*i+1].any;
+        node[i] = node[2*i].any ? node[2*i] : node[2*i+1];
+        node[i].any = any;
+      end
+    end
+    pick       = node[0].index;
+    pick_last  = node[0].last;
+    pick_upper = node[0].upper;
+    pick_top   = node[0].top;
+    pick_drop  = node[0].drop;
   end
-
-  assign pick_last = (pick_hot & pe_last) != '0;
 
   assign grant = eligible != '0 && !decision_wait &&
       OUT_COUNT_W'(out_count) + OUT_COUNT_W'(take_valid) < OUT_COUNT_W'(OUT_DEPTH);
-  assign grant_tile_last = pick_last && done_count == DONE_W'(NUM_PE - 1);
+
+  // With one PE left in the round only that PE can be eligible, so the end of the round is known
+  // without the pick.
+  assign grant_tile_last = done_count == DONE_W'(NUM_PE - 1) && (eligible & pe_last) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       take_valid <= 1'b0;
       take_hot   <= '0;
-      tile_done  <= '0;
+      done_round <= '0;
+      round      <= 1'b0;
       done_count <= '0;
     end else begin
       take_valid <= grant;
       take_hot   <= grant ? pick_hot : '0;
+      if (grant) done_round <= done_round ^ (pick_hot & pe_last);
       if (grant && grant_tile_last) begin
-        tile_done  <= '0;
+        round      <= !round;
         done_count <= '0;
       end else if (grant && pick_last) begin
-        tile_done  <= tile_done | pick_hot;
         done_count <= done_count + 1'b1;
       end
     end
@@ -198,17 +232,16 @@ module jnp_pe_array
   always_ff @(posedge clk) begin
     if (grant) begin
       take_pe        <= pick;
-      take_upper     <= pe_upper[pick];
+      take_upper     <= pick_upper;
       take_pe_last   <= pick_last;
       take_tile_last <= grant_tile_last;
-      take_zero      <= lower_round && lower_drop[pick];
+      take_zero      <= lower_round && pick_drop;
     end
   end
 
   // DRAIN CAPTURE
   always_comb begin
-    pe_take = '0;
-    if (take_valid) pe_take[take_pe] = 1'b1;
+    pe_take             = take_hot;
     take_beat           = '0;
     take_beat.pe        = take_pe;
     take_beat.upper     = take_upper;
@@ -261,20 +294,31 @@ module jnp_pe_array
     if (!rst_n || flush) begin
       decision_wait <= 1'b0;
       lower_round   <= 1'b0;
-      lower_drop    <= '0;
     end else if (spec.drop_valid) begin
       decision_wait <= 1'b0;
       lower_round   <= 1'b1;
-      lower_drop    <= pe_drop;
     end else if (grant && grant_tile_last) begin
-      decision_wait <= pe_top[pick];
+      decision_wait <= pick_top;
       lower_round   <= 1'b0;
-      lower_drop    <= '0;
     end
   end
 
+  // The drop flags are read only in a lower round, so the end of a round leaves them as they are
+  // and the grant does not fan out to them.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) lower_drop <= '0;
+    else if (spec.drop_valid) lower_drop <= pe_drop;
+  end
 
   // IDLE
   assign ctl.pe_idle = &pe_idle && !take_valid && out_count == '0;
+
+  // Bit p is set when any bit from 0 to p is, in log2(NUM_PE) levels.
+  function automatic logic [NUM_PE-1:0] prefix_or(input logic [NUM_PE-1:0] bits);
+    logic [NUM_PE-1:0] result;
+    result = bits;
+    for (int span = 1; span < NUM_PE; span = span * 2) result = result | (result << span);
+    return result;
+  endfunction
 
 endmodule
