@@ -1017,6 +1017,11 @@ issue of the patch, the issue of the weight buffer or a direct mode W word. With
 compare followed it, and the flags missed the clock by up to 147 ps in the timing of the whole block. The
 thermometer moves no cycle.
 
+Each of the eight patch banks takes its read enable from its own copy of the issue stage flag, and the copies
+are kept apart in synthesis. The one flag drove the read enables of the 32 bank macros, and in the timing of
+the whole block it reached the issue logic of the weight buffer and the credit levels more than 1 ns after
+the clock edge.
+
 The pixel block of the patch buffer registers its column step, its row step and the first block column
 that ends a row, each cycle from the plan and the layer. A block step then holds one compare or one add
 instead of a shift, an add and a compare in series, which missed the clock by 29 ps from the plan in a

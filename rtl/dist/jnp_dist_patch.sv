@@ -58,13 +58,15 @@ module jnp_dist_patch
   localparam int ENTRY_W = $bits(entry_t);
 
   // PATCH BANKS
+  // copies of pipe_valid[0], one per bank
+  (* dont_touch *)logic   [PATCH_BANKS-1:0]                  bank_re;
+
   logic   [PATCH_BANKS-1:0]                  bank_we;
   logic   [PATCH_BANKS-1:0]                  bank_odd;  // the bank writes the odd-row word
   logic   [BANK_ADDR_W-1:0]                  bank_waddr;
   entry_t                                    bank_wdata;
   logic   [BANK_ADDR_W-1:0]                  odd_waddr;
   logic   [    ENTRY_W-1:0]                  odd_wdata;
-  logic                                      bank_re;
   logic   [PATCH_BANKS-1:0][BANK_ADDR_W-1:0] bank_raddr;
   entry_t [PATCH_BANKS-1:0]                  bank_rdata;
 
@@ -77,7 +79,7 @@ module jnp_dist_patch
         .we   (bank_we[k] || bank_odd[k]),
         .waddr(bank_odd[k] ? odd_waddr : bank_waddr),
         .wdata(bank_odd[k] ? entry_t'(odd_wdata) : bank_wdata),
-        .re   (bank_re),
+        .re   (bank_re[k]),
         .raddr(bank_raddr[k]),
         .rdata(bank_rdata[k])
     );
@@ -516,7 +518,13 @@ module jnp_dist_patch
     end
   end
 
-  assign bank_re = pipe_valid[0];
+  // Every bank takes its read enable from its own copy of the issue stage flag. With the one flag
+  // on the enables of all the bank macros, the issue and credit logic saw it more than 1 ns late
+  // in the timing of the whole block.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) bank_re <= '0;
+    else bank_re <= {PATCH_BANKS{issue}};
+  end
 
   logic [PATCH_BANKS-1:0][PATCH_ADDR_W-1:0] lane_word;
 
