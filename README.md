@@ -160,10 +160,8 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   the earlier PE pipeline. With the drain a cycle earlier, `top_spec_cycles_two_blocks` took 10,439 cycles
   with speculation against 10,425 without, so the gain of that layer depends on the drain latency to the
   cycle.
-- A waiting tile once took an earlier, still undecided tile's decision for its own, which hung a 1x1 INT16
-  layer of `top_spec_relu_a`. It is fixed, but since tiles with short lower passes no longer wait, no test
-  is known to reach a waiting tile behind an undecided one. `top_spec_hold` runs the wait and passes on the
-  earlier form too.
+- No test is known to reach a tile that waits for its speculation decision behind an earlier tile that is
+  still undecided, because tiles with short lower passes no longer wait. `top_spec_hold` runs the wait.
 - INT4 x INT4 tiles in mode A fetch the upper half of every weight group on the word port, but only the
   first tile of each super-tile is split this way (both tiles in the layer's last super-tile), so the word
   port can fetch the next patch while the second tile runs. The half-zero layer of `top_modes_int4_sparse`
@@ -218,8 +216,29 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   a read beat every fourth cycle would put STATE FAILED about 2,238 cycles after the detection. The bound
   is proven in part: the sequence and bound of the command processor and the drains of the sequencer, the
   recoders, the distribution network, the monitor and one PE are proven, while the drains of the
-  accumulators (1 cycle), the post-processor (34 cycles) and the DMA behind a slow memory come from the RTL
+  accumulators (3 cycles), the post-processor (34 cycles) and the DMA behind a slow memory come from the RTL
   and are checked in simulation only (`jnp_drain_sva`). The tests saw at most 439 cycles.
+- A detection that reaches the command processor in the cycle in which it ends the job (STATE still BUSY)
+  neither fails the job nor counts in ERR_CODE.LATER. The specification's tie rule covers only the cycle in
+  which the last store finishes.
+- Up to two W beats with nonzero strobes can leave in the two cycles after an AXI error response is taken at
+  the port, before the job is reported failed. The top-level tests allow this.
+- Failing R beats of descriptor fetches that are still outstanding in a drain are dropped without a count in
+  LATER, because the command processor cannot tell job entries from entries past LAST at that point. Reads
+  of the accumulator SRAM in flight when a flush rises are dropped before their ECC check, so a damaged word
+  there is not reported.
+- If RING_SIZE is lowered below RING_HEAD, the next doorbell walks the entries past RING_SIZE - 1 up to index
+  65535 before it wraps to 0. The specification defines no wrap for such a head.
+- The top-level memory model never waits for WVALID before AWREADY. Only the DMA bench (`dma_aw_with_w`) and
+  the formal write model run that case.
+- Pooled layers with 4 or fewer output columns run in blocks of 8 by 8 pixels, so at most half of the PEs
+  hold pixels, and INT4 x INT4 layers with three or more input-channel blocks and a patch that is not held
+  fetch their weights on the row port alone. Both keep outputs in order or avoid a hang, and neither speed
+  has been measured.
+- The monitor's `F_W = 2c` term for a forced SLICE_ORDER 2 is what the specification states, but it is
+  pessimistic for layers that hold their weights, so the automatic choice undervalues mode W there.
+- No checker at the post-processor asserts that output bands arrive in order. The sequencer's checker
+  guards the block shape that keeps them in order.
 - `make synth` fails its own check on the slack before buffering: -147.3 ps at 2,500 ps on 496 endpoints,
   with +34.0 ps with the layout estimate. The worst paths run from the patch buffer's pipeline valid into
   the per-PE queue credits of the distribution network (176 endpoints, also -112.6 ps in an earlier run of
@@ -233,9 +252,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - The register file and the DMA engine take `rst_n` from the port with a 40% input delay, in all their
   flops and in the readies of the DMA engine's FIFOs, because the specification ties the port readies to
   the first reset edge. Every other unit enters and leaves reset one cycle later, through its own stage flop.
-- The design is about ten times the planned size, mostly PE pipeline and accumulator flops. The PE
-  accumulators (2,048 flops a PE) and its queue of four words are read and written across all lanes every
-  cycle, so no register-file macro fits them.
+- The PE array holds 64% of the registers and 42% of the area of the block (table above), mostly the PE
+  accumulators (2,048 flops a PE) and the queue of four words in each PE. Both are read and written across
+  all lanes every cycle, so no register-file macro fits them.
 - `make pnr` passes for 9 of the 11 units. The port delays now count from a virtual clock with 300 ps of
   source latency, the clock arrival of the registers across each port, and `jnp_regs`, `jnp_monitor` and
   `jnp_vpu` were laid out with it, on the current RTL except the post-processor's pipelined average pooling.
