@@ -1101,29 +1101,53 @@ it from the port, so the readies that a reset masks in the same cycle get at lea
      - 1,850
      - flops
    * - ``jnp_csr_if``
-     - register file, scratchpad
-     - command processor, scratchpad, monitor, register file
-     - all
+     - register file
+     - command processor, scratchpad, monitor
+     - all but spad_init_done
      - 500
      - 100
      - 1,850
-     - register fields and the initialization flag
+     - register fields
+   * - ``jnp_csr_if``
+     - scratchpad
+     - register file, command processor
+     - spad_init_done
+     - 1,000
+     - 100
+     - 1,350
+     - a flop behind the scratchpad's clock tree
    * - ``jnp_stats_if``
-     - scratchpad, network, sequencer, monitor, accumulators
+     - network, sequencer, monitor, accumulators
      - register file
-     - all
+     - all but spad_ce
      - 500
      - 100
      - 1,850
      - flops, registered again at the register file
+   * - ``jnp_stats_if``
+     - scratchpad
+     - register file
+     - spad_ce
+     - 1,000
+     - 100
+     - 1,350
+     - a flop behind the scratchpad's clock tree
    * - ``jnp_err_if``
-     - DMA, scratchpad, accumulators
+     - DMA, accumulators
      - register file, command processor
      - all
      - 500
      - 100
      - 1,850
      - flops
+   * - ``jnp_err_if``
+     - scratchpad
+     - register file, command processor
+     - all
+     - 1,000
+     - 100
+     - 1,350
+     - flops behind the scratchpad's clock tree
    * - ``jnp_dma_if``
      - command processor
      - DMA
@@ -1184,10 +1208,10 @@ it from the port, so the readies that a reset masks in the same cycle get at lea
      - scratchpad
      - DMA, sequencer, post-processor
      - rsp_valid, rsp_rdata, rsp_error
-     - 500
+     - 1,000
      - 100
-     - 1,850
-     - response registers
+     - 1,350
+     - response registers behind the scratchpad's clock tree
    * - ``jnp_word_if``
      - sequencer
      - recoders
@@ -1372,6 +1396,55 @@ it from the port, so the readies that a reset masks in the same cycle get at lea
      - 100
      - 1,850
      - entry registers
+
+The registered outputs of the scratchpad get 1,000 ps rather than 500 ps. Its 64 macros spread its
+registers over a core about 650 um wide, and in its first layout with these budgets the clock tree reached
+them 677 to 720 ps after the clock source, 400 ps past the arrival that the constraints give the registers
+of the SoC. With 500 ps its response data missed by up to 451 ps after clock tree synthesis.
+
+The scratchpad readies take the largest share of the cycle. Each ready is the grant of a bank arbiter
+that weighs the valid, address and write mask of every port on its bank in the same cycle. With 40% of the
+period at each end only 450 ps were left for that path, and a layout of the scratchpad missed it by up to
+227.5 ps. A register on the request side would let the arbiters start from flops, but every response
+would then come a cycle later, and the clients, the interface specification, the bound checkers and the
+tests all count on the present read latency. We kept the latency and gave the path its time in the
+budgets instead, 800 ps from a valid and 950 ps from an address. A netlist of the scratchpad synthesized
+for 600 ps and 850 ps took 604 ps and 797 ps on these paths, timed without wires. The clients keep 700 ps
+from the ready to their flops, where they pop a FIFO or move a pointer. The post-processor gates its
+request valids with the flush, so the flush leaves the command processor by 200 ps, and the post-processor
+keeps the 450 ps from the flush to its valids with which it passed its last layout. The scratchpad has not
+passed layout with these budgets yet, and in both runs its worst paths came from the depth and skew of its
+clock tree (Jujube-NPU verification, section Layout and gate level).
+
+Every unit was synthesized alone with these budgets, with the parameters, libraries and options of the
+first step of ``make pnr``, and each meets the clock by the layout estimate of synthesis, with 0 to 49 ps
+to spare. For the clients of the scratchpad the table gives the worst slack from each ready input, timed by
+synthesis with wires estimated by fan-out before any buffering, and the worst path from a ready by the
+layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Ready input
+     - Slack before buffering (ps)
+     - Slack by the layout estimate (ps)
+   * - ``jnp_dma``
+     - ``spad_wr0.req_ready``, ``spad_wr1.req_ready``, ``spad_rd.req_ready``, ``spad_rd1.req_ready``
+     - 21.3, 228.5, 362.1, 313.5
+     - 21.9 (``spad_wr1``), unit met with 8
+   * - ``jnp_seq``
+     - ``spad_row.req_ready``, ``spad_word.req_ready``
+     - 37.6, 61.4
+     - 23.8, 23.6, unit met with 0
+   * - ``jnp_vpu``
+     - ``spad_rd.req_ready``, ``spad_rd1.req_ready``, ``spad_wr.req_ready``, ``spad_wr1.req_ready``
+     - 102.0, 115.5, -89.6, -97.9
+     - 44.6 (``spad_wr``), unit met with 45
+
+The two negative figures of the post-processor lie on the take of its write ports, which reaches 40 and
+55 loads without buffers in that timing. Timed by the router's timer on the same netlist without wire
+load, that path has 143.6 ps of slack, and the layout estimate, which buffers it, 44.6 ps.
 
 Area
 ----

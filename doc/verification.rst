@@ -1477,6 +1477,9 @@ endpoints and added 8,276 buffers. Earlier runs of it did not pass:
   and with the port delays on the ideal clock, hold repair after it found 6,847 endpoints and added 34,086
   buffers.
 
+Every unit in the table was laid out with 40% of the period on each port, before the port budgets of
+the microarchitecture notes, and none has been laid out again with them.
+
 Two units did not pass:
 
 - ``jnp_dist`` (161,706 cells and 192 ``fakeregfile_128x64`` macros after unit synthesis) was first laid
@@ -1517,6 +1520,35 @@ Two units did not pass:
   in the same cycle, and with 40% of the period at each end only 450 ps are left for it. The response
   arrives ``SPAD_RD_LATENCY`` cycles after acceptance and the clients count on that, so a request
   register inside the scratchpad would change the interface for every client.
+
+  The port budgets of the microarchitecture notes (section Port budgets) now give that path 800 ps from a
+  valid and 950 ps from an address, and two runs were made with them on this release's RTL, on the 55%
+  core (419,659 um2):
+
+  - With the budgets as first committed, where every registered output had 500 ps, unit synthesis gave
+    112,610 cells and met the clock with 41 ps to spare by its layout estimate. The clock tree took 677 to
+    720 ps, 400 ps past the SoC's arrival, and after the repair that follows it the readies met, by 8.6 ps
+    at worst, but 1,326 registered outputs missed, by up to 392.7 ps (``csr.spad_init_done``) and 451 ps
+    (``rsp_rdata``). The run was stopped in global routing after 11 minutes, unit synthesis included, and
+    the registered outputs of the scratchpad were given 1,000 ps.
+  - With 1,000 ps for the registered outputs, unit synthesis gave 113,936 cells and met the clock with
+    49 ps to spare. This time the clock tree took 1,036 to 1,085 ps, over 12 to 24 levels, and 17 of its
+    nets had slews of up to 1,324 ps. After the repair that follows it, the response data still missed
+    by up to 546 ps and the readies by up to 290 ps, and hold repair added 33,803 buffers on 3,162
+    endpoints. The run went on to the end in 45 minutes (1 minute of synthesis, 41 of layout and 3 of
+    report and equivalence check). Detailed routing ended with no violation and no unrouted net, and the
+    routed netlist was proved equal to the RTL, but the unit fails on timing: -338.7 ps of setup slack
+    and -24.2 ps of hold slack at WC, 300.4 ps and 4.6 ps at BC, with 216,857 cells and 240,372 um2 of
+    cell area in a 422,514 um2 die (57% of the core). The routed tree reaches the registers 678 to 1,026
+    ps after the source at WC, so 348 ps of skew lie between the macros and the bank pipelines. At WC the
+    requests missed the bank registers by up to 338.7 ps, paths between registers by up to 185.5 ps, the
+    response data by up to 288.5 ps and the readies by up to 194.3 ps (``dma_rd.req_ready``).
+
+  In the first run the readies met after clock tree synthesis. The misses at the registered outputs, the
+  bank registers and the hold checks follow from the depth and skew of the tree, which lies 400 ps or
+  more past the 300 ps that the constraints give the SoC's registers, and the two runs drew trees 350 ps
+  apart from the same floorplan settings. Why the readies missed by 194.3 ps in the second run has not
+  been traced. No configuration of the scratchpad has passed yet.
 
 Gate level
 ~~~~~~~~~~

@@ -64,6 +64,15 @@ proc set_port_budget {source_budget patterns} {
 # Registered at the source
 set_port_budget 500 {*.*}
 
+# Scratchpad outputs from flops
+# The clock tree of the scratchpad takes about 700 ps to reach its registers among the macros, 400 ps
+# past the arrival of the SoC clock, so its registered outputs get 1000 ps.
+set_port_budget 1000 {spad_*.rsp_* dma_wr*.rsp_* dma_rd*.rsp_* fetch_*.rsp_* vpu_*.rsp_*}
+set_port_budget 1000 {csr.spad_init_done stats.spad_ce err_spad.*}
+if {[llength [get_ports -quiet fetch_row.req_valid]] > 0} {
+  set_port_budget 1000 {err.*}
+}
+
 # Layer control from command processor flops
 # The post-processor gates its scratchpad request valids with the flush, so the flush must leave the
 # command processor early.

@@ -101,7 +101,7 @@ architecture's budget where that is said.
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues) | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +34.0 ps with the layout estimate; -147.3 ps before buffering (496 endpoints, in the queue credits of the distribution network's patch buffer and the PE array); 2,784,880 cells, 529,307 registers, 751,070 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc`, `jnp_dma`, `jnp_vpu`), with at least 80.5 ps of setup slack (`jnp_acc`, WC) and 1.6 ps of hold slack (`jnp_dma`, BC); `jnp_dist` and `jnp_spad` fail (known issues) | `make pnr PNR_UNITS=<unit>` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc`, `jnp_dma`, `jnp_vpu`), with at least 80.5 ps of setup slack (`jnp_acc`, WC) and 1.6 ps of hold slack (`jnp_dma`, BC), all laid out before the port budgets; `jnp_dist` and `jnp_spad` fail (known issues), `jnp_spad` with -338.7 ps of setup and -24.2 ps of hold slack at WC under the port budgets | `make pnr PNR_UNITS=<unit>` |
 | Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 41 cycles per CPU second) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
@@ -245,13 +245,16 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   in column pairs whose pin edges clear the power straps and routes up to M9. From a clock tree database
   it had 101.3 ps of setup slack after global routing with no edge short of tracks, but detailed routing
   still had 25,751 violations after three iterations, most of them M4 spacing at pins beside the macro's
-  own M4 straps, and that configuration has not run from start to end. `jnp_spad` with a 55% core has a
-  clock tree of 634 to 664 ps and repairs hold, but 10 port readies miss setup by up to 227.5 ps, because
-  they depend in the same cycle on every port's request through the bank arbiters and only 450 ps are left
-  between the 40% port budgets. It needs a written budget for those ports or registered readies, which
-  would change the read latency that every client counts on. `jnp_acc` passed its equivalence check in a
-  run by hand after the run inside the flow was undecided (the flow now gives the check the flow's
-  threads), and `jnp_cmd`, `jnp_pe` and `jnp_acc` were laid out before macros were aligned to the routing
+  own M4 straps, and that configuration has not run from start to end. `jnp_spad` fails under the port
+  budgets, which give its readies 800 ps from a request valid and 950 ps from an address where 450 ps were
+  left before. Its clock tree took 677 to 720 ps in one run and 1,036 to 1,085 ps in the next, 400 ps or
+  more past the 300 ps that the constraints give the SoC's registers. The first run was stopped after clock
+  tree synthesis with its readies met and its registered outputs late by up to 451 ps, and the second,
+  with 1,000 ps for those outputs, routed cleanly and was proved equal to the RTL but ended with -338.7 ps
+  of setup slack (request to bank register) and -24.2 ps of hold slack at WC, its readies late by up to
+  194.3 ps. The units that passed were laid out before the port budgets and not again with them.
+  `jnp_acc` passed its equivalence check in a run by hand after the run inside the flow was undecided (the
+  flow now gives the check the flow's threads), and `jnp_cmd`, `jnp_pe` and `jnp_acc` were laid out before macros were aligned to the routing
   tracks.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only `top_ports_conv`, one 3x3 INT8
   convolution job driven at the ports, runs on the netlist of `make synth`, at about 41 cycles per CPU
