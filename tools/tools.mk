@@ -54,9 +54,11 @@ VERILATOR          := verilator
 # with optimization and in parallel. The top-level testbench serves backdoor calls from a process, and
 # a test that flips every accumulator word in one cycle takes some 33,000 active-region passes in that
 # time step, above the default convergence limit of 10,000.
-VERILATOR_OPTS     := --cc --exe --main --timing --assert --x-initial unique --timescale 1ns/1ps \
-                      --output-split 20000 --output-split-cfuncs 2000 --converge-limit 200000 \
+# The options that decide what Verilator accepts are kept apart from the output options, so that make
+# lint reads the benches exactly as the builds do.
+VERILATOR_READ_OPTS := --timing --assert --x-initial unique --timescale 1ns/1ps --converge-limit 200000 \
                       -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE $(VERILATOR_INCLUDES)
+VERILATOR_OPTS     := --cc --exe --main --output-split 20000 --output-split-cfuncs 2000 $(VERILATOR_READ_OPTS)
 # The two-instance build of tb_top compiles 378 MB of C++ in 625 files. Its largest job, the main test
 # process, takes 1.5 GB, so three jobs stay well inside the memory of a shared machine.
 VERILATOR_JOBS     := 2
@@ -72,6 +74,9 @@ VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 VERILATOR_ONE_INSTANCE := -GINSTANCES=1
 VERILATOR_COVERAGE_OPTS := --coverage-line --coverage-user
 VERILATOR_COVERAGE := verilator_coverage
+# make lint reads every bench with the options of both builds and writes no C++. Even so, Verilator
+# 5.052 runs every pass up to the code emitter, so tb_top takes about 4 minutes of CPU and 2.2 GB.
+VERILATOR_LINT_OPTS := --lint-only $(VERILATOR_READ_OPTS) $(VERILATOR_COVERAGE_OPTS)
 # The top-level tests run at 110 to 520 cycles per CPU second on the one-instance coverage build, far
 # slower than in the simulator. top_perf_conv took 520 s of CPU and 1,694 s of wall time on a loaded
 # machine, past the 900 s limit that suits the simulator.
