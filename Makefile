@@ -33,7 +33,7 @@ OTHER_TESTS  := $(filter-out $(FIRST_TESTS),$(ALL_TESTS))
 SELECTED     := $(if $(T),$(T),$(foreach name,$(FIRST_TESTS),$(filter $(name),$(ALL_TESTS))) \
                   $(filter top_%,$(OTHER_TESTS)) $(filter-out top_%,$(OTHER_TESTS)))
 
-.PHONY: all lint lint-verilator lint-slang lint-tables lint-format test test-run model-check elab synth tools clean FORCE
+.PHONY: all lint lint-benches lint-verilator lint-slang lint-tables lint-format test test-run model-check elab synth tools clean FORCE
 
 all: lint test elab
 
@@ -44,7 +44,7 @@ tools:
 	done
 
 # LINT
-lint: lint-verilator lint-slang lint-tables lint-format
+lint: lint-benches lint-verilator lint-slang lint-tables lint-format
 
 lint-verilator: tools
 	@mkdir -p build/lint
@@ -70,6 +70,56 @@ lint-format: tools
 # The generated SECDED tables must match their generator.
 lint-tables:
 	python3 rtl/common/jnp_secded_pkg.py --check
+
+# BENCH LINT
+# Verilator reads every bench top of the tests, tb_top with one instance as well, and the gate-level
+# benches over the RTL, with the options of its simulation and coverage builds. A warning that those
+# builds accept passes here too. A bench passes only when Verilator exits with 0 and logs no error,
+# and the longest benches start first.
+LINT_BENCH_DIR     := build/lint/bench
+LINT_BENCH_TIMEOUT ?= 1800
+LINT_BENCH_FIRST   := tb_top tb_top.one tb_ports tb_gate tb_pe_array
+LINT_BENCH_LIST_tb_gate := dv/gate/tb_gate_rtl.f
+LINT_BENCHES := $(sort tb_gate $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$3; \
+                  if (/[[:space:]]\+one_instance([[:space:]]|$$)/) print $$3 ".one" }' $(TESTS_LIST)))
+LINT_BENCH_ORDER := $(filter $(LINT_BENCHES),$(LINT_BENCH_FIRST)) $(filter-out $(LINT_BENCH_FIRST),$(LINT_BENCHES))
+
+lint-benches: tools
+	@test -s $(TESTS_LIST) || { echo "error: no test list $(TESTS_LIST)"; exit 1; }
+	@mkdir -p $(LINT_BENCH_DIR)
+	@rm -f $(LINT_BENCH_DIR)/*.rc $(LINT_BENCH_DIR)/*.seconds
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(LINT_BENCH_DIR)/,$(addsuffix .rc,$(LINT_BENCH_ORDER)))
+	@status=0; \
+	for bench in $(LINT_BENCH_ORDER); do \
+	  rc=$$(cat $(LINT_BENCH_DIR)/$$bench.rc 2> /dev/null); seconds=$$(cat $(LINT_BENCH_DIR)/$$bench.seconds 2> /dev/null); \
+	  if [ "$$rc" = 0 ]; then verdict=PASS; else verdict=FAIL; status=1; fi; \
+	  printf '%-4s %-20s %5s s\n' $$verdict $$bench "$${seconds:-?}"; \
+	  [ $$verdict = PASS ] || grep -m 5 '^%Error' $(LINT_BENCH_DIR)/$$bench.log 2> /dev/null | sed 's/^/     /'; \
+	done; \
+	exit $$status
+
+# The recipe never fails, so every bench is read, and lint-benches judges the exit codes.
+$(LINT_BENCH_DIR)/%.rc: FORCE
+	@mkdir -p $(@D)
+	@top=$(basename $*); \
+	lists=$(or $(LINT_BENCH_LIST_$(basename $*)),$$(awk -v top=$$top '!/^[[:space:]]*#/ && $$3 == top { print $$2 }' $(TESTS_LIST) | sort -u)); \
+	start=$$(date +%s); \
+	if [ $$(wc -w <<< "$$lists") -ne 1 ]; then \
+	  echo "%Error: top $$top must have exactly one file list" > $(LINT_BENCH_DIR)/$*.log; \
+	  rc=1; \
+	elif [ ! -f "$$lists" ]; then \
+	  echo "%Error: no file list $$lists" > $(LINT_BENCH_DIR)/$*.log; \
+	  rc=1; \
+	else \
+	  timeout $(LINT_BENCH_TIMEOUT) $(VERILATOR) $(VERILATOR_LINT_OPTS) \
+	    $(if $(filter .one,$(suffix $*)),$(VERILATOR_ONE_INSTANCE)) \
+	    -f $$lists --top-module $$top > $(LINT_BENCH_DIR)/$*.log 2>&1; \
+	  rc=$$?; \
+	  [ $$rc -ne 0 ] || ! grep -q '^%Error' $(LINT_BENCH_DIR)/$*.log || rc=1; \
+	fi; \
+	echo $$(( $$(date +%s) - start )) > $(LINT_BENCH_DIR)/$*.seconds; \
+	echo $$rc > $@; \
+	echo "lint $* exit $$rc, $$(cat $(LINT_BENCH_DIR)/$*.seconds) s"
 
 # SYNTHESIS ELABORATION
 elab: tools
