@@ -44,7 +44,12 @@ tools:
 	done
 
 # LINT
-lint: lint-benches lint-verilator lint-slang lint-tables lint-format
+# The parts run in a sub-make of their own, so that under make -j3 lint test elab the tests and the
+# elaboration start at once beside them instead of waiting for free job slots.
+LINT_PARTS := lint-benches lint-verilator lint-slang lint-tables lint-format
+
+lint: tools
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(LINT_PARTS)
 
 lint-verilator: tools
 	@mkdir -p build/lint
