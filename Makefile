@@ -200,7 +200,20 @@ ifneq ($(SIM),$(VERILATOR))
 TEST_XFAIL := $(XFAIL_LIST)
 MODEL_MATCH := $(addprefix -e ,$(MODEL_SOURCES))
 
-$(TEST_DIR)/%.log: FORCE $(MODEL_LIB)
+# Only the tests that load the model library wait for it, so a run of unit tests never compiles it.
+MODEL_TESTS := $(shell awk -v sources='$(MODEL_SOURCES)' 'BEGIN { count = split(sources, wanted) } \
+                 !/^[[:space:]]*(\#|$$)/ { \
+                   if (!($$2 in found)) { \
+                     found[$$2] = 0; \
+                     while ((getline line < $$2) > 0) for (i = 1; i <= count; i++) if (line == wanted[i]) found[$$2]++; \
+                     close($$2) \
+                   } \
+                   if (found[$$2] == count) print $$1 \
+                 }' $(TESTS_LIST))
+
+$(addprefix $(TEST_DIR)/,$(addsuffix .log,$(MODEL_TESTS))): $(MODEL_LIB)
+
+$(TEST_DIR)/%.log: FORCE
 	@set -- $$(awk -v name='$*' '$$1 == name' $(TESTS_LIST)); \
 	list=$$2; top=$$3; shift 3; \
 	echo "run $*"; \
@@ -368,7 +381,9 @@ FORMAL_DIR     := build/formal
 FORMAL_XFAIL   := formal/xfail.list
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS    := $(basename $(notdir $(wildcard formal/*.sby)))
-FORMAL_TASKS   := $(foreach job,$(FORMAL_JOBS),$(addprefix $(job).,$(shell $(SBY) --dumptasks formal/$(job).sby)))
+# SymbiYosys is asked for the tasks only where a formal target needs them, because the question cost
+# about a second of CPU at every start of make, which the mutant table pays for every test it runs.
+FORMAL_TASKS    = $(foreach job,$(FORMAL_JOBS),$(addprefix $(job).,$(shell $(SBY) --dumptasks formal/$(job).sby)))
 
 .PHONY: formal formal-tools
 
