@@ -236,7 +236,30 @@ done
 mkdir -p "$work"
 root=$(realpath "$work")
 copy_tree "$work/base"
-run_tests "$work/base" "$baseline" "$parallel"
+
+# MUTANT_BASELINE may name the test folder of a make test run on this same tree, as .ci/run does. A
+# test whose log there passed and is newer than every file of the tree is judged from that log and
+# not run again. Any other test of the selection runs here.
+rerun=$baseline
+if [ -n "${MUTANT_BASELINE:-}" ]; then
+  [ -d "$MUTANT_BASELINE" ] || fail "no test folder $MUTANT_BASELINE"
+  newest=$(git ls-files -z --cached --others --exclude-standard |
+    while IFS= read -r -d '' path; do [ -e "$path" ] && printf '%s\0' "$path"; done |
+    xargs -0 stat -c %Y | sort -n | tail -1)
+  [ -n "$newest" ] || fail "no file of the tree has a time"
+  rerun=''
+  mkdir -p "$work/base/build/test"
+  for test in $baseline; do
+    if [ -f "$MUTANT_BASELINE/$test.log" ] && [ "$(stat -c %Y "$MUTANT_BASELINE/$test.log")" -gt "$newest" ] &&
+      [ "$(judge "$MUTANT_BASELINE" "$test")" = "passed|" ]; then
+      cp "$MUTANT_BASELINE/$test.log" "$MUTANT_BASELINE/$test.rc" "$work/base/build/test/"
+    else
+      rerun="$rerun $test"
+    fi
+  done
+  echo "mutants: $(($(wc -w <<<"$baseline") - $(wc -w <<<"$rerun"))) baseline tests judged from $MUTANT_BASELINE"
+fi
+[ -z "${rerun// /}" ] || run_tests "$work/base" "$rerun" "$parallel"
 for test in $baseline; do
   result=$(judge "$work/base/build/test" "$test")
   [ "${result%%|*}" = passed ] || fail "$test fails on the unmutated tree ($work/base/build/test/$test.log)"
