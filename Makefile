@@ -384,6 +384,9 @@ FORMAL_JOBS    := $(basename $(notdir $(wildcard formal/*.sby)))
 # SymbiYosys is asked for the tasks only where a formal target needs them, because the question cost
 # about a second of CPU at every start of make, which the mutant table pays for every test it runs.
 FORMAL_TASKS    = $(foreach job,$(FORMAL_JOBS),$(addprefix $(job).,$(shell $(SBY) --dumptasks formal/$(job).sby)))
+# The longest tasks start first, so that the run does not end on one of them alone.
+FORMAL_FIRST   := jnp_spad_arb.client jnp_dma.drain jnp_drain.seq jnp_cmd.bound jnp_dma.reads
+FORMAL_ORDER    = $(filter $(FORMAL_TASKS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: formal formal-tools
 
@@ -396,7 +399,7 @@ formal: formal-tools $(FORMAL_DIR)/small/jnp_pkg.sv
 	@[ -n "$(FORMAL_TASKS)" ] || { echo "error: no formal task found"; exit 1; }
 	@rm -f $(FORMAL_DIR)/*.result
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_TASKS))); \
+	$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_ORDER))); \
 	status=0; passed=0; failed=0; known=; \
 	for task in $(FORMAL_TASKS); do \
 	  set -- $$(cat $(FORMAL_DIR)/$$task.result 2> /dev/null) ERROR 0; \
