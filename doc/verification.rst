@@ -525,6 +525,64 @@ of the coverage run). Three more were tried and dropped:
 - A ring budget of 70,000 cycles failed the ring test's own check on seeds 101 and 202.
 - A plan stand-in for the sequencer's drain proof saved nothing.
 
+``make lint`` now also reads every testbench under Verilator, as the Tools notes describe under Targets.
+The 19 benches took 522 to 725 s of CPU in three runs, more where the machine was busier.
+``make lint-benches`` took 695 s of wall time under ``taskset -c 6,7`` and 599 s under
+``taskset -c 0-7``, both beside other work that kept the load average near 20, and the whole
+``make lint`` took 639 s on one core (``taskset -c 5``) with the load average near 10. On a machine of its own the 8-core time would be about
+that of the two-instance ``tb_top`` alone (173 to 282 s of CPU), and on two free cores the pass adds
+about 260 to 360 s to ``.ci/run``.
+
+Four changes take time out elsewhere. We measured each on the part it changes under ``taskset -c 6,7``,
+with the other six cores running other work (load average 9 to 22), so the wall times carry that load
+and the CPU times are the firmer figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Measured with
+     - Before
+     - After
+   * - make asks SymbiYosys for the formal tasks only in ``make formal``
+     - ``make -n FORCE``, three starts each
+     - 2.1 to 3.8 s (1.2 to 1.5 s of CPU) a start
+     - 0.06 to 0.09 s a start
+   * - unit tests no longer wait for the reference model library
+     - the library's compile
+     - 7.7 s (2.9 s of CPU) in every mutant copy
+     - none
+   * - both of the above, in the mutant table
+     - ``make mutants`` with the units of ``.ci/run``
+     - 653 s, 1,201 s of CPU (1,236 s in a busier run)
+     - 434 s, 823 s of CPU
+   * - the mutant table judges its baseline from the logs of ``make test``
+     - ``make mutants`` with the units of ``.ci/run``
+     - 434 s, 823 s of CPU
+     - 416 s, 614 s of CPU
+   * - ``make formal`` starts its longest tasks first
+     - ``make formal``
+     - 116 s, 195 s of CPU
+     - 108 s, 176 s of CPU
+
+Every mutant run gave 66 killed and 3 proved, and both formal runs passed all 20 tasks. The mutant table
+started make twice for every test it ran (120 runs over the 69 rows, after 67 baseline tests) and compiled
+the model library in each of its 70 copies, which cost it 378 s of CPU. Its baseline took 209 s of CPU.
+In CI the baseline tests have just passed in ``make test`` on the same clone, so ``.ci/run`` sets
+``MUTANT_BASELINE=build/test``. A test is judged from that log only if it passed by the same rule and the
+log is newer than every file of the tree, and any other test of the selection runs again as before. A
+copy of the tree in which one file had been touched after the test run ran its baseline test again.
+
+Together the changes take about 590 s of CPU out of ``.ci/run``, against the 522 to 725 s that the lint
+pass adds, and the formal proofs gain a few seconds of wall time. The formal tasks ran in the order of
+their jobs, which left the scratchpad arbitration proof (with the command processor's bound, the longest)
+to start last. The gain of 8 s is within the spread of two runs.
+
+Under ``make -j3 lint test elab`` the four lint parts took the three job slots before the tests, and with
+19 bench jobs the tests would have waited behind the bench lint. The lint parts now run in a sub-make with
+one job a core, as the tests do, so the tests and the elaboration start at once beside them. This changes
+only the order, so it was not measured apart.
+
 Simulators and coverage
 -----------------------
 
@@ -583,8 +641,9 @@ The Verilator build differs from the simulator's in a few points:
   the C++ coroutine of a Verilator build, and ``top_err_watchdog_acc`` ended with a double free (exit code
   134). The test now sets the string before the fork.
 - Verilator reads a comment that begins with its own name as a pragma, and stops on one it does not know
-  (BADVLTPRAGMA). A comment of that form in the watchdog test stopped every build of ``tb_top``, and
-  nothing else translates the testbenches under Verilator, so it was found only by a build.
+  (BADVLTPRAGMA). A comment of that form in the watchdog test stopped every build of ``tb_top`` and was
+  found only by a build. ``make lint`` now reads every testbench under Verilator with the options of its
+  builds, so such a line fails lint.
 - The tasks of the accumulator, PE array and scratchpad benches are marked ``no_inline_task`` as well.
   Inlined, each bench gave Verilator one C++ file of 340,000 to 485,000 lines, which took up to 8 GB and a
   quarter of an hour to compile. The largest file of each is now under 18,000 lines.
@@ -1253,8 +1312,10 @@ over every row when the variable is not set. CI passes the units whose own tests
 script can also be given row ids (``dv/mutants/run.sh m03 m17``).
 
 The script first runs every test named by the selected rows on an unmutated copy. If one of them
-fails, the run stops, because its failures would otherwise count as kills. Then, for each row and
-in parallel up to the number of cores:
+fails, the run stops, because its failures would otherwise count as kills. ``MUTANT_BASELINE`` may
+name the test folder of a ``make test`` run on the same tree, and CI sets it to ``build/test``. A test
+whose log there passed by the same rule and is newer than every file of the tree is then judged from
+that log instead of running again. Then, for each row and in parallel up to the number of cores:
 
 - the tracked and untracked files of the tree (not the ignored ones) are copied to
   ``build/mutants/<id>/``,
@@ -1332,6 +1393,7 @@ MUTANT_PROOF_TIMEOUT   600                          wall-clock limit of a proof,
 MUTANT_PROOF_JOBS      2                            partitions eqy checks at once
 EQY                    ``eqy``                      equivalence checker, set in ``tools/tools.mk``
 MUTANT_DIR             ``build/mutants``            copies, logs and verdicts
+MUTANT_BASELINE        not set                      test folder of an earlier ``make test`` on the tree
 MUTANT_JOBS            number of cores              rows run at once, never above the cores
 MUTANT_SEED            ``jujube``                   key of the shuffle
 CONTROL_COUNT          15                           control rows added by a draw

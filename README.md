@@ -56,7 +56,7 @@ make -j3 lint test elab
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make lint` | Verilator (`-Wall`) and slang on the shipped build, the formatter check of every RTL and testbench file, and the SECDED tables against their generator | yes |
+| `make lint` | Verilator (`-Wall`) and slang on the shipped build, Verilator's lint pass over every testbench with the options of its builds, the formatter check of every RTL and testbench file, and the SECDED tables against their generator | yes |
 | `make test` | every unit and top-level test of `dv/tests.list` in the simulator, and the reference model against NumPy and onnxruntime | yes |
 | `make elab` | the design as synthesis reads it, with no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | the SymbiYosys proofs of `formal/` (FIFO, skid buffer, PE queue credits, scratchpad bank arbitration, DMA bursts, reorder buffer and drain, the command processor's error-to-failure sequence and the drain of the feed units) | yes |
@@ -266,9 +266,16 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   of its 51 layers drops a speculation group, and the test requires every feature to occur. All 25 of its
   jobs matched the reference model before that check. The two-instance build of `tb_top` takes about 28
   minutes of compile CPU, two thirds of it in the 128 PE instances, which Verilator writes out apart.
-- Nothing in CI translates `tb_top` under Verilator, so a testbench change that only Verilator refuses is
-  found only by a Verilator run by hand. A comment that began with the tool's name broke every build of
-  `tb_top` that way until the whole suite was run under Verilator.
+- `make lint` reads every testbench under Verilator with `--lint-only`, so a bench that Verilator refuses
+  fails lint, but CI still compiles no Verilator build. A bench that translates but whose C++ fails to
+  compile or crashes at run time (as a string freed twice by a coroutine once did) is found only by
+  `make coverage` for the unit benches, and for `tb_top` only by a Verilator run by hand.
+- The lint pass reads every bench with the coverage options as well, because they define no macro of
+  their own (checked with `--dump-defines`). A construct that Verilator refuses only without them would
+  pass lint.
+- Verilator 5.052 runs all of its passes up to the code writer even with `--lint-only`, so the lint pass
+  over the testbenches takes 522 to 725 s of CPU, 173 to 282 s of it and 2.2 GB for the two-instance
+  `tb_top`, which bounds its wall time on any number of cores.
 - Every top-level test builds `tb_top` again (7 to 12 s of simulator CPU each, 77 tests), because the
   simulator keeps no build of a bench that imports DPI-C functions. Its batch mode builds such a bench again
   for every run as well, so it gives nothing back. The reference model is compiled once into a library
@@ -277,7 +284,12 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   `make test`, 197 s of `make formal` and 1,472 s of `make coverage` were measured on this release before
   its last fixes, and the mutant table took about 14 minutes in a whole run of the last release (91.6
   minutes). That is inside CI's 120 minutes but not well under the 100 we aim at. The top-level tests take
-  most of the simulator's CPU, and none was found whose checks another test makes in full.
+  most of the simulator's CPU, and none was found whose checks another test makes in full. Since then the
+  lint pass over the testbenches adds 522 to 725 s of CPU, about 4.5 to 6 minutes on 2 free cores. The
+  mutant table gives about as much back: on 2 cores it took 416 s and 614 s of CPU instead of 653 s and
+  1,201 s, once it judged its baseline from the logs of `make test`, stopped compiling the model library
+  in every copy and make stopped asking for the formal tasks at every start. `.ci/run` has not been run
+  whole with these changes.
 - The test command `make -j3 lint test elab` took about 15.5 minutes on 6 cores beside other runs, and 10.5 minutes
   on 8 cores alone for the last release, above the 10 minutes we aim at. `make formal` (20 tasks) took
   65 s.
