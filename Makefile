@@ -33,7 +33,7 @@ OTHER_TESTS  := $(filter-out $(FIRST_TESTS),$(ALL_TESTS))
 SELECTED     := $(if $(T),$(T),$(foreach name,$(FIRST_TESTS),$(filter $(name),$(ALL_TESTS))) \
                   $(filter top_%,$(OTHER_TESTS)) $(filter-out top_%,$(OTHER_TESTS)))
 
-.PHONY: all lint lint-verilator lint-slang lint-tables lint-format test test-run model-check elab synth tools clean FORCE
+.PHONY: all lint lint-benches lint-verilator lint-slang lint-tables lint-format test test-run model-check elab synth tools clean FORCE
 
 all: lint test elab
 
@@ -44,7 +44,12 @@ tools:
 	done
 
 # LINT
-lint: lint-verilator lint-slang lint-tables lint-format
+# The parts run in a sub-make of their own, so that under make -j3 lint test elab the tests and the
+# elaboration start at once beside them instead of waiting for free job slots.
+LINT_PARTS := lint-benches lint-verilator lint-slang lint-tables lint-format
+
+lint: tools
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(LINT_PARTS)
 
 lint-verilator: tools
 	@mkdir -p build/lint
@@ -70,6 +75,56 @@ lint-format: tools
 # The generated SECDED tables must match their generator.
 lint-tables:
 	python3 rtl/common/jnp_secded_pkg.py --check
+
+# BENCH LINT
+# Verilator reads every bench top of the tests, tb_top with one instance as well, and the gate-level
+# benches over the RTL, with the options of its simulation and coverage builds. A warning that those
+# builds accept passes here too. A bench passes only when Verilator exits with 0 and logs no error,
+# and the longest benches start first.
+LINT_BENCH_DIR     := build/lint/bench
+LINT_BENCH_TIMEOUT ?= 1800
+LINT_BENCH_FIRST   := tb_top tb_top.one tb_ports tb_gate tb_pe_array
+LINT_BENCH_LIST_tb_gate := dv/gate/tb_gate_rtl.f
+LINT_BENCHES := $(sort tb_gate $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$3; \
+                  if (/[[:space:]]\+one_instance([[:space:]]|$$)/) print $$3 ".one" }' $(TESTS_LIST)))
+LINT_BENCH_ORDER := $(filter $(LINT_BENCHES),$(LINT_BENCH_FIRST)) $(filter-out $(LINT_BENCH_FIRST),$(LINT_BENCHES))
+
+lint-benches: tools
+	@test -s $(TESTS_LIST) || { echo "error: no test list $(TESTS_LIST)"; exit 1; }
+	@mkdir -p $(LINT_BENCH_DIR)
+	@rm -f $(LINT_BENCH_DIR)/*.rc $(LINT_BENCH_DIR)/*.seconds
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(LINT_BENCH_DIR)/,$(addsuffix .rc,$(LINT_BENCH_ORDER)))
+	@status=0; \
+	for bench in $(LINT_BENCH_ORDER); do \
+	  rc=$$(cat $(LINT_BENCH_DIR)/$$bench.rc 2> /dev/null); seconds=$$(cat $(LINT_BENCH_DIR)/$$bench.seconds 2> /dev/null); \
+	  if [ "$$rc" = 0 ]; then verdict=PASS; else verdict=FAIL; status=1; fi; \
+	  printf '%-4s %-20s %5s s\n' $$verdict $$bench "$${seconds:-?}"; \
+	  [ $$verdict = PASS ] || grep -m 5 '^%Error' $(LINT_BENCH_DIR)/$$bench.log 2> /dev/null | sed 's/^/     /'; \
+	done; \
+	exit $$status
+
+# The recipe never fails, so every bench is read, and lint-benches judges the exit codes.
+$(LINT_BENCH_DIR)/%.rc: FORCE
+	@mkdir -p $(@D)
+	@top=$(basename $*); \
+	lists=$(or $(LINT_BENCH_LIST_$(basename $*)),$$(awk -v top=$$top '!/^[[:space:]]*#/ && $$3 == top { print $$2 }' $(TESTS_LIST) | sort -u)); \
+	start=$$(date +%s); \
+	if [ $$(wc -w <<< "$$lists") -ne 1 ]; then \
+	  echo "%Error: top $$top must have exactly one file list" > $(LINT_BENCH_DIR)/$*.log; \
+	  rc=1; \
+	elif [ ! -f "$$lists" ]; then \
+	  echo "%Error: no file list $$lists" > $(LINT_BENCH_DIR)/$*.log; \
+	  rc=1; \
+	else \
+	  timeout $(LINT_BENCH_TIMEOUT) $(VERILATOR) $(VERILATOR_LINT_OPTS) \
+	    $(if $(filter .one,$(suffix $*)),$(VERILATOR_ONE_INSTANCE)) \
+	    -f $$lists --top-module $$top > $(LINT_BENCH_DIR)/$*.log 2>&1; \
+	  rc=$$?; \
+	  [ $$rc -ne 0 ] || ! grep -q '^%Error' $(LINT_BENCH_DIR)/$*.log || rc=1; \
+	fi; \
+	echo $$(( $$(date +%s) - start )) > $(LINT_BENCH_DIR)/$*.seconds; \
+	echo $$rc > $@; \
+	echo "lint $* exit $$rc, $$(cat $(LINT_BENCH_DIR)/$*.seconds) s"
 
 # SYNTHESIS ELABORATION
 elab: tools
@@ -145,7 +200,20 @@ ifneq ($(SIM),$(VERILATOR))
 TEST_XFAIL := $(XFAIL_LIST)
 MODEL_MATCH := $(addprefix -e ,$(MODEL_SOURCES))
 
-$(TEST_DIR)/%.log: FORCE $(MODEL_LIB)
+# Only the tests that load the model library wait for it, so a run of unit tests never compiles it.
+MODEL_TESTS := $(shell awk -v sources='$(MODEL_SOURCES)' 'BEGIN { count = split(sources, wanted) } \
+                 !/^[[:space:]]*(\#|$$)/ { \
+                   if (!($$2 in found)) { \
+                     found[$$2] = 0; \
+                     while ((getline line < $$2) > 0) for (i = 1; i <= count; i++) if (line == wanted[i]) found[$$2]++; \
+                     close($$2) \
+                   } \
+                   if (found[$$2] == count) print $$1 \
+                 }' $(TESTS_LIST))
+
+$(addprefix $(TEST_DIR)/,$(addsuffix .log,$(MODEL_TESTS))): $(MODEL_LIB)
+
+$(TEST_DIR)/%.log: FORCE
 	@set -- $$(awk -v name='$*' '$$1 == name' $(TESTS_LIST)); \
 	list=$$2; top=$$3; shift 3; \
 	echo "run $*"; \
@@ -313,7 +381,12 @@ FORMAL_DIR     := build/formal
 FORMAL_XFAIL   := formal/xfail.list
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS    := $(basename $(notdir $(wildcard formal/*.sby)))
-FORMAL_TASKS   := $(foreach job,$(FORMAL_JOBS),$(addprefix $(job).,$(shell $(SBY) --dumptasks formal/$(job).sby)))
+# SymbiYosys is asked for the tasks only where a formal target needs them, because the question cost
+# about a second of CPU at every start of make, which the mutant table pays for every test it runs.
+FORMAL_TASKS    = $(foreach job,$(FORMAL_JOBS),$(addprefix $(job).,$(shell $(SBY) --dumptasks formal/$(job).sby)))
+# The longest tasks start first, so that the run does not end on one of them alone.
+FORMAL_FIRST   := jnp_spad_arb.client jnp_dma.drain jnp_drain.seq jnp_cmd.bound jnp_dma.reads
+FORMAL_ORDER    = $(filter $(FORMAL_TASKS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: formal formal-tools
 
@@ -326,7 +399,7 @@ formal: formal-tools $(FORMAL_DIR)/small/jnp_pkg.sv
 	@[ -n "$(FORMAL_TASKS)" ] || { echo "error: no formal task found"; exit 1; }
 	@rm -f $(FORMAL_DIR)/*.result
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_TASKS))); \
+	$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_ORDER))); \
 	status=0; passed=0; failed=0; known=; \
 	for task in $(FORMAL_TASKS); do \
 	  set -- $$(cat $(FORMAL_DIR)/$$task.result 2> /dev/null) ERROR 0; \
