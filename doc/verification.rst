@@ -1260,6 +1260,13 @@ test      the tests that should catch it, separated by commas
 The table is committed before any run. A row leaves it only if the mutant does not build or its
 line is gone. Later draws only add rows.
 
+The timing work on the patch buffer's credit flags, the pixel block and the PE array's drain grant
+removed the lines of five rows (m55 and m72 to m75), which therefore left the table. A draw over the
+rewritten files alone (``MUTANT_FILES`` naming ``jnp_dist_credits.sv``, ``jnp_dist_pixels.sv`` and
+``jnp_pe_array.sv``, three control and two data rows) added m76 to m80, and all five were killed. The
+line of every row was set to the line that holds its text at the same time, where the runner had found
+many of them only by its nearest-line search.
+
 Drawing the rows
 ~~~~~~~~~~~~~~~~
 
