@@ -55,9 +55,8 @@ endif
 # overflow of global routing from 7,005 to 1,132 tracks, but detailed routing still left six Min Step
 # violations on M8 in the channels, as it had left one and two before, so syn/dist_fastroute.tcl leaves
 # more of M8 to it. That left one, and the router then takes seed 1 instead of 0. Up to M7, with the pins
-# on the top and bottom edges, detailed routing ended clean, but the hold buffers that the row inputs
-# needed behind a clock tree of up to 550 ps also delayed the reset to the same flops, which missed setup
-# by 49.8 ps at WC.
+# on the top and bottom edges, detailed routing ended clean, but a chain of 14 hold buffers in front of
+# a flop of the row buffer also delayed the reset path to it, which missed setup by 49.8 ps at WC.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
