@@ -54,9 +54,10 @@ endif
 # sends its net across the columns on M6 or M8, and 3,127 of the 3,826 pins went there. That took the
 # overflow of global routing from 7,005 to 1,132 tracks, but detailed routing still left six Min Step
 # violations on M8 in the channels, as it had left one and two before, so syn/dist_fastroute.tcl leaves
-# more of M8 to it. That left one, and the router then takes seed 1 instead of 0. Up to M7, with the pins
-# on the top and bottom edges, detailed routing ended clean, but a chain of 14 hold buffers in front of
-# a flop of the row buffer also delayed the reset path to it, which missed setup by 49.8 ps at WC.
+# more of M8 to it. That left one, at the top edge among the pins, with router seeds 0 and 1, so pins
+# keep three tracks apart instead of two. Up to M7, with the pins on the top and bottom edges, detailed
+# routing ended clean, but a chain of 14 hold buffers in front of a flop of the row buffer also delayed
+# the reset path to it, which missed setup by 49.8 ps at WC.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
@@ -67,9 +68,8 @@ export MAX_ROUTING_LAYER = M9
 export MACRO_PIN_KEEPOUT = 0.5
 export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
 export HOLD_SLACK_MARGIN = 15
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -min_distance 3 -min_distance_in_tracks
 export FASTROUTE_TCL = $(JNP_ROOT)/syn/dist_fastroute.tcl
-export DETAILED_ROUTE_ARGS = -droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -or_seed 1
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
