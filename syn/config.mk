@@ -27,13 +27,6 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# TIMING REPAIR
-# The DMA engine repairs hold to 10 ps instead of 0. Its output dma.xfer_done met hold on the global
-# routing estimate and ended at -1.7 ps at BC after detailed routing, with no hold buffer on the path.
-ifeq ($(DESIGN_NAME),jnp_dma)
-export HOLD_SLACK_MARGIN = 10
-endif
-
 # FLOORPLAN
 # The DMA engine gets a larger core, because at 40% utilization detailed routing left 1,432 violations
 # beside the pins of its reorder buffer macros and some nets unrouted.
