@@ -27,6 +27,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# TIMING REPAIR
+# The command processor repairs hold to 20 ps instead of 0. Its BC clock tree reaches its output flops
+# at about 126 ps, so with the SoC clock arrival of 300 ps an output needs about 70 ps from the clock pin
+# to meet hold. The global routing estimate put that tree 12 ps later than extraction did, so the repair
+# saw ctl.cfg[50] meet hold by 6.4 ps, and after detailed routing it missed by 6.1 ps.
+ifeq ($(DESIGN_NAME),jnp_cmd)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # FLOORPLAN
 # The DMA engine gets a larger core, because at 40% utilization detailed routing left 1,432 violations
 # beside the pins of its reorder buffer macros and some nets unrouted.
