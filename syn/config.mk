@@ -36,13 +36,6 @@ ifeq ($(DESIGN_NAME),jnp_cmd)
 export HOLD_SLACK_MARGIN = 20
 endif
 
-# The DMA engine's BC clock tree reaches its output flops at about 134 ps, and the estimate put it 23 ps
-# later, so dma.idle missed hold by 1.4 ps after detailed routing with a margin of 10 ps. It repairs hold
-# to 30 ps.
-ifeq ($(DESIGN_NAME),jnp_dma)
-export HOLD_SLACK_MARGIN = 30
-endif
-
 # FLOORPLAN
 # The DMA engine gets a larger core, because at 40% utilization detailed routing left 1,432 violations
 # beside the pins of its reorder buffer macros and some nets unrouted.
