@@ -38,9 +38,14 @@ endif
 
 # FLOORPLAN
 # The DMA engine gets a larger core, because at 40% utilization detailed routing left 1,432 violations
-# beside the pins of its reorder buffer macros and some nets unrouted.
+# beside the pins of its reorder buffer macros and some nets unrouted. Its hold is repaired to 30 ps,
+# because the routing estimate puts its BC clock tree about 24 ps later than extraction, and its
+# flop-driven outputs missed hold by up to 3.1 ps without a margin. The hold buffers then crowd the
+# pin edges of the reorder buffer macros, so they get the M5 keepout of the post-processor.
 ifeq ($(DESIGN_NAME),jnp_dma)
 export CORE_UTILIZATION ?= 25
+export HOLD_SLACK_MARGIN = 30
+export MACRO_PIN_KEEPOUT = 0.5
 endif
 
 # The distribution network holds 192 fakeregfile_128x64 macros. The macro placer packed them with pin
