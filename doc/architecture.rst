@@ -1048,6 +1048,17 @@ flags of the lower round as they are, because they are read only in a lower roun
 whole block the priority chain from the drain requests to the done flags and the grant registers missed
 the clock by 27 ps on 320 endpoints. No cycle moves.
 
+Each write port of the post-processor holds two words in slots and offers the one that its pointer
+selects. A slot is loaded from the word queue only when it was empty at the start of the cycle, so the queue
+pops, head and count follow from flops, and a scratchpad ready moves only the pointer, the slot valids and a
+few flags, each picked from values formed for both outcomes. The readies are formed in the bank arbiters from
+the requests of every client in the same cycle. In the timing of the whole block the path from a held read
+request of the post-processor through the arbiters and the write ready to the queue count missed the clock by
+250 ps. The spare slot is loaded only while the offered word goes out for the first time, and the spare words
+count as queued where a write yields its bank to a read, so ``top_perf_vpu_int16`` keeps its rate (0.958
+beats a cycle). The read unit registers the bank of each held request beside it, and the write unit compares
+these banks with those of its own slots. A word still reaches its port a cycle after it leaves the queue.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The

@@ -172,6 +172,7 @@ module jnp_vpu
   logic [ WRITE_PORTS-1:0]                   written_valid;
   logic [ WRITE_PORTS-1:0][ SPAD_BANK_W-1:0] written_bank;
   logic [  SPAD_BANKS-1:0]                   write_banks;
+  logic [  READ_PORTS-1:0][ SPAD_BANK_W-1:0] read_bank;
 
   assign layer_clear = ctl.flush || finished;
 
@@ -205,6 +206,7 @@ module jnp_vpu
       .second_rsp_valid(second_rsp_valid),
       .rsp_slot        (rsp_slot),
       .rsp_data        (rsp_data),
+      .offer_bank      (read_bank),
       .quiet           (read_quiet),
       .empty           (reads_empty),
       .port0           (spad_rd),
@@ -441,7 +443,7 @@ module jnp_vpu
       .res_meta     (write_meta_in),
       .advance      (advance),
       .read_valid   ({spad_rd1.req_valid, spad_rd.req_valid}),
-      .read_addr    ({spad_rd1.req_addr, spad_rd.req_addr}),
+      .read_bank    (read_bank),
       .req_valid    (write_valid),
       .req_addr     (write_addr),
       .req_wdata    (write_data),

@@ -41,6 +41,8 @@ module jnp_vpu_read
     input logic [WRITE_PORTS-1:0][SPAD_BANK_W-1:0] written_bank,
     input logic [ SPAD_BANKS-1:0]                  write_banks,    // may be written next cycle
 
+    output logic [READ_PORTS-1:0][SPAD_BANK_W-1:0] offer_bank,  // bank of each held request
+
     output logic quiet,  // no request held or in flight
     output logic empty,  // no request held
 
@@ -145,7 +147,7 @@ module jnp_vpu_read
   logic                                      pick_service;
   logic                                      first_found;
   logic  [  READ_PORTS-1:0]                  free;  // holds nothing or is accepted
-  logic  [  READ_PORTS-1:0][SPAD_BANK_W-1:0] held_bank;
+  logic  [  READ_PORTS-1:0][SPAD_BANK_W-1:0] held_bank;  // registered with the request
   pick_t [  FREE_CASES-1:0]                  case_pick;
   logic  [  READ_PORTS-1:0]                  pick_valid;
 
@@ -155,8 +157,7 @@ module jnp_vpu_read
 
   always_comb begin
     for (int p = 0; p < READ_PORTS; p++) begin
-      free[p]      = !held_valid[p] || req_ready[p];
-      held_bank[p] = spad_bank(held[p].addr);
+      free[p] = !held_valid[p] || req_ready[p];
     end
   end
 
@@ -297,14 +298,24 @@ module jnp_vpu_read
   end
 
   // The request that each case would register is formed ahead too, so the readies only pick it.
-  read_req_t case_held[FREE_CASES] [READ_PORTS];
-  read_req_t pick_held[READ_PORTS];
+  // Its bank is registered beside it, which keeps the bank hash off the paths that start at a
+  // held request.
+  read_req_t                                                    case_held [FREE_CASES] [READ_PORTS];
+  read_req_t                                                    pick_held [READ_PORTS];
+  logic      [FREE_CASES-1:0][ READ_PORTS-1:0][SPAD_BANK_W-1:0] case_bank;
+  logic      [READ_PORTS-1:0][SPAD_BANK_W-1:0]                  pick_bank;
 
   always_comb begin
     for (int k = 0; k < FREE_CASES; k++) begin
-      for (int p = 0; p < READ_PORTS; p++) case_held[k][p] = cand[case_pick[k].cand[p]];
+      for (int p = 0; p < READ_PORTS; p++) begin
+        case_held[k][p] = cand[case_pick[k].cand[p]];
+        case_bank[k][p] = cand_bank[case_pick[k].cand[p]];
+      end
     end
-    for (int p = 0; p < READ_PORTS; p++) pick_held[p] = case_held[free][p];
+    for (int p = 0; p < READ_PORTS; p++) begin
+      pick_held[p] = case_held[free][p];
+      pick_bank[p] = case_bank[free][p];
+    end
   end
 
   assign pick_valid  = case_pick[free].valid;
@@ -335,12 +346,19 @@ module jnp_vpu_read
 
   always_ff @(posedge clk) begin
     if (pick_service) begin
-      held[0] <= '{dest: bias_valid ? READ_BIAS : READ_PARAM, slot: '0, addr: service_addr};
+      held[0]      <= '{dest: bias_valid ? READ_BIAS : READ_PARAM, slot: '0, addr: service_addr};
+      held_bank[0] <= spad_bank(service_addr);
     end else if (pick_valid[0]) begin
-      held[0] <= pick_held[0];
+      held[0]      <= pick_held[0];
+      held_bank[0] <= pick_bank[0];
     end
-    if (pick_valid[1]) held[1] <= pick_held[1];
+    if (pick_valid[1]) begin
+      held[1]      <= pick_held[1];
+      held_bank[1] <= pick_bank[1];
+    end
   end
+
+  assign offer_bank = held_bank;
 
   // RESPONSES
   // Each port returns in order a fixed time after acceptance, so the destination of each

@@ -16,8 +16,8 @@ module jnp_vpu_write
     output logic                                        advance,
 
     // READS OFFERED THIS CYCLE
-    input logic [READ_PORTS-1:0]                   read_valid,
-    input logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] read_addr,
+    input logic [READ_PORTS-1:0]                  read_valid,
+    input logic [READ_PORTS-1:0][SPAD_BANK_W-1:0] read_bank,
 
     // SCRATCHPAD WRITES
     output logic [WRITE_PORTS-1:0]                      req_valid,
@@ -286,7 +286,7 @@ module jnp_vpu_write
     end
   end
 
-  // The head and count are formed for each number of pops, which the readies then pick.
+  // The head and count are formed for each number of pops, and the pop count picks one.
   logic [        2:0][  PTR_W-1:0] head_after;
   logic [        2:0][COUNT_W-1:0] count_after;
   logic [  PTR_W-1:0]              head_next;
@@ -325,56 +325,78 @@ module jnp_vpu_write
     end
   end
 
-  // PORT REGISTERS
-  // A word is registered before it is offered. A new word whose bank is read in the same
-  // cycle waits while the queue has room to spare, because the reads of an elementwise add
-  // have no spare port to make up a lost cycle and the writes do. The valid carries no reset
-  // term, to keep the late rst_n out of the scratchpad arbiters. The scratchpad masks its
-  // readies in reset, and the port registers clear at the first reset edge.
+  // PORT SLOTS
+  // Each port holds two words and offers the one that its pointer selects. A slot is loaded
+  // from the queue only if it was empty at the start of the cycle, so the queue pops follow
+  // from flops, and a ready moves only the pointer, the slot valids and the flags registered
+  // below. The readies come late from the bank arbiters, where the requests of other clients
+  // in the same cycle decide them. The spare slot is loaded only while the offered word goes
+  // out for the first time, so that a word stays in the queue for either port while the port
+  // waits. A new word whose bank is read in the same cycle waits while the queue has room to
+  // spare, because the reads of an elementwise add have no spare port to make up a lost cycle
+  // and the writes do. The spare words count as queued there. The valid carries no reset term,
+  // to keep the late rst_n out of the scratchpad arbiters. The scratchpad masks its readies in
+  // reset, and the slots clear at the first reset edge.
+  localparam int SLOTS = 2;
+
+  logic [WRITE_PORTS-1:0][SLOTS-1:0] slot_valid;
+  logic [WRITE_PORTS-1:0][SLOTS-1:0][SPAD_BANK_W-1:0] slot_bank;
+  logic [WRITE_PORTS-1:0] offer_slot;  // slot offered on the port
+  logic [WRITE_PORTS-1:0] fill_slot;  // slot that a load writes
+  logic [WRITE_PORTS-1:0] spare_valid;  // the slot not offered
   logic [WRITE_PORTS-1:0] port_valid;
+  logic [WRITE_PORTS-1:0][SPAD_BANK_W-1:0] port_bank;
+  logic [WRITE_PORTS-1:0] room;
   logic [WRITE_PORTS-1:0] accept;
-  logic [WRITE_PORTS-1:0] free;
   logic [WRITE_PORTS-1:0] load;
+  logic [WRITE_PORTS-1:0] load_bytes;
+  logic [WRITE_PORTS-1:0][SPAD_BANK_W-1:0] load_bank;
   logic [WRITE_PORTS-1:0] yield;
   logic [WRITE_PORTS-1:0] last_load;
   logic slack;
 
+  word_t slot_word[WRITE_PORTS][SLOTS];
   word_t port_word[WRITE_PORTS];
 
-  assign slack = count < COUNT_W'(WORD_QUEUE_DEPTH / 2);
+  assign slack = count + COUNT_W'(spare_valid[0]) + COUNT_W'(spare_valid[1]) <
+      COUNT_W'(WORD_QUEUE_DEPTH / 2);
 
+  // Whenever a slot holds a word, the offered one does.
   always_comb begin
     for (int p = 0; p < WRITE_PORTS; p++) begin
-      yield[p] = 1'b0;
+      port_valid[p]  = slot_valid[p][offer_slot[p]];
+      spare_valid[p] = slot_valid[p][!offer_slot[p]];
+      port_word[p]   = slot_word[p][offer_slot[p]];
+      port_bank[p]   = slot_bank[p][offer_slot[p]];
+      fill_slot[p]   = port_valid[p] ? !offer_slot[p] : offer_slot[p];
+      yield[p]       = 1'b0;
       for (int r = 0; r < READ_PORTS; r++) begin
-        if (read_valid[r] && spad_bank(read_addr[r]) == spad_bank(port_word[p].addr)) begin
-          yield[p] = slack && !held[p];
-        end
+        if (read_valid[r] && read_bank[r] == port_bank[p]) yield[p] = slack && !held[p];
       end
       req_valid[p] = port_valid[p] && (held[p] || (!flush && !yield[p]));
+      room[p]      = !flush && (!port_valid[p] || (!spare_valid[p] && !held[p] && !yield[p]));
       req_addr[p]  = port_word[p].addr;
       req_wdata[p] = port_word[p].data;
       req_wmask[p] = port_word[p].mask;
       accept[p]    = req_valid[p] && req_ready[p];
-      free[p]      = !flush && (!port_valid[p] || accept[p]);
     end
   end
 
   always_comb begin
     load = '0;
     pop_count = '0;
-    if (free[0] && count != '0) begin
+    if (room[0] && count != '0) begin
       load[0]   = 1'b1;
       pop_count = 2'd1;
     end
-    if (free[1] && count > COUNT_W'(pop_count)) begin
+    if (room[1] && count > COUNT_W'(pop_count)) begin
       load[1]   = 1'b1;
       pop_count = pop_count + 1'b1;
     end
   end
 
   // A word without bytes is never offered. The head word and the one behind it are read from
-  // the registered head, so the late readies only pick between the two for port 1.
+  // the registered head, and port 1 takes the second one when port 0 loads too.
   word_t head_word;
   word_t next_word;
   word_t load_word[WRITE_PORTS];
@@ -391,20 +413,33 @@ module jnp_vpu_write
   assign next_has_bytes  = next_word.mask != '0;
 
   always_comb begin
-    load_word[0] = head_word;
-    load_word[1] = load[0] ? next_word : head_word;
-    last_load[0] = load[0] && head_empty_last;
-    last_load[1] = load[1] && (load[0] ? next_empty_last : head_empty_last);
+    load_word[0]  = head_word;
+    load_word[1]  = load[0] ? next_word : head_word;
+    load_bytes[0] = head_has_bytes;
+    load_bytes[1] = load[0] ? next_has_bytes : head_has_bytes;
+    load_bank[0]  = word_bank[head];
+    load_bank[1]  = load[0] ? word_bank[head+1'b1] : word_bank[head];
+    last_load[0]  = load[0] && head_empty_last;
+    last_load[1]  = load[1] && (load[0] ? next_empty_last : head_empty_last);
   end
 
+  // A flush drops every word that was never offered and keeps an offered one until it is
+  // accepted.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      port_valid <= '0;
+      slot_valid <= '0;
+      offer_slot <= '0;
       held       <= '0;
     end else begin
       for (int p = 0; p < WRITE_PORTS; p++) begin
-        if (load[p]) port_valid[p] <= p == 1 && load[0] ? next_has_bytes : head_has_bytes;
-        else if (accept[p] || (flush && !held[p])) port_valid[p] <= 1'b0;
+        if (flush) begin
+          slot_valid[p][!offer_slot[p]] <= 1'b0;
+          if (accept[p] || !held[p]) slot_valid[p][offer_slot[p]] <= 1'b0;
+        end else begin
+          if (accept[p]) slot_valid[p][offer_slot[p]] <= 1'b0;
+          if (load[p]) slot_valid[p][fill_slot[p]] <= load_bytes[p];
+        end
+        if (accept[p]) offer_slot[p] <= !offer_slot[p];
       end
       held <= req_valid & ~req_ready;
     end
@@ -412,52 +447,49 @@ module jnp_vpu_write
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < WRITE_PORTS; p++) begin
-      if (load[p]) port_word[p] <= load_word[p];
+      if (load[p]) begin
+        slot_word[p][fill_slot[p]] <= load_word[p];
+        slot_bank[p][fill_slot[p]] <= load_bank[p];
+      end
     end
   end
 
   // NEXT BANKS
-  // The read picks of a cycle steer clear of the banks that the writes may offer in the next
-  // cycle: the port words held in this cycle and the two queue words that would replace them.
-  // The mask is formed a cycle ahead for each case of free ports and registered, so the
-  // readies only pick one of them. Words pushed meanwhile are left out, which matters only to
-  // a nearly empty queue.
+  // The read picks of a cycle steer clear of the banks that the writes may offer soon: the
+  // offered words that are not accepted now, the spare words, the words loaded now and the two
+  // queue words behind them. The mask is formed for each pair of readies and registered, so the
+  // readies only pick one.
+  localparam int READY_CASES = 1 << WRITE_PORTS;
   localparam int AHEAD = 4;
-  localparam int FREE_CASES = 1 << WRITE_PORTS;
 
-  logic [WRITE_PORTS-1:0][SPAD_BANK_W-1:0] port_bank;
-  logic [      AHEAD-1:0][SPAD_BANK_W-1:0] ahead_bank;  // queue words from the head on
-  logic [ FREE_CASES-1:0][ SPAD_BANKS-1:0] case_banks;
+  logic [SPAD_BANKS-1:0] soon_banks;  // whatever the readies
+  logic [READY_CASES-1:0][SPAD_BANKS-1:0] case_banks;
 
   always_comb begin
-    for (int j = 0; j < AHEAD; j++) ahead_bank[j] = word_bank[head+PTR_W'(j)];
+    soon_banks = '0;
+    for (int p = 0; p < WRITE_PORTS; p++) begin
+      if (spare_valid[p]) soon_banks[slot_bank[p][!offer_slot[p]]] = 1'b1;
+      if (load[p] && load_bytes[p]) soon_banks[load_bank[p]] = 1'b1;
+    end
+    for (int j = 0; j < AHEAD; j++) begin
+      if (j >= int'(pop_count) && j < int'(pop_count) + 2 && count > COUNT_W'(j)) begin
+        soon_banks[word_bank[head+PTR_W'(j)]] = 1'b1;
+      end
+    end
   end
 
-  for (genvar k = 0; k < FREE_CASES; k++) begin : g_case
-    localparam logic [WRITE_PORTS-1:0] CASE_FREE = WRITE_PORTS'(k);
-
-    logic [1:0] case_pops;
+  for (genvar k = 0; k < READY_CASES; k++) begin : g_case
+    localparam logic [WRITE_PORTS-1:0] CASE_READY = WRITE_PORTS'(k);
 
     always_comb begin
-      case_pops = '0;
-      if (CASE_FREE[0] && count != '0) case_pops = 2'd1;
-      if (CASE_FREE[1] && count > COUNT_W'(case_pops)) case_pops = case_pops + 1'b1;
-      case_banks[k] = '0;
+      case_banks[k] = soon_banks;
       for (int p = 0; p < WRITE_PORTS; p++) begin
-        if (!CASE_FREE[p] && port_valid[p]) case_banks[k][port_bank[p]] = 1'b1;
-      end
-      for (int j = 0; j < AHEAD; j++) begin
-        if (j < int'(case_pops) + 2 && count > COUNT_W'(j)) case_banks[k][ahead_bank[j]] = 1'b1;
+        if (port_valid[p] && !(CASE_READY[p] && req_valid[p])) case_banks[k][port_bank[p]] = 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < WRITE_PORTS; p++) begin
-      if (load[p]) port_bank[p] <= p == 1 && load[0] ? ahead_bank[1] : ahead_bank[0];
-    end
-    next_banks <= case_banks[free];
-  end
+  always_ff @(posedge clk) next_banks <= case_banks[req_ready];
 
   // WRITE HISTORY
   logic [WRITE_PORTS-1:0]                  accepted_valid;
@@ -474,35 +506,43 @@ module jnp_vpu_write
   end
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < WRITE_PORTS; p++) accepted_bank[p] <= spad_bank(port_word[p].addr);
-    written_bank <= accepted_bank;
+    accepted_bank <= port_bank;
+    written_bank  <= accepted_bank;
   end
 
   // LAYER END
-  // The layer is done once its last word is written and no earlier word is still offered.
-  logic last_written;
-  logic last_next;
-  logic ports_clear;
+  // The layer is done once its last word is written and no earlier word is still offered. Both
+  // flags are formed for each pair of readies, which then pick them.
+  logic                   last_written;
+  logic                   last_before;  // without this cycle's writes
+  logic                   queue_clear;
+  logic [WRITE_PORTS-1:0] port_last;
+  logic [READY_CASES-1:0] case_last;
+  logic [READY_CASES-1:0] case_clear;
 
   always_comb begin
-    last_next = last_written || last_load != '0;
-    for (int p = 0; p < WRITE_PORTS; p++) begin
-      if (accept[p] && port_word[p].last) last_next = 1'b1;
-    end
+    last_before = last_written || last_load != '0;
+    queue_clear = load == '0 && count == '0 && spare_valid == '0;
+    for (int p = 0; p < WRITE_PORTS; p++) port_last[p] = port_word[p].last;
   end
 
-  assign ports_clear = (port_valid & ~accept) == '0 && load == '0 && count == '0;
+  for (genvar k = 0; k < READY_CASES; k++) begin : g_end
+    localparam logic [WRITE_PORTS-1:0] CASE_READY = WRITE_PORTS'(k);
+
+    assign case_last[k]  = last_before || (req_valid & CASE_READY & port_last) != '0;
+    assign case_clear[k] = queue_clear && (port_valid & ~(req_valid & CASE_READY)) == '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || drop) begin
       last_written <= 1'b0;
       layer_done   <= 1'b0;
     end else begin
-      layer_done   <= last_next && ports_clear;
-      last_written <= last_next && !ports_clear;
+      layer_done   <= case_last[req_ready] && case_clear[req_ready];
+      last_written <= case_last[req_ready] && !case_clear[req_ready];
     end
   end
 
-  assign busy = pack_valid || hold_valid != '0 || count != '0 || port_valid != '0;
+  assign busy = pack_valid || hold_valid != '0 || count != '0 || slot_valid != '0;
 
 endmodule
