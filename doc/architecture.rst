@@ -1059,6 +1059,11 @@ count as queued where a write yields its bank to a read, so ``top_perf_vpu_int16
 beats a cycle). The read unit registers the bank of each held request beside it, and the write unit compares
 these banks with those of its own slots. A word still reaches its port a cycle after it leaves the queue.
 
+The combining add of the accumulator unit registers the overflow wrap of each lane, and the residue check
+of the next stage sums the wraps over the lanes beside the residues of the sums. Summed in the add stage,
+behind the half select and the 32-bit add, they missed the clock by 28 ps in the timing of the whole block.
+The check still fails in the same cycle.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The

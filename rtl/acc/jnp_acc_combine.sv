@@ -127,7 +127,7 @@ module jnp_acc_combine
   logic        [HALF_LANES-1:0][      1:0] operand_res;
   logic                                    added;
   write_back_t                             added_entry;
-  logic        [           1:0]            added_wrap;
+  logic        [HALF_LANES-1:0][      1:0] added_wrap;
   logic        [           1:0]            added_res;
   logic        [ERR_ADDR_W-1:0]            added_addr;
 
@@ -136,6 +136,8 @@ module jnp_acc_combine
   assign pending_pop = ret_valid && pending_valid && (ret_half || !pending_head.half1);
 
   // A signed overflow leaves the stored sum 2^32 away from the true one, and 2^32 = 1 (mod 3).
+  // The wrap of each lane is registered and summed over the lanes in the next stage, beside the
+  // residues of the sums, because the sum behind the add missed the clock after the lane select.
   always_comb begin
     for (int l = 0; l < HALF_LANES; l++) begin
       sum[l] = ret_data[l] + lower[l];
@@ -163,7 +165,7 @@ module jnp_acc_combine
       added_entry.rotate   <= pending_head.rotate;
       added_entry.data     <= sum;
       added_entry.tile_end <= pending_head.tile_end && (ret_half || !pending_head.half1);
-      added_wrap           <= mod3_sum8(wrap);
+      added_wrap           <= wrap;
       added_res            <= mod3_sum8(operand_res);
       added_addr           <= pending_head.addr;
     end
@@ -178,7 +180,7 @@ module jnp_acc_combine
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) fail <= 1'b0;
-    else fail <= added && mod3_add(mod3_sum8(sum_res), added_wrap) != added_res;
+    else fail <= added && mod3_add(mod3_sum8(sum_res), mod3_sum8(added_wrap)) != added_res;
   end
 
   always_ff @(posedge clk) begin
