@@ -1064,6 +1064,12 @@ of the next stage sums the wraps over the lanes beside the residues of the sums.
 behind the half select and the 32-bit add, they missed the clock by 28 ps in the timing of the whole block.
 The check still fails in the same cycle.
 
+The plan of the sequencer decides in its check state whether the patches of all blocks fit one half of
+the patch buffer, and the offsets state takes the registered answer for the hold and split flags. The patch
+size and the block count saturate just above the half before they are multiplied, so the product is 10 by
+10 bits instead of 32. The full product in the offsets state missed the clock by 10 ps in the timing of the
+whole block. No state is added.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The

@@ -164,16 +164,36 @@ module jnp_seq_plan
     end
   end
 
+  // BLOCKS IN ONE HALF
+  // The patches of all blocks fit one half of the buffer. Both factors saturate just above
+  // PATCH_WORDS, which leaves a 10 by 10-bit product, and the compare is registered in the check
+  // state, so the offsets take it from a flop.
+  localparam int FIT_W = $clog2(PATCH_WORDS) + 1;
+  localparam logic [FIT_W-1:0] FIT_OVER = FIT_W'(PATCH_WORDS + 1);
+
+  logic [FIT_W-1:0] size_bound;
+  logic [FIT_W-1:0] blocks_bound;
+  logic             blocks_fit;
+
+  assign size_bound   = patch_size > 17'(PATCH_WORDS) ? FIT_OVER : FIT_W'(patch_size);
+  assign blocks_bound = plan.blocks > DIM_W'(PATCH_WORDS) ? FIT_OVER : FIT_W'(plan.blocks);
+
+  always_ff @(posedge clk) begin
+    if (state == PLAN_CHECK) begin
+      blocks_fit <= (2 * FIT_W)'(size_bound) * (2 * FIT_W)'(blocks_bound) <=
+          (2 * FIT_W)'(PATCH_WORDS);
+    end
+  end
+
   // OFFSETS OF THE CHOSEN SHAPE
   always_ff @(posedge clk) begin
     if (state == PLAN_OFFSETS) begin
-      plan.hold <= !plan.depthwise && 32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS);
+      plan.hold <= !plan.depthwise && blocks_fit;
       plan.block_words <= PATCH_ADDR_W'(patch_size);
       // A split tile sends the upper lanes of its weights after all of its activation words, and
       // a PE takes only a few of those words before the weights come. Every block of the tile must
       // therefore find a place in the patch buffer, which holds a held patch or two blocks.
-      plan.split_weights <= int4_pair && (32'(patch_size) * 32'(plan.blocks) <= 32'(PATCH_WORDS)
-          || plan.blocks <= DIM_W'(2));
+      plan.split_weights <= int4_pair && (blocks_fit || plan.blocks <= DIM_W'(2));
       plan.hold_weights <= !plan.depthwise
           && 32'(plan.wgt_words) * 32'(plan.taps) * 32'(NUM_PE) <= 32'(WEIGHT_BANKS * WEIGHT_ROWS);
       plan.hold_passes <= !plan.depthwise
