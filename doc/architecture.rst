@@ -1009,6 +1009,10 @@ decision. The sums of the two ports' queue heads are registered, and the load of
 between the registered sums. The heads hold from the start of the estimates to their end, so this moves no
 cycle.
 
+The zero-slice tally of the monitor adds each counted word to its open counts before the fresh flag picks
+between the sum and the first word of a super-tile. With the flag clearing the counts in front of the 32-bit
+adds, the path from the flag missed the clock by 21 ps in the timing of the whole block.
+
 The ready of the streamed word port is decoded from flops alone. The patch buffer registers its empty flag and
 a credit flag per PE rather than decoding them, and a direct mode W word waits a cycle in a register before it
 reaches its queue lane. The word fetch of the sequencer keeps two output words and reads them through a mux,

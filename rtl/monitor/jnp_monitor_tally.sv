@@ -57,15 +57,21 @@ module jnp_monitor_tally
     end
   end
 
+  // The counts are added before the fresh flag picks between the sum and the first word alone,
+  // so the flag stays off the 32-bit adds.
+  logic [COUNT_W-1:0] first_zeros;
+
+  assign first_zeros = COUNT_W'(counted_zeros);
+
   always_ff @(posedge clk) begin
     if (counted) begin
       if (fresh) open_tally <= '0;
       if (counted_operand) begin
-        open_tally.wgt_words <= (fresh ? '0 : open_tally.wgt_words) + 1'b1;
-        open_tally.wgt_zeros <= (fresh ? '0 : open_tally.wgt_zeros) + COUNT_W'(counted_zeros);
+        open_tally.wgt_words <= fresh ? COUNT_W'(1) : open_tally.wgt_words + 1'b1;
+        open_tally.wgt_zeros <= fresh ? first_zeros : open_tally.wgt_zeros + first_zeros;
       end else begin
-        open_tally.act_words <= (fresh ? '0 : open_tally.act_words) + 1'b1;
-        open_tally.act_zeros <= (fresh ? '0 : open_tally.act_zeros) + COUNT_W'(counted_zeros);
+        open_tally.act_words <= fresh ? COUNT_W'(1) : open_tally.act_words + 1'b1;
+        open_tally.act_zeros <= fresh ? first_zeros : open_tally.act_zeros + first_zeros;
       end
     end
   end
