@@ -1080,6 +1080,10 @@ the 32-bit add. A 40-bit add there missed the clock in the store walker of the w
 requantization adds the two middle terms of its product in 16-bit halves, and the carry of the low half
 joins the low word of the product in the next stage.
 
+The read engine of the DMA forms its credit count for both outcomes of a reorder-buffer read, and the read,
+which is decided late from the landed count of the head slot, only picks one. The add behind the read missed
+the clock by 4 ps in the timing of the whole block.
+
 The speculation bounds of the accumulator unit still hold wider adds: ``M + |b|`` carries over 40 bits in
 its second stage, and ``P + b + R``, ``P - R`` and ``P + R`` are 34-bit adds in its third.
 

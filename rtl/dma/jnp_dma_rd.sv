@@ -277,6 +277,14 @@ module jnp_dma_rd
   assign rob_re = go && !drop;
   assign rob_raddr = {meta.slot, beat};
 
+  // The credit count is formed for both outcomes of the read, which then picks one, because the
+  // read is decided late from the landed count of the head slot.
+  logic [CREDIT_W-1:0] inflight_up;
+  logic [CREDIT_W-1:0] inflight_same;
+
+  assign inflight_up   = inflight + 1'b1 - CREDIT_W'(beat_release);
+  assign inflight_same = inflight - CREDIT_W'(beat_release);
+
   always_comb begin
     go_info.row_first = meta.row_first && beat == 4'd0;
     go_info.row_last = meta.row_last && beat == meta.len_m1;
@@ -293,7 +301,7 @@ module jnp_dma_rd
       read_valid <= 1'b0;
     end else begin
       if (go) beat <= meta_pop ? '0 : beat + 1'b1;
-      inflight   <= inflight + CREDIT_W'(rob_re && !meta.desc) - CREDIT_W'(beat_release);
+      inflight   <= rob_re && !meta.desc ? inflight_up : inflight_same;
       read_valid <= rob_re;
     end
   end
