@@ -1074,6 +1074,11 @@ size and the block count saturate just above the half before they are multiplied
 10 bits instead of 32. The full product in the offsets state missed the clock by 10 ps in the timing of the
 whole block. No state is added.
 
+The active PEs of a mode W tile are decoded from the channels left above its first channel, which the
+sequencer subtracts once and clips to 64, as a thermometer. With an add and a compare for each of the 64 PEs,
+the path from the first channel to the tile register missed the clock by 106 ps in the timing of the whole
+block.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The

@@ -380,11 +380,20 @@ module jnp_seq
   end
 
   // A mode W tile gives PE p output channel c0 + p, and its active bits mark the channels
-  // of the layer.
-  logic [NUM_PE-1:0] channel_mask;
+  // of the layer. The channels left from c0 are subtracted once and decoded as a thermometer,
+  // which keeps 64 adds and compares off the path from c0.
+  localparam int PE_COUNT_W = $clog2(NUM_PE + 1);
+
+  logic [     DIM_W-1:0] channels_left;
+  logic [PE_COUNT_W-1:0] active_channels;
+  logic [    NUM_PE-1:0] channel_mask;
+
+  assign channels_left = c0 < plan.channels ? plan.channels - c0 : '0;
+  assign active_channels = channels_left > DIM_W'(NUM_PE) ? PE_COUNT_W'(NUM_PE) :
+      PE_COUNT_W'(channels_left);
 
   always_comb begin
-    for (int p = 0; p < NUM_PE; p++) channel_mask[p] = c0 + DIM_W'(p) < plan.channels;
+    for (int p = 0; p < NUM_PE; p++) channel_mask[p] = PE_COUNT_W'(p) < active_channels;
   end
 
   always_ff @(posedge clk) begin
