@@ -1085,6 +1085,14 @@ the 32-bit add. A 40-bit add there missed the clock in the store walker of the w
 requantization adds the two middle terms of its product in 16-bit halves, and the carry of the low half
 joins the low word of the product in the next stage.
 
+The burst splitter of each DMA direction holds its bursts in two slots and offers the one that its
+pointer selects. It emits a burst only into a slot that was empty at the start of the cycle, so the splitter
+and the row walker behind it advance on flops, and the ready of the AR or AW issue only clears a slot and
+moves the pointer. That ready is stopped in the same cycle by a write response error or a flush, and in the
+timing of the whole block the path from the registered B response through the issue, the splitter and the
+plan handshake into the row walkers missed the clock by up to 90 ps. A burst still reaches the issue logic a
+cycle after it is emitted, and the splitter may now run one burst further ahead.
+
 The read engine of the DMA forms its credit count for both outcomes of a reorder-buffer read, and the read,
 which is decided late from the landed count of the head slot, only picks one. The add behind the read missed
 the clock by 4 ps in the timing of the whole block.

@@ -33,13 +33,19 @@ module jnp_dma_bursts
   logic                     last;
   logic   [            3:0] len_m1;
 
+  // BURST SLOTS
+  logic   [            1:0] slot_valid;
+  logic                     offer_slot;  // slot offered on the output
+  logic                     fill_slot;  // slot that an emitted burst writes
+  burst_t                   slot_burst                                      [2];
+
   // A burst stops at the next 16-beat boundary, so it never crosses 4 KiB.
   assign room_m1 = ~beat_addr[3:0];
   assign last = left_m1 <= ROW_BEATS_W'(room_m1);
   assign len_m1 = last ? left_m1[3:0] : room_m1;
-  assign emit = active && (!burst_valid || burst_ready);
+  assign emit = active && slot_valid != 2'b11;
   assign plan_ready = !purge && (!active || (emit && last));
-  assign busy = active || burst_valid;
+  assign busy = active || slot_valid != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || purge) begin
@@ -68,26 +74,37 @@ module jnp_dma_bursts
   end
 
   // BURST OUTPUT
+  // Two slots hold the bursts, and the output offers the one that the pointer selects. A burst
+  // is emitted only into a slot that was empty at the start of the cycle, so the splitter and
+  // the row walker behind it advance on flops, and the ready of the issue logic, which a write
+  // response error or a flush stops in the same cycle, only clears a slot and moves the pointer.
+  assign burst_valid = slot_valid[offer_slot];
+  assign burst = slot_burst[offer_slot];
+  assign fill_slot = slot_valid[offer_slot] ? !offer_slot : offer_slot;
+
   always_ff @(posedge clk) begin
     if (!rst_n || purge) begin
-      burst_valid <= 1'b0;
-    end else if (emit) begin
-      burst_valid <= 1'b1;
-    end else if (burst_ready) begin
-      burst_valid <= 1'b0;
+      slot_valid <= '0;
+      offer_slot <= 1'b0;
+    end else begin
+      if (burst_valid && burst_ready) begin
+        slot_valid[offer_slot] <= 1'b0;
+        offer_slot <= !offer_slot;
+      end
+      if (emit) slot_valid[fill_slot] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      burst.beat_addr <= beat_addr;
-      burst.len_m1 <= len_m1;
-      burst.row_first <= first;
-      burst.row_last <= last;
-      burst.xfer_last <= xfer_last && last;
-      burst.tag <= tag;
-      burst.align <= align;
-      burst.chunk <= chunk;
+      slot_burst[fill_slot].beat_addr <= beat_addr;
+      slot_burst[fill_slot].len_m1 <= len_m1;
+      slot_burst[fill_slot].row_first <= first;
+      slot_burst[fill_slot].row_last <= last;
+      slot_burst[fill_slot].xfer_last <= xfer_last && last;
+      slot_burst[fill_slot].tag <= tag;
+      slot_burst[fill_slot].align <= align;
+      slot_burst[fill_slot].chunk <= chunk;
     end
   end
 
