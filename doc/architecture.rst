@@ -1079,6 +1079,13 @@ sequencer subtracts once and clips to 64, as a thermometer. With an add and a co
 the path from the first channel to the tile register missed the clock by 106 ps in the timing of the whole
 block.
 
+Each bank arbiter of the scratchpad forms the grant of a requester from the requesters that go before it,
+and the rotation and aged pointers decide which those are before the requests arrive. A request then passes
+one AND-OR level of the other requests instead of the searches for the lowest requester past a pointer,
+which still move the pointers. In the timing of the whole block the arbiters took about 860 ps of the path
+from a held request of the sequencer to the read picks of the post-processor, which missed the clock by
+83 ps. The grants are those of the searches, so no cycle moves at the ports.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The

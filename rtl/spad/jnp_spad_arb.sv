@@ -22,7 +22,6 @@ module jnp_spad_arb #(
   logic                  any_urgent;
   logic [   NUM_REQ-1:0] eligible;
   logic [ NUM_FIXED-1:0] fixed;
-  logic [ NUM_FIXED-1:0] fixed_grant;
   logic [   NUM_ROT-1:0] rotating;
   logic [   NUM_ROT-1:0] ahead;
   logic [   NUM_ROT-1:0] rot_grant;
@@ -40,7 +39,6 @@ module jnp_spad_arb #(
 
   // NORMAL ORDER
   assign fixed = eligible[NUM_FIXED-1:0];
-  assign fixed_grant = fixed & (~fixed + 1'b1);
 
   assign rotating = eligible[NUM_FIXED+:NUM_ROT];
   assign ahead = rotating & rot_mask_q;
@@ -58,20 +56,40 @@ module jnp_spad_arb #(
 
   // GRANT
   // An aged scrub read goes ahead of every client, even while it waits for the write-back slot,
-  // because clients that keep the bank busy would otherwise hold it off.
+  // because clients that keep the bank busy would otherwise hold it off. Each grant is formed
+  // from the requesters that would go before it, and the pointers decide ahead of the requests
+  // which those are, so a request passes one AND-OR level instead of the searches above. The
+  // grants equal the choice of the searches, which move the pointers.
+  logic [NUM_CLIENT-1:0][NUM_CLIENT-1:0] aged_before;  // [r][s]: s goes first among aged ones
+  logic [NUM_CLIENT-1:0][NUM_CLIENT-1:0] normal_before;  // [r][s]: s goes first otherwise
+  logic [NUM_CLIENT-1:0]                 aged_first;
+  logic [NUM_CLIENT-1:0]                 normal_first;
+
   always_comb begin
-    grant = '0;
-    if (last_first) begin
-      grant[LAST] = eligible[LAST];
-    end else if (any_urgent) begin
-      grant[NUM_CLIENT-1:0] = aged_go ? aged_head : '0;
-    end else if (|fixed) begin
-      grant[NUM_FIXED-1:0] = fixed_grant;
-    end else if (|rotating) begin
-      grant[NUM_FIXED+:NUM_ROT] = rot_grant;
-    end else begin
-      grant[LAST] = eligible[LAST];
+    for (int r = 0; r < NUM_CLIENT; r++) begin
+      for (int s = 0; s < NUM_CLIENT; s++) begin
+        aged_before[r][s] = s != r && (aged_mask_q[s] && !aged_mask_q[r] ||
+            aged_mask_q[s] == aged_mask_q[r] && s < r);
+        if (r < NUM_FIXED) begin
+          normal_before[r][s] = s < r;
+        end else if (s < NUM_FIXED) begin
+          normal_before[r][s] = 1'b1;
+        end else begin
+          normal_before[r][s] = s != r && (rot_mask_q[s-NUM_FIXED] && !rot_mask_q[r-NUM_FIXED] ||
+              rot_mask_q[s-NUM_FIXED] == rot_mask_q[r-NUM_FIXED] && s < r);
+        end
+      end
+      aged_first[r]   = (aged & aged_before[r]) == '0;
+      normal_first[r] = (eligible[NUM_CLIENT-1:0] & normal_before[r]) == '0;
     end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_CLIENT; r++) begin
+      grant[r] = !last_first && eligible[r] &&
+          (any_urgent ? aged[r] && aged_first[r] : normal_first[r]);
+    end
+    grant[LAST] = eligible[LAST] && (last_first || !any_urgent && eligible[NUM_CLIENT-1:0] == '0);
   end
 
   // POINTERS
