@@ -528,6 +528,64 @@ of the coverage run). Three more were tried and dropped:
 - A ring budget of 70,000 cycles failed the ring test's own check on seeds 101 and 202.
 - A plan stand-in for the sequencer's drain proof saved nothing.
 
+``make lint`` now also reads every testbench under Verilator, as the Tools notes describe under Targets.
+The 19 benches took 522 to 725 s of CPU in three runs, more where the machine was busier.
+``make lint-benches`` took 695 s of wall time under ``taskset -c 6,7`` and 599 s under
+``taskset -c 0-7``, both beside other work that kept the load average near 20, and the whole
+``make lint`` took 639 s on one core (``taskset -c 5``) with the load average near 10. On a machine of its own the 8-core time would be about
+that of the two-instance ``tb_top`` alone (173 to 282 s of CPU), and on two free cores the pass adds
+about 260 to 360 s to ``.ci/run``.
+
+Four changes take time out elsewhere. We measured each on the part it changes under ``taskset -c 6,7``,
+with the other six cores running other work (load average 9 to 22), so the wall times carry that load
+and the CPU times are the firmer figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Measured with
+     - Before
+     - After
+   * - make asks SymbiYosys for the formal tasks only in ``make formal``
+     - ``make -n FORCE``, three starts each
+     - 2.1 to 3.8 s (1.2 to 1.5 s of CPU) a start
+     - 0.06 to 0.09 s a start
+   * - unit tests no longer wait for the reference model library
+     - the library's compile
+     - 7.7 s (2.9 s of CPU) in every mutant copy
+     - none
+   * - both of the above, in the mutant table
+     - ``make mutants`` with the units of ``.ci/run``
+     - 653 s, 1,201 s of CPU (1,236 s in a busier run)
+     - 434 s, 823 s of CPU
+   * - the mutant table judges its baseline from the logs of ``make test``
+     - ``make mutants`` with the units of ``.ci/run``
+     - 434 s, 823 s of CPU
+     - 416 s, 614 s of CPU
+   * - ``make formal`` starts its longest tasks first
+     - ``make formal``
+     - 116 s, 195 s of CPU
+     - 108 s, 176 s of CPU
+
+Every mutant run gave 66 killed and 3 proved, and both formal runs passed all 20 tasks. The mutant table
+started make twice for every test it ran (120 runs over the 69 rows, after 67 baseline tests) and compiled
+the model library in each of its 70 copies, which cost it 378 s of CPU. Its baseline took 209 s of CPU.
+In CI the baseline tests have just passed in ``make test`` on the same clone, so ``.ci/run`` sets
+``MUTANT_BASELINE=build/test``. A test is judged from that log only if it passed by the same rule and the
+log is newer than every file of the tree, and any other test of the selection runs again as before. A
+copy of the tree in which one file had been touched after the test run ran its baseline test again.
+
+Together the changes take about 590 s of CPU out of ``.ci/run``, against the 522 to 725 s that the lint
+pass adds, and the formal proofs gain a few seconds of wall time. The formal tasks ran in the order of
+their jobs, which left the scratchpad arbitration proof (with the command processor's bound, the longest)
+to start last. The gain of 8 s is within the spread of two runs.
+
+Under ``make -j3 lint test elab`` the four lint parts took the three job slots before the tests, and with
+19 bench jobs the tests would have waited behind the bench lint. The lint parts now run in a sub-make with
+one job a core, as the tests do, so the tests and the elaboration start at once beside them. This changes
+only the order, so it was not measured apart.
+
 Simulators and coverage
 -----------------------
 
@@ -586,8 +644,9 @@ The Verilator build differs from the simulator's in a few points:
   the C++ coroutine of a Verilator build, and ``top_err_watchdog_acc`` ended with a double free (exit code
   134). The test now sets the string before the fork.
 - Verilator reads a comment that begins with its own name as a pragma, and stops on one it does not know
-  (BADVLTPRAGMA). A comment of that form in the watchdog test stopped every build of ``tb_top``, and
-  nothing else translates the testbenches under Verilator, so it was found only by a build.
+  (BADVLTPRAGMA). A comment of that form in the watchdog test stopped every build of ``tb_top`` and was
+  found only by a build. ``make lint`` now reads every testbench under Verilator with the options of its
+  builds, so such a line fails lint.
 - The tasks of the accumulator, PE array and scratchpad benches are marked ``no_inline_task`` as well.
   Inlined, each bench gave Verilator one C++ file of 340,000 to 485,000 lines, which took up to 8 GB and a
   quarter of an hour to compile. The largest file of each is now under 18,000 lines.
@@ -1201,6 +1260,13 @@ test      the tests that should catch it, separated by commas
 The table is committed before any run. A row leaves it only if the mutant does not build or its
 line is gone. Later draws only add rows.
 
+The timing work on the patch buffer's credit flags, the pixel block and the PE array's drain grant
+removed the lines of five rows (m55 and m72 to m75), which therefore left the table. A draw over the
+rewritten files alone (``MUTANT_FILES`` naming ``jnp_dist_credits.sv``, ``jnp_dist_pixels.sv`` and
+``jnp_pe_array.sv``, three control and two data rows) added m76 to m80, and all five were killed. The
+line of every row was set to the line that holds its text at the same time, where the runner had found
+many of them only by its nearest-line search.
+
 Drawing the rows
 ~~~~~~~~~~~~~~~~
 
@@ -1257,8 +1323,10 @@ over every row when the variable is not set. CI passes the units whose own tests
 script can also be given row ids (``dv/mutants/run.sh m03 m17``).
 
 The script first runs every test named by the selected rows on an unmutated copy. If one of them
-fails, the run stops, because its failures would otherwise count as kills. Then, for each row and
-in parallel up to the number of cores:
+fails, the run stops, because its failures would otherwise count as kills. ``MUTANT_BASELINE`` may
+name the test folder of a ``make test`` run on the same tree, and CI sets it to ``build/test``. A test
+whose log there passed by the same rule and is newer than every file of the tree is then judged from
+that log instead of running again. Then, for each row and in parallel up to the number of cores:
 
 - the tracked and untracked files of the tree (not the ignored ones) are copied to
   ``build/mutants/<id>/``,
@@ -1336,6 +1404,7 @@ MUTANT_PROOF_TIMEOUT   600                          wall-clock limit of a proof,
 MUTANT_PROOF_JOBS      2                            partitions eqy checks at once
 EQY                    ``eqy``                      equivalence checker, set in ``tools/tools.mk``
 MUTANT_DIR             ``build/mutants``            copies, logs and verdicts
+MUTANT_BASELINE        not set                      test folder of an earlier ``make test`` on the tree
 MUTANT_JOBS            number of cores              rows run at once, never above the cores
 MUTANT_SEED            ``jujube``                   key of the shuffle
 CONTROL_COUNT          15                           control rows added by a draw
@@ -1481,6 +1550,9 @@ endpoints and added 8,276 buffers. Earlier runs of it did not pass:
   and with the port delays on the ideal clock, hold repair after it found 6,847 endpoints and added 34,086
   buffers.
 
+Every unit in the table was laid out with 40% of the period on each port, before the port budgets of
+the microarchitecture notes, and none has been laid out again with them.
+
 Two units did not pass:
 
 - ``jnp_dist`` (161,706 cells and 192 ``fakeregfile_128x64`` macros after unit synthesis) was first laid
@@ -1521,6 +1593,35 @@ Two units did not pass:
   in the same cycle, and with 40% of the period at each end only 450 ps are left for it. The response
   arrives ``SPAD_RD_LATENCY`` cycles after acceptance and the clients count on that, so a request
   register inside the scratchpad would change the interface for every client.
+
+  The port budgets of the microarchitecture notes (section Port budgets) now give that path 800 ps from a
+  valid and 950 ps from an address, and two runs were made with them on this release's RTL, on the 55%
+  core (419,659 um2):
+
+  - With the budgets as first committed, where every registered output had 500 ps, unit synthesis gave
+    112,610 cells and met the clock with 41 ps to spare by its layout estimate. The clock tree took 677 to
+    720 ps, 400 ps past the SoC's arrival, and after the repair that follows it the readies met, by 8.6 ps
+    at worst, but 1,326 registered outputs missed, by up to 392.7 ps (``csr.spad_init_done``) and 451 ps
+    (``rsp_rdata``). The run was stopped in global routing after 11 minutes, unit synthesis included, and
+    the registered outputs of the scratchpad were given 1,000 ps.
+  - With 1,000 ps for the registered outputs, unit synthesis gave 113,936 cells and met the clock with
+    49 ps to spare. This time the clock tree took 1,036 to 1,085 ps, over 12 to 24 levels, and 17 of its
+    nets had slews of up to 1,324 ps. After the repair that follows it, the response data still missed
+    by up to 546 ps and the readies by up to 290 ps, and hold repair added 33,803 buffers on 3,162
+    endpoints. The run went on to the end in 45 minutes (1 minute of synthesis, 41 of layout and 3 of
+    report and equivalence check). Detailed routing ended with no violation and no unrouted net, and the
+    routed netlist was proved equal to the RTL, but the unit fails on timing: -338.7 ps of setup slack
+    and -24.2 ps of hold slack at WC, 300.4 ps and 4.6 ps at BC, with 216,857 cells and 240,372 um2 of
+    cell area in a 422,514 um2 die (57% of the core). The routed tree reaches the registers 678 to 1,026
+    ps after the source at WC, so 348 ps of skew lie between the macros and the bank pipelines. At WC the
+    requests missed the bank registers by up to 338.7 ps, paths between registers by up to 185.5 ps, the
+    response data by up to 288.5 ps and the readies by up to 194.3 ps (``dma_rd.req_ready``).
+
+  In the first run the readies met after clock tree synthesis. The misses at the registered outputs, the
+  bank registers and the hold checks follow from the depth and skew of the tree, which lies 400 ps or
+  more past the 300 ps that the constraints give the SoC's registers, and the two runs drew trees 350 ps
+  apart from the same floorplan settings. Why the readies missed by 194.3 ps in the second run has not
+  been traced. No configuration of the scratchpad has passed yet.
 
 Gate level
 ~~~~~~~~~~
