@@ -1074,6 +1074,11 @@ size and the block count saturate just above the half before they are multiplied
 10 bits instead of 32. The full product in the offsets state missed the clock by 10 ps in the timing of the
 whole block. No state is added.
 
+The second entry of each tile record queue of the sequencer takes every push into a queue of one entry,
+also when the head pops in the same cycle and takes the push itself. The pop is decided late by the walkers
+from the head record, and as an enable of the second entry it missed the clock by 55 ps in the timing of the
+whole block.
+
 The active PEs of a mode W tile are decoded from the channels left above its first channel, which the
 sequencer subtracts once and clips to 64, as a thermometer. With an add and a compare for each of the 64 PEs,
 the path from the first channel to the tile register missed the clock by 106 ps in the timing of the whole

@@ -23,10 +23,12 @@ module jnp_seq_queue
 
   // The head is a register of its own, so the walkers and the path select read it without a
   // pointer mux. An empty head loads push_rec even without a push.
+  // The second entry takes every push into a queue of one, also when the head pops in that
+  // cycle and the push goes to the head instead, so the late pop stays off its enable.
   always_ff @(posedge clk) begin
     if (count == '0 || (pop && count == 2'd1)) head <= push_rec;
     else if (pop) head <= second;
-    if (push && count == 2'd1 && !pop) second <= push_rec;
+    if (push && count == 2'd1) second <= push_rec;
   end
 
   assign full  = count == 2'd2;
