@@ -1009,6 +1009,10 @@ decision. The sums of the two ports' queue heads are registered, and the load of
 between the registered sums. The heads hold from the start of the estimates to their end, so this moves no
 cycle.
 
+The zero-slice tally of the monitor adds each counted word to its open counts before the fresh flag picks
+between the sum and the first word of a super-tile. With the flag clearing the counts in front of the 32-bit
+adds, the path from the flag missed the clock by 21 ps in the timing of the whole block.
+
 The ready of the streamed word port is decoded from flops alone. The patch buffer registers its empty flag and
 a credit flag per PE rather than decoding them, and a direct mode W word waits a cycle in a register before it
 reaches its queue lane. The word fetch of the sequencer keeps two output words and reads them through a mux,
@@ -1048,11 +1052,62 @@ flags of the lower round as they are, because they are read only in a lower roun
 whole block the priority chain from the drain requests to the done flags and the grant registers missed
 the clock by 27 ps on 320 endpoints. No cycle moves.
 
+Each write port of the post-processor holds two words in slots and offers the one that its pointer
+selects. A slot is loaded from the word queue only when it was empty at the start of the cycle, so the queue
+pops, head and count follow from flops, and a scratchpad ready moves only the pointer, the slot valids and a
+few flags, each picked from values formed for both outcomes. The readies are formed in the bank arbiters from
+the requests of every client in the same cycle. In the timing of the whole block the path from a held read
+request of the post-processor through the arbiters and the write ready to the queue count missed the clock by
+250 ps. The spare slot is loaded only while the offered word goes out for the first time, and the spare words
+count as queued where a write yields its bank to a read, so ``top_perf_vpu_int16`` keeps its rate (0.958
+beats a cycle). The read unit registers the bank of each held request beside it, and the write unit compares
+these banks with those of its own slots. A word still reaches its port a cycle after it leaves the queue.
+
+The combining add of the accumulator unit registers the overflow wrap of each lane, and the residue check
+of the next stage sums the wraps over the lanes beside the residues of the sums. Summed in the add stage,
+behind the half select and the 32-bit add, they missed the clock by 28 ps in the timing of the whole block.
+The check still fails in the same cycle.
+
+The plan of the sequencer decides in its check state whether the patches of all blocks fit one half of
+the patch buffer, and the offsets state takes the registered answer for the hold and split flags. The patch
+size and the block count saturate just above the half before they are multiplied, so the product is 10 by
+10 bits instead of 32. The full product in the offsets state missed the clock by 10 ps in the timing of the
+whole block. No state is added.
+
+The second entry of each tile record queue of the sequencer takes every push into a queue of one entry,
+also when the head pops in the same cycle and takes the push itself. The pop is decided late by the walkers
+from the head record, and as an enable of the second entry it missed the clock by 55 ps in the timing of the
+whole block.
+
+The active PEs of a mode W tile are decoded from the channels left above its first channel, which the
+sequencer subtracts once and clips to 64, as a thermometer. With an add and a compare for each of the 64 PEs,
+the path from the first channel to the tile register missed the clock by 106 ps in the timing of the whole
+block.
+
+Each bank arbiter of the scratchpad forms the grant of a requester from the requesters that go before it,
+and the rotation and aged pointers decide which those are before the requests arrive. A request then passes
+one AND-OR level of the other requests instead of the searches for the lowest requester past a pointer,
+which still move the pointers. In the timing of the whole block the arbiters took about 860 ps of the path
+from a held request of the sequencer to the read picks of the post-processor, which missed the clock by
+83 ps. The grants are those of the searches, so no cycle moves at the ports.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The
 requantization adds the two middle terms of its product in 16-bit halves, and the carry of the low half
 joins the low word of the product in the next stage.
+
+The burst splitter of each DMA direction holds its bursts in two slots and offers the one that its
+pointer selects. It emits a burst only into a slot that was empty at the start of the cycle, so the splitter
+and the row walker behind it advance on flops, and the ready of the AR or AW issue only clears a slot and
+moves the pointer. That ready is stopped in the same cycle by a write response error or a flush, and in the
+timing of the whole block the path from the registered B response through the issue, the splitter and the
+plan handshake into the row walkers missed the clock by up to 90 ps. A burst still reaches the issue logic a
+cycle after it is emitted, and the splitter may now run one burst further ahead.
+
+The read engine of the DMA forms its credit count for both outcomes of a reorder-buffer read, and the read,
+which is decided late from the landed count of the head slot, only picks one. The add behind the read missed
+the clock by 4 ps in the timing of the whole block.
 
 The speculation bounds of the accumulator unit still hold wider adds: ``M + |b|`` carries over 40 bits in
 its second stage, and ``P + b + R``, ``P - R`` and ``P + R`` are 34-bit adds in its third.
