@@ -1265,7 +1265,8 @@ removed the lines of five rows (m55 and m72 to m75), which therefore left the ta
 rewritten files alone (``MUTANT_FILES`` naming ``jnp_dist_credits.sv``, ``jnp_dist_pixels.sv`` and
 ``jnp_pe_array.sv``, three control and two data rows) added m76 to m80, and all five were killed. The
 line of every row was set to the line that holds its text at the same time, where the runner had found
-many of them only by its nearest-line search.
+many of them only by its nearest-line search. The burst slots of the DMA engine later removed the line of
+m07, and a draw over ``jnp_dma_bursts.sv`` alone added m81 in its place.
 
 Drawing the rows
 ~~~~~~~~~~~~~~~~
