@@ -48,30 +48,23 @@ export HOLD_SLACK_MARGIN = 30
 export MACRO_PIN_KEEPOUT = 0.5
 endif
 
-# The distribution network holds 192 fakeregfile_128x64 macros. The macro placer packed them with pin
-# edges a few um from other macros and under M5 straps, which left thousands of violations among the
-# pin vias. syn/dist_macros.tcl places them in back-to-back column pairs instead, with every pin edge
-# facing a channel of about 30 um and clear of the straps. Rows keep 4 um from every macro, so the pin
-# vias have that strip to themselves, and syn/dist_pins.tcl keeps the ports of port-to-port paths
-# together. Routing goes up to M9, because over the macro columns M6 was the only horizontal layer, and
-# global routing up to M7 left 13,052 of its 16,746 congested edges on M6 after 30 extra iterations.
-# Without a pin keepout, detailed routing dropped vias straight onto the pins and left 25,751 violations
-# after three iterations, most of them M4 spacing between a via on a pin and the macro's own M4 strap
-# beside that pin's row. The M5 keepout of the post-processor makes the router reach every pin with an
-# M4 wire from the channel instead.
-# The platform's table of layer parasitics has nothing for M8 and M9, so the estimates of clock tree
-# synthesis and of the repairs after global routing took the clock tree's M8 and M9 trunks as free. After
-# extraction the tree was 100 ps later at WC, and 271 input paths missed hold by up to 40 ps, so
+# The distribution network holds 192 fakeregfile_128x64 macros. syn/dist_macros.tcl places them in
+# back-to-back column pairs, with every pin edge facing a channel of about 30 um and clear of the M5
+# straps, because the macro placer packed them with pin edges a few um from other macros and under the
+# straps. Rows keep 4 um from every macro, and syn/dist_pins.tcl keeps the ports of port-to-port paths
+# together. The M5 keepout of the post-processor makes the router reach every pin with an M4 wire from
+# the channel, because vias dropped onto the pins left 25,751 violations after three iterations, most of
+# them M4 spacing to the macro's own M4 strap beside the pin's row.
+# Pins stay off the left and right edges, because the macros block M1 to M4 over every column, and the
+# nets of the 3,127 pins placed there crossed the columns on M6 and M8. Routing goes up to M9, and
+# global routing leaves half of M8 to detailed routing (syn/dist_fastroute.tcl), because detailed
+# routing left Min Step violations on M8 where global routing had filled it. Up to M7 detailed routing
+# ended clean, but a chain of 14 hold buffers in front of a flop of the row buffer also delayed the reset
+# path to it, which missed setup by 49.8 ps at WC.
+# The platform's table of layer parasitics has nothing for M8 and M9, so the estimates before extraction
+# took the clock tree's M8 and M9 trunks as free, and the extracted tree came out 100 ps later at WC.
 # syn/layer_rc.tcl adds the two layers. Hold is repaired to 15 ps, because paths repaired to 10 ps ended
-# at -1.4 ps at BC after extraction, and 1,367 endpoints lay between 10 and 15 ps there.
-# Pins stay off the left and right edges. The macros block M1 to M4 over every column, so a pin there
-# sends its net across the columns on M6 or M8, and 3,127 of the 3,826 pins went there. That took the
-# overflow of global routing from 7,005 to 1,132 tracks, but detailed routing still left six Min Step
-# violations on M8 in the channels, as it had left one and two before, so syn/dist_fastroute.tcl leaves
-# more of M8 to it. That left one, at the top edge among the pins, with router seeds 0 and 1, so pins
-# keep three tracks apart instead of two. Up to M7, with the pins on the top and bottom edges, detailed
-# routing ended clean, but a chain of 14 hold buffers in front of a flop of the row buffer also delayed
-# the reset path to it, which missed setup by 49.8 ps at WC.
+# at -1.4 ps at BC after extraction.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
@@ -82,7 +75,7 @@ export MAX_ROUTING_LAYER = M9
 export MACRO_PIN_KEEPOUT = 0.5
 export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
 export HOLD_SLACK_MARGIN = 15
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -min_distance 3 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export FASTROUTE_TCL = $(JNP_ROOT)/syn/dist_fastroute.tcl
 endif
 
