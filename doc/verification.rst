@@ -246,7 +246,7 @@ case has one.
        digit -3), so channel 0 drops there.
      - 3
    * - ``top_spec_bias_wrap``
-     - One input channel, activation 5, weight -20, bias -2,147,483,600, multiplier 1, shift 0, ReLU. M + |b|
+     - One input channel, activation 5, weight -20, bias -2,147,483,600, multiplier 1, shift 0, ReLU. ``M + |b|``
        is above 2^31, so nothing drops and the output is 127. A second layer adds channel 16 with bias
        -2,147,480,000, which qualifies and drops.
      - 0, then 1
@@ -498,23 +498,41 @@ and the 6-core runs used ``taskset -c 2-7`` beside a 2-core run and a synthesis 
      - 294 s
      - 1,581 s
      - 5,497 s (91.6 minutes), passed
-   * - this release before the last fixes, 2 cores
+   * - previous content before its last fixes, 2 cores
      - 2,626 s
      - 4,955 s (162 tests)
      - 197 s
      - 1,472 s, stopped by the feed bench's double free
      - 4,316 s up to the coverage failure, no mutants
-   * - this release, 6 cores
+   * - previous content, 6 cores
      - 911 s
      - 4,942 s (162 tests)
      - 65 s
      - 553 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 1,878 s, passed (mutants 69 rows, 66 killed, 3 proved)
+   * - shipped content, 2 cores, with the lint pass over the testbenches
+     - 1,760 s
+     - 2,668 s (171 tests)
+     - 113 s
+     - 775 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 3,163 s (52.7 minutes), passed (mutants 69 rows, 66 killed, 3 proved)
+   * - shipped content, 8 cores, beside four layouts at low priority
+     - 542 s
+     - 2,403 s (171 tests)
+     - 287 s
+     - 398 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 1,681 s (28.0 minutes), passed (mutants 69 rows, 66 killed, 3 proved)
 
-In the 2-core runs nearly all of the time beyond ``make test``, ``make formal`` and ``make coverage`` went
-to the mutant table, about 14 minutes. The last release's content thus took 91.6 minutes on 2 cores, and
-this release would take about 87 minutes there, inside CI's 120 but not well under 100. The test command
-took about 15.5 minutes on 6 cores here, so it does not meet the 10 minutes we aim at on 8 cores either.
+In the earlier 2-core runs nearly all of the time beyond ``make test``, ``make formal`` and ``make coverage``
+went to the mutant table, about 14 minutes, and it now takes about 8, because it judges its baseline from
+the logs of ``make test``. The 2-core run of the shipped content was made on the RTL before the second
+round of timing fixes and the 8-core run on the shipped RTL, and the content between them differs in RTL
+timing paths, mutant rows and documents only. Both passed. The 2-core run took 52.7 minutes where the
+last release took 91.6, although the lint pass over the testbenches was added. The simulator CPU of
+``make test`` fell from about 4,900 s to 2,400 to 2,700 s with no test shortened, and we have not found
+why. The earlier runs were made on more heavily loaded machines, so part of the difference is likely
+the load, and the 2-core figure is not certain to hold on a busier machine. The test command took 542 s
+on 8 cores, under the 10 minutes we aim at.
 
 Two changes cut CPU time since the last release. The reference model is compiled once into a library (about
 150 s of simulator CPU). Verilator's runtime library is compiled once and copied into every coverage build
@@ -1505,23 +1523,35 @@ macro (``MACRO_ROWS_HALO_X``), and its nets are routed up to M9 instead of M7 (b
 placement. Without it the pin placer put ``row_in.meta[15]`` and ``row_in.ready`` on opposite edges of the
 die, and that path missed timing by 196 ps after placement and by 47.8 ps after clock tree synthesis.
 
-Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the configuration as committed, while the
-8 cores carried a load average of 50 to 70. Slack is in ps, at the slow (WC) and fast (BC) corners, and
-areas are in um2. Cells and cell area count every cell but fill, tap and decap cells.
+Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the RTL, constraints and configuration of
+this release, on 2 or 3 threads while the other cores ran further layouts, syntheses and simulations.
+Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area count
+every cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
 
-=============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
-Unit            Cells   Cell area Die area WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
-=============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
-``jnp_recoder`` 7,268   934       2,359    351.5    45.2    403.2    9.0     0   0        proved      pass
-``jnp_regs``    4,897   595       1,493    342.3    46.5    396.9    10.7    0   0        proved      pass
-``jnp_monitor`` 10,775  1,584     4,008    491.5    48.8    853.0    11.4    0   0        proved      pass
-``jnp_seq``     22,816  2,804     6,834    231.7    18.8    346.0    12.7    0   0        proved      pass
-``jnp_cmd``     28,710  4,704     11,069   264.9    28.4    888.1    7.9     0   0        proved      pass
-``jnp_pe``      37,975  5,688     12,883   145.2    34.6    306.2    8.2     0   0        proved      pass
-``jnp_acc``     223,291 57,707    134,935  80.5     32.0    271.7    3.2     0   0        proved      pass
-``jnp_dma``     73,551  13,926    47,743   227.8    28.8    341.2    1.6     0   0        proved      pass
-``jnp_vpu``     305,348 48,332    182,869  91.5     28.7    280.9    6.2     0   0        proved      pass
-=============== ======= ========= ======== ======== ======= ======== ======= === ======== =========== =======
+=============== ======= ========= ======== ==== ======== ======= ======== ======= === ======== =========== =======
+Unit            Cells   Cell area Die area Use  WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
+=============== ======= ========= ======== ==== ======== ======= ======== ======= === ======== =========== =======
+``jnp_recoder`` 7,298   940       2,372    44%  211.4    45.5    256.2    8.4     0   0        proved      pass
+``jnp_regs``    4,954   601       1,495    46%  316.1    48.6    384.8    10.9    0   0        proved      pass
+``jnp_monitor`` 10,755  1,612     4,096    43%  279.0    42.0    282.0    7.4     0   0        proved      pass
+``jnp_seq``     22,967  2,976     7,300    43%  178.3    47.2    229.4    5.4     0   0        proved      pass
+``jnp_cmd``     32,677  4,976     11,106   47%  52.0     60.1    272.3    8.8     0   0        proved      pass
+``jnp_pe``      27,754  4,542     11,122   43%  315.8    47.7    385.7    9.3     0   0        proved      pass
+``jnp_dma``     75,070  13,945    48,038   30%  168.9    78.1    233.3    5.8     0   0        proved      pass
+``jnp_acc``     196,973 55,428    135,037  42%  182.5    34.8    270.5    7.6     0   0        proved      pass
+``jnp_vpu``     303,140 48,385    185,614  27%  190.7    37.6    288.8    8.4     0   0        proved      pass
+``jnp_dist``    217,645 79,834    208,300  39%  78.3     37.9    299.0    11.3    1   0        proved      fail
+``jnp_spad``    194,659 238,197   422,846  57%  -262.9   -2.6    223.0    9.4     0   0        proved      fail
+=============== ======= ========= ======== ==== ======== ======= ======== ======= === ======== =========== =======
+
+Every passing unit ends with 5 to 11 ps of hold slack at BC. The SoC's clock arrival of 300 ps applies at
+BC too, while the trees of the units reach their flops after 109 to 207 ps there, so an output driven
+straight from a flop has almost no hold margin. The router's estimate before extraction also puts the BC
+tree 12 to 24 ps later than extraction does, so hold repair saw some outputs meet that then missed after
+routing. ``jnp_cmd`` missed by 6.1 ps at ``ctl.cfg[50]`` and passes with a hold repair margin of 20 ps.
+``jnp_dma`` missed by 1.7 ps, then by 1.4 ps with a 10 ps margin, and with 30 ps its 18,514 hold buffers
+crowded the pin edges of the reorder buffer macros and left 11 violations. With the 30 ps margin and the
+post-processor's M5 keepout at the pin edges it passes.
 
 ``jnp_acc`` and ``jnp_dma`` were run later, at a load average of 30 to 45, ``jnp_acc`` before the macro
 move was added and ``jnp_dma`` with the move and the 6 um halo. ``jnp_acc`` holds eight
@@ -1551,33 +1581,32 @@ endpoints and added 8,276 buffers. Earlier runs of it did not pass:
   and with the port delays on the ideal clock, hold repair after it found 6,847 endpoints and added 34,086
   buffers.
 
-Every unit in the table was laid out with 40% of the period on each port, before the port budgets of
-the microarchitecture notes, and none has been laid out again with them.
+The paragraphs above and below give the earlier layouts of each unit, on older RTL and before the port
+budgets, and how their settings came about.
 
-Two units did not pass:
+Two units do not pass:
 
-- ``jnp_dist`` (161,706 cells and 192 ``fakeregfile_128x64`` macros after unit synthesis) was first laid
-  out with the macro placer, the macro move and the 6 um halo. Detailed routing gave up after 6 minutes
-  with 7,676 violations and some nets unrouted, so the flow stopped after 18 minutes without a final
-  report or an equivalence check. Of the 7,613 violations in the report, 6,556 lie within 1 um of a
-  macro's pin edge, mostly V4 cut spacing (2,509) and M4 and M5 end-of-line rules. After global routing it
-  had 75.5 ps of setup slack at WC and 9.9 ps of hold slack at BC. An earlier run, before the macro move
-  and with the 2 um halo, was stopped with 2,137 violations left after five iterations.
+- ``jnp_dist`` is laid out whole, at full size, with its 192 ``fakeregfile_128x64`` macros in the
+  back-to-back column pairs of ``syn/dist_macros.tcl``. Splitting the weight buffer out was not tried,
+  because alone it would still hold 160 of the same macros with the same pin access. The router reaches
+  every macro pin with an M4 wire from the channel, because M5 is kept clear for 0.5 um along every pin
+  edge. Vias dropped straight onto the pins had left thousands of M4 spacing violations against the
+  macro's own power straps. The pins stay off the left and right edges, because the macros block M1 to M4
+  over every column, and nets from pins on those edges crossed the columns on M6 and M8 (global routing
+  overflow fell from 7,005 to 1,132 tracks). Nets are routed up to M9, and global routing leaves half of M8
+  to detailed routing (``syn/dist_fastroute.tcl``). The platform gives M8 and M9 no resistance or
+  capacitance, so ``syn/layer_rc.tcl`` adds them. Without it the estimates before extraction put the clock
+  tree, whose trunks run on M8 and M9, 100 ps early at WC, and 271 input paths missed hold after
+  extraction. Hold is repaired with a 15 ps margin.
 
-  With the column pairs of ``syn/dist_macros.tcl`` and the port group (a core of 202,500 um2), the unit
-  had 75.2 ps of setup slack after clock tree synthesis, and hold repair added 33,987 buffers. Global
-  routing up to M7 took 820 s and 30 extra iterations and still left 16,746 congested gcell edges, 13,052
-  of them on M6, which is the only horizontal layer over the macro columns because the macros block M1 to
-  M4. Of the 10,000 horizontal entries of its congestion report, 8,724 lie over a macro, most of them in
-  the middle tier. Routed up to M9 from the same clock tree database, global routing converged with 363
-  congested edges and no edge short of tracks, and the unit had 101.3 ps of setup slack after the repair
-  that follows it, so the configuration now routes up to M9. That run was resumed from the clock tree and
-  had not finished detailed routing when these notes were written, so the unit has no DRC count, final
-  timing or equivalence result yet. Its first three iterations of detailed routing ended with 64,823,
-  31,750 and 25,751 violations. Of the 12,876 violations in the report that the router wrote during them,
-  12,519 lie within 1 um of a pin edge, and 10,085 are M4 spacing to a fixed shape 0.02 um inside the pin
-  edge, at pins whose rows lie on or next to one of the macro's own M4 power straps. These point to the
-  pin access of the macro rather than to the channels, which global routing left uncongested.
+  Eight runs were made, 17 to 32 minutes each. The keepout alone took detailed routing from 25,751
+  violations to none, but left -33.4 ps of hold slack at WC. With the parasitics, the port budgets and the
+  pin placement, detailed routing converges to no violation in its iterations, and its final check then
+  finds 1 to 7 Min Step violations on M8 among the pins at the top edge. The best run (in the table) has
+  one such violation, with every net routed, positive slack at both corners and its netlist proved equal
+  to the RTL. Router seeds 0 and 1 left the same violation. Pins three tracks apart left seven, and routing
+  up to M7 only ended clean but missed setup at WC by 49.8 ps on a reset path behind a chain of hold
+  buffers.
 - ``jnp_spad`` (113,484 cells and 64 ``fakeram7_2048x39`` macros after unit synthesis, a core of 577,000
   um2) was stopped in clock tree synthesis after 13 minutes of layout, because it could no longer pass.
   Its clock tree has an insertion delay of 1,303 to 1,343 ps, and the port delays of the block's
@@ -1622,7 +1651,14 @@ Two units did not pass:
   bank registers and the hold checks follow from the depth and skew of the tree, which lies 400 ps or
   more past the 300 ps that the constraints give the SoC's registers, and the two runs drew trees 350 ps
   apart from the same floorplan settings. Why the readies missed by 194.3 ps in the second run has not
-  been traced. No configuration of the scratchpad has passed yet.
+  been traced.
+
+  A third run took the RTL of this release after its last timing change, in which the bank arbiters form
+  each grant from requesters that their pointers put first, so a request passes one AND-OR level. It
+  routed cleanly and was proved equal to the RTL, with 194,659 cells, and missed by 262.9 ps of setup and
+  2.6 ps of hold at WC (223.0 ps and 9.4 ps at BC). The worst paths run from a bank macro into the decoder
+  registers of its bank, from the registered response data to the ports, and from the request valids into
+  the bank registers. The tree again took 21 levels. No configuration of the scratchpad has passed.
 
 Gate level
 ~~~~~~~~~~
@@ -1668,6 +1704,10 @@ On the netlist of the last ``make synth`` run (2,784,880 cells, with the specula
 and the PE array's one-hot drain pick), ``tb_gate`` passed at cycle 2,114, and ``tb_ports`` ended its job
 951 cycles after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 77.7 s of CPU, 40.6
 cycles per CPU second).
+On the netlist of the ``make synth`` run of the shipped RTL (2,782,858 cells, after the review fixes and
+both rounds of timing fixes), ``tb_gate`` passed at cycle 2,114, and ``tb_ports`` ended its job 951 cycles
+after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 39.2 s of CPU, 80.4 cycles per
+CPU second).
 
 =============== ========== ======== ================= ============= ========================
 Bench           Design     Cycles   Simulation        With compile  Rate

@@ -88,6 +88,7 @@ architecture's budget where that is said.
 | Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 4,783 against 4,905 dense cycles | `make test T=top_modes_wgt_sparse` |
 | Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles (95.4% in auto mode) | `make test T=feed_mode_w_perf` |
 | High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.22 times | `make test T=top_modes_high_first` |
+| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | at most 4.0 times | 2.58 times (10,010 against 3,885 cycles) | `make test T=top_modes_high_first_spec_w` |
 | Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,913 against 20,179 cycles (16.2% fewer) | `make test T=top_spec_cycles` |
 | Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 15,688 against 20,174 cycles (22.2% fewer) | `make test T=top_spec_cycles` |
 | Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles) | fewer cycles than without | 10,428 against 10,430 cycles | `make test T=top_spec_cycles_two_blocks` |
@@ -100,9 +101,9 @@ architecture's budget where that is said.
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues) | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal` |
-| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +34.0 ps with the layout estimate; -147.3 ps before buffering (496 endpoints, in the queue credits of the distribution network's patch buffer and the PE array); 2,784,880 cells, 529,307 registers, 751,070 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc`, `jnp_dma`, `jnp_vpu`), with at least 80.5 ps of setup slack (`jnp_acc`, WC) and 1.6 ps of hold slack (`jnp_dma`, BC), all laid out before the port budgets; `jnp_dist` and `jnp_spad` fail (known issues), `jnp_spad` with -338.7 ps of setup and -24.2 ps of hold slack at WC under the port budgets | `make pnr PNR_UNITS=<unit>` |
-| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 41 cycles per CPU second) | `make gates` |
+| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +54.9 ps before buffering, no failing endpoint, the same in two runs; -5.0 ps with the layout estimate (from `rst_n` into the DMA store reader, so the target fails its own check); 2,782,858 cells, 529,761 registers, 749,249 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass on the shipped RTL (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_dma`, `jnp_acc`, `jnp_vpu`), with at least 52.0 ps of setup slack (`jnp_cmd`, WC) 5.4 ps of hold slack (`jnp_seq`, BC); `jnp_dist` fails on one M8 Min Step violation (78.3 ps and 11.3 ps of least setup and hold slack, proved equal) and `jnp_spad` on timing (-262.9 ps of setup and -2.6 ps of hold slack at WC, proved equal); figures by unit in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 80 cycles per CPU second) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 69 rows: 66 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -111,31 +112,44 @@ Area by unit, from the same `make synth` run:
 
 | Instance | Cells | Registers | Macros | Area (um2) | Share |
 |---|---|---|---|---|---|
-| `u_pe_array` | 1,896,795 | 338,407 | 640 | 313,425 | 41.7% |
-| `u_spad` | 100,925 | 20,575 | 64 | 228,977 | 30.5% |
-| `u_dist` | 148,086 | 32,131 | 198 | 75,330 | 10.0% |
-| `u_acc` | 195,400 | 43,033 | 16 | 57,102 | 7.6% |
-| `u_vpu` | 291,427 | 59,149 | 30 | 50,219 | 6.7% |
-| `u_dma` | 57,468 | 15,811 | 15 | 12,682 | 1.7% |
-| `u_cmd` | 28,302 | 7,899 | 6 | 4,677 | 0.6% |
-| `u_seq` | 24,903 | 4,796 | 0 | 3,453 | 0.5% |
-| other units and the top | 41,574 | 7,506 | 0 | 5,202 | 0.7% |
+| `u_pe_array` | 1,894,813 | 338,408 | 640 | 311,410 | 41.6% |
+| `u_spad` | 100,798 | 20,575 | 64 | 228,984 | 30.6% |
+| `u_dist` | 149,391 | 32,169 | 198 | 75,476 | 10.1% |
+| `u_acc` | 196,035 | 43,019 | 16 | 57,158 | 7.6% |
+| `u_vpu` | 291,621 | 59,489 | 30 | 50,371 | 6.7% |
+| `u_dma` | 57,846 | 15,930 | 15 | 12,747 | 1.7% |
+| `u_cmd` | 28,269 | 7,914 | 6 | 4,677 | 0.6% |
+| `u_seq` | 21,970 | 4,797 | 0 | 3,152 | 0.4% |
+| other units and the top | 42,115 | 7,460 | 0 | 5,274 | 0.7% |
 
-The speculation bounds of the accumulator unit and the DMA engine's row walkers now add in 32-bit parts
-with registered carries, the average pooling divides by nine with shifted adds, one add a stage, and the
-monitor registers the sums of its report queue heads. Against the previous `make synth` run (2,782,003
-cells, 525,088 registers, 748,027 um2) the block gained 2,877 cells, 4,219 registers and 3,043 um2. The
-slack before buffering moves by more than 100 ps from run to run of the whole block: a run of the same RTL
-without the last change to the PE array's drain pick missed by 75.9 ps on 11 endpoints, all in that pick,
-and the distribution network's credit path did not fail there. `make gates` ran on the netlist of the run
-in the table. The layout figures of the units that pass come from earlier RTL (`doc/verification.rst`).
+Layout by unit on the shipped RTL, each from `make pnr PNR_UNITS=<unit>` (worst slack over the WC and BC
+corners, in ps):
 
-`.ci/run` on a clean clone with an empty HOME passed in 1,878 s (31.3 minutes) on 6 cores (`taskset -c 2-7`, beside other
-runs). Its `make test` ran 162 simulations (all passed) and the model cross-check (678 cases) in 911 s of wall
-time and 4,942 s of simulator CPU, beside lint and elaboration. `make formal` took 65 s, `make coverage`
-553 s, and the mutant table the rest. On 2 cores the last release's content took 91.6 minutes, and this
-release's about 87 (measured up to the coverage, with the mutant table's time of the earlier run). The figures
-and what was run are in `doc/verification.rst`.
+| Unit | Cells | Utilization | Worst setup slack | Worst hold slack | DRC | Equivalence | Verdict |
+|---|---|---|---|---|---|---|---|
+| `jnp_recoder` | 7,298 | 44% | 211.4 | 8.4 | 0 | proved | pass |
+| `jnp_regs` | 4,954 | 46% | 316.1 | 10.9 | 0 | proved | pass |
+| `jnp_monitor` | 10,755 | 43% | 279.0 | 7.4 | 0 | proved | pass |
+| `jnp_seq` | 22,967 | 43% | 178.3 | 5.4 | 0 | proved | pass |
+| `jnp_cmd` | 32,677 | 47% | 52.0 | 8.8 | 0 | proved | pass |
+| `jnp_pe` | 27,754 | 43% | 315.8 | 9.3 | 0 | proved | pass |
+| `jnp_dma` | 75,070 | 30% | 168.9 | 5.8 | 0 | proved | pass |
+| `jnp_acc` | 196,973 | 42% | 182.5 | 7.6 | 0 | proved | pass |
+| `jnp_vpu` | 303,140 | 27% | 190.7 | 8.4 | 0 | proved | pass |
+| `jnp_dist` | 217,645 | 39% | 78.3 | 11.3 | 1 | proved | fail |
+| `jnp_spad` | 194,659 | 57% | -262.9 | -2.6 | 0 | proved | fail |
+
+The slack before buffering moved by up to 250 ps between runs of slightly different RTL, because a change in
+one unit redraws the paths of others, while two runs of the same RTL gave the same figures. The paths that
+failed in the recent runs were fixed in the RTL (`doc/architecture.rst`, section Pipelining), and
+the last run has none. `make gates` ran on the netlist of this run.
+
+`.ci/run` on a clean clone with an empty HOME passed in 1,681 s (28.0 minutes) on the 8 cores, beside
+layouts of four units at low priority, and in 3,163 s (52.7 minutes) on 2 cores (`taskset -c 0,1`) while the
+other cores ran layouts and syntheses. On 8 cores the test command took 542 s, with 171 simulations (all
+passed, 2,403 s of simulator CPU) and the model cross-check (678 cases), `make formal` 287 s, `make coverage`
+398 s and the installs and the mutant table the rest. On 2 cores they took 1,760 s, 113 s and 775 s. The
+figures and what was run are in `doc/verification.rst`.
 
 ## Known issues
 
@@ -239,13 +253,13 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   pessimistic for layers that hold their weights, so the automatic choice undervalues mode W there.
 - No checker at the post-processor asserts that output bands arrive in order. The sequencer's checker
   guards the block shape that keeps them in order.
-- `make synth` fails its own check on the slack before buffering: -147.3 ps at 2,500 ps on 496 endpoints,
-  with +34.0 ps with the layout estimate. The worst paths run from the patch buffer's pipeline valid into
-  the per-PE queue credits of the distribution network (176 endpoints, also -112.6 ps in an earlier run of
-  this release), and the rest are in the PE array (320 endpoints, at most -26.9 ps). Runs of the whole
-  block differ by more than 100 ps, and each has shown a different set of paths just short of the clock, so
-  a margin of a few tens of ps is not certain to hold. The old failing paths (the DMA store walker's 40-bit
-  add, the pooling divide, the monitor's load and the speculation compares) no longer fail.
+- `make synth` fails its own check on the slack with the layout estimate, -5.0 ps, on the path from `rst_n`
+  into the address of the DMA engine's store reader, whose issue waits on FIFO readies that take `rst_n`
+  from the port. The slack before buffering is +54.9 ps with no failing endpoint. Runs of slightly
+  different RTL moved the unbuffered slack by up to 250 ps, and paths that failed in some runs of this
+  release and pass in the last keep little margin there: the head of the accumulators' beat queue (-183.1 ps
+  in one run), the PE head decode (-253.3 ps in one run), the sequencer's queue head (-78.6 ps) and the
+  magnitude sums of the distribution network's rows (-18.5 ps).
 - The pair stage of the accumulator unit's speculation compares 34-bit signed bounds in one stage. These
   are compares, not adds, but each is a 34-bit carry chain beside the rule that no stage holds more than a
   32-bit add.
@@ -255,26 +269,16 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - The PE array holds 64% of the registers and 42% of the area of the block (table above), mostly the PE
   accumulators (2,048 flops a PE) and the queue of four words in each PE. Both are read and written across
   all lanes every cycle, so no register-file macro fits them.
-- `make pnr` passes for 9 of the 11 units. The port delays now count from a virtual clock with 300 ps of
-  source latency, the clock arrival of the registers across each port, and `jnp_regs`, `jnp_monitor` and
-  `jnp_vpu` were laid out with it, on the current RTL except the post-processor's pipelined average pooling.
-  `jnp_vpu` passes with an M5 keepout of 0.5 um along the pin edges of its macros, 25% utilization and a
-  10 um halo. `jnp_recoder`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_acc` and `jnp_dma` passed on older RTL with
-  the port delays on the ideal clock, and have not been laid out again. `jnp_dist` now places its 192 macros
-  in column pairs whose pin edges clear the power straps and routes up to M9. From a clock tree database
-  it had 101.3 ps of setup slack after global routing with no edge short of tracks, but detailed routing
-  still had 25,751 violations after three iterations, most of them M4 spacing at pins beside the macro's
-  own M4 straps, and that configuration has not run from start to end. `jnp_spad` fails under the port
-  budgets, which give its readies 800 ps from a request valid and 950 ps from an address where 450 ps were
-  left before. Its clock tree took 677 to 720 ps in one run and 1,036 to 1,085 ps in the next, 400 ps or
-  more past the 300 ps that the constraints give the SoC's registers. The first run was stopped after clock
-  tree synthesis with its readies met and its registered outputs late by up to 451 ps, and the second,
-  with 1,000 ps for those outputs, routed cleanly and was proved equal to the RTL but ended with -338.7 ps
-  of setup slack (request to bank register) and -24.2 ps of hold slack at WC, its readies late by up to
-  194.3 ps. The units that passed were laid out before the port budgets and not again with them.
-  `jnp_acc` passed its equivalence check in a run by hand after the run inside the flow was undecided (the
-  flow now gives the check the flow's threads), and `jnp_cmd`, `jnp_pe` and `jnp_acc` were laid out before macros were aligned to the routing
-  tracks.
+- `make pnr` passes for 9 of the 11 units on the shipped RTL, and two fail after several attempts each.
+  `jnp_dist` is laid out whole at full size and routes every net with positive slack at both corners and its
+  netlist proved equal to the RTL, but detailed routing leaves one Min Step violation on M8 among the pins at
+  the top edge (eight runs, with 1 to 7 such violations in most). `jnp_spad` routes cleanly and is proved
+  equal, but misses setup at WC by 262.9 ps and hold by 2.6 ps. Its clock tree over 64 macros takes 21
+  levels and reaches its registers 400 ps or more after the 300 ps that the constraints give the SoC's
+  registers, with 350 ps of skew, and the port budgets did not change that. Every passing unit has only 5 to
+  11 ps of hold slack at BC, because the SoC's 300 ps clock arrival applies at BC too, and `jnp_cmd` and
+  `jnp_dma` need hold repair margins (20 and 30 ps) to pass. The 100 ps wire allowance of the port budgets
+  is an assumption that no layout of the whole block has checked.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only `top_ports_conv`, one 3x3 INT8
   convolution job driven at the ports, runs on the netlist of `make synth`, at about 41 cycles per CPU
   second. Error recovery, the second instance and long layers are not run at gate level, and gate-level
@@ -302,19 +306,11 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   simulator keeps no build of a bench that imports DPI-C functions. Its batch mode builds such a bench again
   for every run as well, so it gives nothing back. The reference model is compiled once into a library
   that every top-level test loads.
-- `.ci/run` takes about 87 minutes on 2 cores (`taskset -c 0,1`, with the other cores busy): 2,626 s of
-  `make test`, 197 s of `make formal` and 1,472 s of `make coverage` were measured on this release before
-  its last fixes, and the mutant table took about 14 minutes in a whole run of the last release (91.6
-  minutes). That is inside CI's 120 minutes but not well under the 100 we aim at. The top-level tests take
-  most of the simulator's CPU, and none was found whose checks another test makes in full. Since then the
-  lint pass over the testbenches adds 522 to 725 s of CPU, about 4.5 to 6 minutes on 2 free cores. The
-  mutant table gives about as much back: on 2 cores it took 416 s and 614 s of CPU instead of 653 s and
-  1,201 s, once it judged its baseline from the logs of `make test`, stopped compiling the model library
-  in every copy and make stopped asking for the formal tasks at every start. `.ci/run` has not been run
-  whole with these changes.
-- The test command `make -j3 lint test elab` took about 15.5 minutes on 6 cores beside other runs, and 10.5 minutes
-  on 8 cores alone for the last release, above the 10 minutes we aim at. `make formal` (20 tasks) took
-  65 s.
+- `.ci/run` took 52.7 minutes on 2 cores, inside CI's 120 minutes and the last release's 91.6, but the 2-core
+  runs have varied with the load on the other cores (84.8 and 91.6 minutes were measured before, on less
+  work), so the margin is not certain on a busier machine. The lint pass over the testbenches adds 522 to
+  725 s of CPU, and the mutant table gives about as much back by judging its baseline from the logs of
+  `make test`.
 - The bound checkers take about a quarter of the simulator's CPU time. On a machine loaded far beyond its
   cores the simulator often restarts a long test from its first cycle after an internal fault, which loses
   the CPU time spent and can exceed the 900 s `TEST_TIMEOUT`.
