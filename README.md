@@ -183,9 +183,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   split, because the first tile's upper words wait for the whole held patch. INT4 x INT4 layers whose patch
   is not held (3x3 above 160 input channels) have not been measured.
 - Mode W holds the weights of a super-tile in the weight buffer of the distribution network only where they
-  fit (`64 * W * K <= 4096`, 3x3 layers up to 112 input channels at INT8). Other layers, and high-first
-  tiles of layers that allow speculation, fetch every weight word once per array tile (or pass) and run at
-  about half the MAC rate in mode W. The automatic choice keeps such layers in mode A, but SKIP_MODE 2 still
+  fit (`64 * W * K <= 4096`, 3x3 layers up to 112 input channels at INT8), and their high-first tiles
+  replay the lower passes from it also where speculation is allowed. Other layers fetch every weight word
+  once per array tile (or pass) and run at about half the MAC rate in mode W. The automatic choice keeps such layers in mode A, but SKIP_MODE 2 still
   forces them.
 - The monitor's estimates leave out the spread of work between PEs, which mode W meets more than mode A.
   On the dense 3x3 layer of `feed_perf` with random weights the automatic choice moves two of nine
