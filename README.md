@@ -311,6 +311,8 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   work), so the margin is not certain on a busier machine. The lint pass over the testbenches adds 522 to
   725 s of CPU, and the mutant table gives about as much back by judging its baseline from the logs of
   `make test`.
+- The proof `jnp_cmd.bound` of `make formal` took 63 to 112 s in most runs but 478 s in one and ran past its
+  600 s limit in another, both on a machine running many other jobs, where it fails as a time-out.
 - The bound checkers take about a quarter of the simulator's CPU time. On a machine loaded far beyond its
   cores the simulator often restarts a long test from its first cycle after an internal fault, which loses
   the CPU time spent and can exceed the 900 s `TEST_TIMEOUT`.
