@@ -7,6 +7,9 @@ SIM_OPTS   :=
 # started it again from the first cycle. --repeat kept it from doing so, but doubled the CPU time of
 # the vpu test, so it is left off.
 SIM_THREADS := --threads 1 --build-threads 1
+# A run ends at its 50th error. A planted fault that breaks a check in every PE and every cycle
+# once wrote a 7.5 GB log before the cycle watchdog ended the run.
+SIM_LIMITS := --stop-after-errors 50
 # Unit benches are built once into this folder and shared by their tests. Poppy keeps no build of a
 # design with DPI-C code, so tb_top is still built by every test.
 SIM_CACHE   = --cache $(SIM_CACHE_DIR)
