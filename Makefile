@@ -225,7 +225,7 @@ $(TEST_DIR)/%.log: FORCE
 	  list=$(TEST_DIR)/$*.f; \
 	  extra="$$extra $(SIM_DPI_LIB) $(basename $(MODEL_LIB))"; \
 	fi; \
-	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_THREADS) $(SIM_CACHE) $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
+	$(SIM_ENV) timeout $(TEST_TIMEOUT) $(SIM) sim $(SIM_THREADS) $(SIM_LIMITS) $(SIM_CACHE) $(SIM_OPTS) $$extra -f $$list --top $$top --seed $(TEST_SEED) "$$@" \
 	  > $@ 2>&1; \
 	echo $$? > $(TEST_DIR)/$*.rc; \
 	echo $$(( ($$(date +%s%N) - start) / 1000000 )) > $(TEST_DIR)/$*.ms; \

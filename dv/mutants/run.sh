@@ -218,6 +218,8 @@ run_row() {
 
   [ "$verdict" = survived ] && [ -n "${waived[$id]:-}" ] && verdict=waived
   printf '%s\t%s\t%s\t%s:%s\n' "$id" "$verdict" "$note" "$file" "$line" >"$copy/verdict"
+  # The copy keeps its sources and logs, not its simulator builds.
+  rm -rf "$copy/build/cache"
 }
 
 # BASELINE
