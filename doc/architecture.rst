@@ -1086,10 +1086,10 @@ block.
 
 Each bank arbiter of the scratchpad forms the grant of a requester from the requesters that go before it,
 and the rotation and aged pointers decide which those are before the requests arrive. A request then passes
-one AND-OR level of the other requests instead of the searches for the lowest requester past a pointer,
-which still move the pointers. In the timing of the whole block the arbiters took about 860 ps of the path
-from a held request of the sequencer to the read picks of the post-processor, which missed the clock by
-83 ps. The grants are those of the searches, so no cycle moves at the ports.
+one AND-OR level of the other requests instead of a search for the lowest requester past a pointer, and
+each pointer moves past the requester that its order granted. In the timing of the whole block the searches
+took about 860 ps of the path from a held request of the sequencer to the read picks of the post-processor,
+which missed the clock by 83 ps. The grants are those of the searches, so no cycle moves at the ports.
 
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside

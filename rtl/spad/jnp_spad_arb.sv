@@ -21,15 +21,10 @@ module jnp_spad_arb #(
   logic                  last_first;
   logic                  any_urgent;
   logic [   NUM_REQ-1:0] eligible;
-  logic [ NUM_FIXED-1:0] fixed;
-  logic [   NUM_ROT-1:0] rotating;
-  logic [   NUM_ROT-1:0] ahead;
   logic [   NUM_ROT-1:0] rot_grant;
   logic [   NUM_ROT-1:0] rot_mask_q;  // rotating requesters after the last one served
   logic [NUM_CLIENT-1:0] aged;
-  logic [NUM_CLIENT-1:0] aged_ahead;
-  logic [NUM_CLIENT-1:0] aged_head;
-  logic                  aged_go;
+  logic [NUM_CLIENT-1:0] aged_grant;
   logic [NUM_CLIENT-1:0] aged_mask_q;  // clients after the last aged one served
 
   // ELIGIBILITY
@@ -37,29 +32,19 @@ module jnp_spad_arb #(
   assign any_urgent = |(req[NUM_CLIENT-1:0] & urgent[NUM_CLIENT-1:0]);
   assign eligible = req & ~(needs_read &{NUM_REQ{slot_busy}});
 
-  // NORMAL ORDER
-  assign fixed = eligible[NUM_FIXED-1:0];
-
-  assign rotating = eligible[NUM_FIXED+:NUM_ROT];
-  assign ahead = rotating & rot_mask_q;
-  assign rot_grant = |ahead ? ahead & (~ahead + 1'b1) : rotating & (~rotating + 1'b1);
-
   // AGED ORDER
   // Aged clients share one rotation, the fixed ports included. The head of the rotation is
   // picked before the write-back slot is looked at, and a head that must read the RAM while the
   // slot is taken holds the bank until the slot frees, at most three cycles. Passing it over
   // would let aged full writes keep the slot taken and the pointer move past it.
   assign aged = req[NUM_CLIENT-1:0] & urgent[NUM_CLIENT-1:0];
-  assign aged_ahead = aged & aged_mask_q;
-  assign aged_head = |aged_ahead ? aged_ahead & (~aged_ahead + 1'b1) : aged & (~aged + 1'b1);
-  assign aged_go = |(aged_head & eligible[NUM_CLIENT-1:0]);
 
   // GRANT
-  // An aged scrub read goes ahead of every client, even while it waits for the write-back slot,
-  // because clients that keep the bank busy would otherwise hold it off. Each grant is formed
-  // from the requesters that would go before it, and the pointers decide ahead of the requests
-  // which those are, so a request passes one AND-OR level instead of the searches above. The
-  // grants equal the choice of the searches, which move the pointers.
+  // In the normal order the fixed ports go first by index and the rotating ones after them from
+  // the pointer on. An aged scrub read goes ahead of every client, even while it waits for the
+  // write-back slot, because clients that keep the bank busy would otherwise hold it off. Each
+  // grant is formed from the requesters that would go before it, and the pointers decide ahead of
+  // the requests which those are, so a request passes one AND-OR level.
   logic [NUM_CLIENT-1:0][NUM_CLIENT-1:0] aged_before;  // [r][s]: s goes first among aged ones
   logic [NUM_CLIENT-1:0][NUM_CLIENT-1:0] normal_before;  // [r][s]: s goes first otherwise
   logic [NUM_CLIENT-1:0]                 aged_first;
@@ -93,10 +78,14 @@ module jnp_spad_arb #(
   end
 
   // POINTERS
+  // Each pointer moves past the requester that its order granted.
+  assign rot_grant  = any_urgent ? '0 : grant[NUM_FIXED+:NUM_ROT];
+  assign aged_grant = any_urgent ? grant[NUM_CLIENT-1:0] : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rot_mask_q <= '1;
-    end else if (!last_first && !any_urgent && !(|fixed) && |rotating) begin
+    end else if (rot_grant != '0) begin
       rot_mask_q <= ~(rot_grant | (rot_grant - 1'b1));
     end
   end
@@ -104,8 +93,8 @@ module jnp_spad_arb #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aged_mask_q <= '1;
-    end else if (!last_first && aged_go) begin
-      aged_mask_q <= ~(aged_head | (aged_head - 1'b1));
+    end else if (aged_grant != '0) begin
+      aged_mask_q <= ~(aged_grant | (aged_grant - 1'b1));
     end
   end
 
