@@ -55,6 +55,19 @@ module tb_axi_port #(
     logic [1:0]  resp;
   } burst_t;
 
+  typedef struct {
+    logic [255:0] data;
+    logic [31:0]  strb;
+    logic         last;
+    longint       at;
+  } w_beat_t;
+
+  typedef struct {
+    longint unsigned addr;
+    logic [255:0]    data;
+    logic [31:0]     strb;
+  } pending_t;
+
   port_state st;
 
   burst_t reads[$];
@@ -65,6 +78,9 @@ module tb_axi_port #(
   bit b_busy = 1'b0;
   logic [5:0] b_id;
   bit was_in_reset = 1'b0;
+  w_beat_t early_beats[$];  // taken while no AW was open
+  pending_t pending_data[int][$];  // by write ID, until the B response is taken
+  longint r_next_cycle = 0;
 
   initial st = port(PORT);
 
@@ -80,7 +96,7 @@ module tb_axi_port #(
   endfunction
 
   function automatic int outstanding();
-    return reads.size() + writes.size() + responses.size();
+    return reads.size() + writes.size() + responses.size() + (early_beats.size() != 0 ? 1 : 0);
   endfunction
 
   function automatic int percent(int value);
@@ -126,8 +142,9 @@ module tb_axi_port #(
   function automatic void note_error(logic [1:0] resp, logic [39:0] addr, bit write);
     if (resp == 2'b00 || st.first_error_cycle >= 0) return;
     st.first_error_cycle = cycle;
-    st.first_error_addr  = addr;
+    st.first_error_addr = addr;
     st.first_error_write = write;
+    st.reads_at_first_error = reads.size();
   endfunction
 
   // HANDSHAKE CHECKS
@@ -159,11 +176,31 @@ module tb_axi_port #(
   endfunction
 
   // READ ADDRESS
+  function automatic bit overlaps(burst_t write, longint unsigned first, longint unsigned last);
+    longint unsigned write_first = beat_addr(write, 0);
+    longint unsigned write_last = beat_addr(write, int'(write.len)) + 31;
+
+    return first <= write_last && write_first <= last;
+  endfunction
+
+  function automatic void check_read_order(logic [39:0] addr, logic [7:0] len);
+    longint unsigned first = longint'(addr) & ~longint'(31);
+    longint unsigned last = first + 32 * (longint'(len) + 1) - 1;
+    bit open = 1'b0;
+
+    foreach (writes[i]) open |= overlaps(writes[i], first, last);
+    foreach (responses[i]) open |= overlaps(responses[i], first, last);
+    if (!open) return;
+    if (st.reads_over_open_writes == 0) st.first_read_over_open_write = cycle;
+    st.reads_over_open_writes++;
+  endfunction
+
   function automatic void accept_ar();
     burst_t burst;
 
     check_address("AR", arid, araddr, arlen, arsize, arburst, arcache, arprot, READ_IDS);
     if (find_read(arid) >= 0) error($sformatf("AR id %0d reused while outstanding", arid));
+    check_read_order(araddr, arlen);
     burst = '{
         id: arid,
         addr: araddr,
@@ -210,6 +247,10 @@ module tb_axi_port #(
     int choices[$];
     int pick = -1;
 
+    if (cycle < r_next_cycle) begin
+      rvalid <= 1'b0;
+      return;
+    end
     if (!percent(st.r_valid_percent)) begin
       rvalid <= 1'b0;
       return;
@@ -223,10 +264,11 @@ module tb_axi_port #(
       pick = choices[$urandom_range(choices.size()-1)];
     end else begin
       foreach (choices[i]) if (reads[choices[i]].beat != 0) pick = choices[i];
-      if (pick < 0) pick = choices[0];
+      if (pick < 0) pick = st.r_newest_first ? choices[$] : choices[0];
     end
     r_id   = reads[pick].id;
     r_busy = 1'b1;
+    if (st.r_gap > 1) r_next_cycle = cycle + st.r_gap;
     rvalid <= 1'b1;
     rid <= reads[pick].id;
     rdata <= memory::read_beat(beat_addr(reads[pick], reads[pick].beat));
@@ -249,33 +291,61 @@ module tb_axi_port #(
     burst.resp = resp;
     writes.push_back(burst);
     st.last_aw_cycle = cycle;
+
+    // beats taken ahead of this address belong to it
+    if (early_beats.size() != 0 && writes.size() != 1)
+      error("W beats taken ahead of an AW while another burst was open");
+    foreach (early_beats[i]) begin
+      if (writes.size() == 0) begin
+        error($sformatf("%0d W beats ahead of an AW of %0d beats", early_beats.size(), awlen + 1));
+        break;
+      end
+      take_w(early_beats[i].data, early_beats[i].strb, early_beats[i].last, early_beats[i].at);
+    end
+    early_beats.delete();
   endfunction
 
-  function automatic void accept_w();
+  function automatic void take_w(logic [255:0] data, logic [31:0] strb, logic last, longint at);
     burst_t burst = writes[0];
     longint unsigned addr = beat_addr(burst, burst.beat);
 
-    if (wlast != (burst.beat == burst.len))
-      error($sformatf("WLAST %0d on beat %0d of a %0d-beat burst", wlast, burst.beat, burst.len + 1
+    if (last != (burst.beat == burst.len))
+      error($sformatf("WLAST %0d on beat %0d of a %0d-beat burst", last, burst.beat, burst.len + 1
             ));
-    if (burst.beat == 0 && (wstrb & ((32'd1 << burst.addr[4:0]) - 1)) != 0)
-      error($sformatf("WSTRB 0x%08h below the start address 0x%0h", wstrb, burst.addr));
-    if (st.failed && wstrb != 0) error("W beat with a nonzero WSTRB after the job failed");
-    if (wstrb != 0) begin
-      st.last_data_cycle = cycle;
+    if (burst.beat == 0 && (strb & ((32'd1 << burst.addr[4:0]) - 1)) != 0)
+      error($sformatf("WSTRB 0x%08h below the start address 0x%0h", strb, burst.addr));
+    if (st.failed && strb != 0) error("W beat with a nonzero WSTRB after the job failed");
+    st.w_beats++;
+    if (strb != 0) begin
+      st.last_data_cycle = at;
       if (memory::window_resp(addr) == 2'b00) begin
-        memory::write_beat(addr, wdata, wstrb);
+        if (st.commit_at_b) pending_data[int'(burst.id)].push_back('{addr, data, strb});
+        else memory::write_beat(addr, data, strb);
         st.written[addr>>5] = 1'b1;
       end
     end
     burst.beat++;
     if (burst.beat > burst.len) begin
       void'(writes.pop_front());
-      burst.ready = cycle + latency();
+      burst.ready = cycle + latency() + st.b_delay;
       responses.push_back(burst);
     end else begin
       writes[0] = burst;
     end
+  endfunction
+
+  // A beat with no open burst waits for its AW, which the subordinate holds back in the aw_wait modes.
+  function automatic void accept_w();
+    if (writes.size() == 0) begin
+      early_beats.push_back('{data: wdata, strb: wstrb, last: wlast, at: cycle});
+      st.early_w_beats++;
+      return;
+    end
+    take_w(wdata, wstrb, wlast, cycle);
+  endfunction
+
+  function automatic bit early_burst_complete();
+    return early_beats.size() != 0 && early_beats[$].last;
   endfunction
 
   // WRITE RESPONSE
@@ -283,6 +353,13 @@ module tb_axi_port #(
     foreach (responses[i]) begin
       if (responses[i].id == b_id) begin
         note_error(responses[i].resp, responses[i].addr, 1'b1);
+        if (pending_data.exists(int'(b_id))) begin
+          pending_t beats[$] = pending_data[int'(b_id)];
+
+          foreach (beats[k]) memory::write_beat(beats[k].addr, beats[k].data, beats[k].strb);
+          pending_data.delete(int'(b_id));
+        end
+        st.last_b_cycle = cycle;
         responses.delete(i);
         st.writes_done++;
         return;
@@ -323,6 +400,9 @@ module tb_axi_port #(
       reads.delete();
       writes.delete();
       responses.delete();
+      early_beats.delete();
+      pending_data.delete();
+      r_next_cycle = 0;
       r_busy = 1'b0;
       b_busy = 1'b0;
       arready <= 1'b0;
@@ -339,6 +419,7 @@ module tb_axi_port #(
 
       if (st.failed && awvalid) error("AW issued after the job failed");
       if (wvalid && writes.size() == 0 && !awvalid) error("W beat sent before its AW was issued");
+      if (awvalid && !(prev_awvalid && !prev_awready)) st.last_aw_offer_cycle = cycle;
 
       if (wvalid && wready) accept_w();
       if (awvalid && awready) accept_aw();
@@ -357,8 +438,20 @@ module tb_axi_port #(
       if (!b_busy) present_b();
 
       arready <= percent(st.ar_ready_percent);
-      awready <= percent(st.aw_ready_percent);
-      wready <= writes.size() != 0 && percent(st.w_ready_percent);
+      case (st.aw_wait)
+        AW_AFTER_FIRST_W: begin
+          awready <= percent(st.aw_ready_percent) && early_beats.size() != 0;
+          wready  <= (writes.size() != 0 || early_beats.size() == 0) && percent(st.w_ready_percent);
+        end
+        AW_AFTER_LAST_W: begin
+          awready <= percent(st.aw_ready_percent) && early_burst_complete();
+          wready  <= (writes.size() != 0 || !early_burst_complete()) && percent(st.w_ready_percent);
+        end
+        default: begin
+          awready <= percent(st.aw_ready_percent);
+          wready  <= writes.size() != 0 && percent(st.w_ready_percent);
+        end
+      endcase
 
       prev_arvalid <= arvalid;
       prev_arready <= arready;

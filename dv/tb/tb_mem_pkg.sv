@@ -75,6 +75,11 @@ package tb_mem_pkg;
 
   window_t windows[$];
 
+  // WHEN A PORT RAISES AWREADY
+  localparam int AW_AT_ONCE = 0;
+  localparam int AW_AFTER_FIRST_W = 1;  // the burst's first W beat has been taken
+  localparam int AW_AFTER_LAST_W = 2;  // every W beat of the burst has been taken
+
   // PER-PORT CONFIGURATION AND CHECK STATE
   class port_state;
     int latency_min = 1;
@@ -89,6 +94,13 @@ package tb_mem_pkg;
     bit hold = 1'b0;  // responses of bursts inside the hold window are kept back while set
     longint unsigned hold_low = 0;
     longint unsigned hold_high = 64'hFF_FFFF_FFFF;
+
+    // orders that AXI4 allows a subordinate, all off unless a test turns them on
+    int aw_wait = AW_AT_ONCE;
+    int r_gap = 0;  // cycles from one R beat to the next, 0 or 1 for back to back
+    bit r_newest_first = 1'b0;  // without interleaving, start the youngest ready burst first
+    int b_delay = 0;  // cycles added to the latency of every B response
+    bit commit_at_b = 1'b0;  // written bytes reach memory only when their B response is taken
 
     int protocol_errors = 0;
     int outstanding = 0;
@@ -105,6 +117,13 @@ package tb_mem_pkg;
     bit written[longint unsigned];
     logic [39:0] ar_log[$];
     longint read_end_cycle[longint unsigned];
+    longint last_b_cycle = -1;
+    longint last_aw_offer_cycle = -1;  // first cycle of the last AW offered
+    int reads_at_first_error = 0;
+    longint w_beats = 0;
+    int early_w_beats = 0;  // W beats taken before their AW
+    int reads_over_open_writes = 0;  // AR handshakes that overlap a write whose B is not yet taken
+    longint first_read_over_open_write = -1;
 
     longint unsigned measure_low = 0;
     longint unsigned measure_high = 0;
@@ -125,6 +144,21 @@ package tb_mem_pkg;
       written.delete();
       ar_log.delete();
       read_end_cycle.delete();
+      last_b_cycle = -1;
+      last_aw_offer_cycle = -1;
+      reads_at_first_error = 0;
+      w_beats = 0;
+      early_w_beats = 0;
+      reads_over_open_writes = 0;
+      first_read_over_open_write = -1;
+    endfunction
+
+    function void plain_orders();
+      aw_wait = AW_AT_ONCE;
+      r_gap = 0;
+      r_newest_first = 1'b0;
+      b_delay = 0;
+      commit_at_b = 1'b0;
     endfunction
 
     function void random_mode();
@@ -140,6 +174,7 @@ package tb_mem_pkg;
       r_valid_percent = 75;
       b_valid_percent = 75;
       interleave = 1'b1;
+      plain_orders();
     endfunction
 
     function void fixed_mode(int latency);
@@ -148,6 +183,7 @@ package tb_mem_pkg;
       hold_high = 64'hFF_FFFF_FFFF;
       fixed_latency = latency;
       interleave = 1'b0;
+      plain_orders();
     endfunction
   endclass
 
