@@ -249,6 +249,7 @@ module tb_top #(
   `include "test_spec_cases.svh"
   `include "test_spec.svh"
   `include "test_review_cases.svh"
+  `include "test_axi_orders.svh"
 
   // SECOND INSTANCE
   // The tests reach the second instance only through this block, so a one-instance build still
@@ -433,6 +434,7 @@ module tb_top #(
     else if (feed_perf_test(test_name)) run_feed_perf_test(test_name);
     else if (spec_case_test(test_name)) run_spec_case_test(test_name);
     else if (spec_test(test_name)) run_spec_test(test_name);
+    else if (axi_order_test(test_name)) run_axi_order_test(test_name);
     else run_test(test_name);
     finish_test();
   end
