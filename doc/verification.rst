@@ -18,6 +18,14 @@ It also checks the protocol (4 KiB boundaries, burst lengths, beat size, ID rang
 its AWVALID, WLAST), that every burst completes exactly once, and that no AW and no W beat with a nonzero WSTRB
 arrives after the instance's job was reported failed. A cycle watchdog ends every test.
 
+A test can also give a port orders that AXI4 allows a subordinate and the random mode never takes. The
+port can raise AWREADY only after it has taken the first W beat of the burst, or all of its W beats. It can
+return read beats at most one every N cycles, start the youngest ready read burst first, add a fixed delay
+to every B response, and make written bytes reach memory only when their B response is taken, so that a
+load issued before that reads the old bytes. It counts the W beats taken ahead of their AW and the loads
+that overlap a write whose B response is still open. Every order is off unless a test sets it, and the
+random streams of the other tests are unchanged.
+
 A test that drives only the first instance carries ``+one_instance`` in ``dv/tests.list`` and is built
 with ``INSTANCES`` set to 1, which takes about a third of the CPU time. In such a build every access to the
 second instance stops the test. The half-zero test compares its cycles with the MAC-bound minimum of the
@@ -92,6 +100,13 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        findings in one job (ERR_CODE.LATER of 1). The accumulator error tests force the ready of the output
        beats low on every other cycle of a window, so tiles wait in the accumulator SRAM while its bits are
        flipped.
+   * - AXI orders
+     - ``top_axi_aw_after_w``, ``top_axi_slow_responses``, ``top_axi_drain_youngest_first``
+     - jobs behind a memory that raises AWREADY only after the first or the last W beat of a burst, a store
+       SLVERR whose drain sends the W beats of addresses still held, a load SLVERR and a clean job behind read
+       beats every fourth cycle, two layers ordered by FENCE_LOAD_AFTER_STORE behind B responses 1,500 cycles
+       late whose bytes reach memory only with the B response, and an abort with 24 reads open behind read
+       beats every fourth cycle returned youngest first (a known failure, see Error to failure bound)
    * - skip mode, slice order, monitor
      - ``top_modes_*``
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
@@ -134,8 +149,11 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - 12.5 GB/s (top level), 12.3 GB/s (unit)
      - ``make test T=top_perf_dma_read``, ``make test T=dma_bandwidth``
    * - detection of an error to STATE FAILED, at most 2,000 cycles
-     - 439 cycles at most (abort with reads outstanding)
-     - ``make test T=top_err_abort`` and the other ``top_err_*`` tests
+     - 439 cycles at most with read beats one a cycle (abort with reads outstanding); 1,538 cycles with a
+       read beat every fourth cycle; 2,139 cycles, a known failure, with a read beat every fourth cycle and
+       the youngest burst first
+     - ``make test T=top_err_abort`` and the other ``top_err_*`` tests, ``make test
+       T=top_axi_slow_responses``, ``make test T=top_axi_drain_youngest_first``
 
 Random ring test
 ~~~~~~~~~~~~~~~~
@@ -1178,6 +1196,17 @@ passed under Verilator. With the distribution network's limit set to 15 in a cop
 checker that printed each drain, run on eleven of the ``top_err_*`` tests, saw at most 7 cycles for the
 sequencer, 16 for the distribution network, 2 for the post-processor, 1 for the PE array and the
 accumulators, 0 for the monitor, and 85 cycles for the DMA after its port went quiet (``top_err_later``).
+
+The bound holds only for a memory that returns the beats of a read burst one a cycle. Behind a 300-cycle
+memory that returns a read beat every fourth cycle, ``top_axi_slow_responses`` fails a load on its first
+beat with 24 bursts open, and STATE reads FAILED 1,538 cycles later, because the beats arrive in issue
+order and are dropped as they come. ``top_axi_drain_youngest_first`` aborts with 24 bursts open and returns
+the youngest ready burst first, so the oldest arrives last. Its last R beat came 1,781 cycles after the
+ABORT write and FAILED 358 cycles after that, 2,139 cycles in all, which misses the specification's 2,000.
+The 358 cycles match the reorder buffer dropping its beats in issue order once the oldest burst is in. The
+test is listed as a known failure. ``a_fail_limit`` of ``jnp_drain_sva`` fires on every cycle past 1,994
+cycles of flush, so the simulator ends the run at its 50th error before the test prints its drain. The
+figures come from ``make test T=top_axi_drain_youngest_first SIM_LIMITS="--stop-after-errors 5000"``.
 
 The drain limits of the accumulators and the post-processor are not proven. Tasks for them were tried
 and stopped while SymbiYosys was still building the netlist of the proof, after about 1 minute for the
