@@ -1206,7 +1206,8 @@ ABORT write and FAILED 358 cycles after that, 2,139 cycles in all, which misses 
 The 358 cycles match the reorder buffer dropping its beats in issue order once the oldest burst is in. The
 test is listed as a known failure. ``a_fail_limit`` of ``jnp_drain_sva`` fires on every cycle past 1,994
 cycles of flush, so the simulator ends the run at its 50th error before the test prints its drain. The
-figures come from ``make test T=top_axi_drain_youngest_first SIM_LIMITS="--stop-after-errors 5000"``.
+figures come from ``make test T=top_axi_drain_youngest_first`` with the error limit of ``SIM_LIMITS``
+(``tools/tools.mk``) raised to 5,000.
 
 The drain limits of the accumulators and the post-processor are not proven. Tasks for them were tried
 and stopped while SymbiYosys was still building the netlist of the proof, after about 1 minute for the

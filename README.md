@@ -232,11 +232,11 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   first took 2,139 cycles, 1,781 of them up to the last R beat and 358 after it, which misses the
   specification's 2,000 (`top_axi_drain_youngest_first`, in `dv/xfail.list`). Its checker error on every
   cycle of flush past 1,994 ends the run at the simulator's 50th error, so the figures come from a run with
-  `SIM_LIMITS="--stop-after-errors 5000"`. The bound is proven in part: the sequence and bound of the
-  command processor and the drains of the sequencer, the recoders, the distribution network, the monitor
-  and one PE are proven, while the drains of the accumulators (3 cycles), the post-processor (34 cycles)
-  and the DMA behind a slow memory come from the RTL and are checked in simulation only (`jnp_drain_sva`).
-  The tests with read beats one a cycle saw at most 439 cycles.
+  the simulator's error limit (`SIM_LIMITS` of `tools/tools.mk`) raised. The bound is proven in part: the
+  sequence and bound of the command processor and the drains of the sequencer, the recoders, the
+  distribution network, the monitor and one PE are proven, while the drains of the accumulators (3 cycles),
+  the post-processor (34 cycles) and the DMA behind a slow memory come from the RTL and are checked in
+  simulation only (`jnp_drain_sva`). The tests with read beats one a cycle saw at most 439 cycles.
 - A detection that reaches the command processor in the cycle in which it ends the job (STATE still BUSY)
   neither fails the job nor counts in ERR_CODE.LATER. The specification's tie rule covers only the cycle in
   which the last store finishes.
