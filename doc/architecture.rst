@@ -907,7 +907,9 @@ queue. A small queue of chunk records puts the words back in order before the re
 issues up to 16 bursts with WSTRB marking unaligned ends. A burst address is issued only into an empty AR
 or AW register, so the AXI readies reach no issue logic. This allows one address every two cycles, which
 bursts of two beats or more never notice. On flush the engine issues no new address, accepts every R beat
-and B response, and sends the W beats of bursts already addressed with WSTRB zero.
+and B response, and sends the W beats of bursts already addressed with WSTRB zero. A dropped burst whose
+beats have all landed leaves the reorder buffer in one cycle, so a drain behind a memory that returns the
+oldest burst last ends a few cycles after that burst and not one beat a cycle later.
 
 Descriptor fetch
 ----------------

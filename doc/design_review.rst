@@ -285,7 +285,8 @@ processor, DMA engine, scratchpad, register file, and the error, abort and recov
 side (sequencer, recoder, monitor, distribution network, PE array, accumulators and post-processor). They
 looked for operations that meet on one state, full queues, an error or abort in every phase, resets in
 mid-operation and features simplified against the specification, and each stopped at five faults or at the
-end of its time. The control side showed five faults and the data side four. Three of them are a data
+end of its time. The control side showed five faults and the data side four. A later test of the AXI4
+orders that the top-level memory model had not used found one more, the last row. Three of the review's faults are a data
 corruption or a hang: a pooled layer that stored wrong outputs, an INT4 layer that hung, and store bursts that
 hung against a memory that waits for write data before it takes the address. Every fault has a test that
 failed before its fix.
@@ -382,3 +383,12 @@ failed before its fix.
        blocks. A checker asserts it.
      - ``top_modes_int4_blocks``, ``top_modes_int4_sparse`` (still 2,105 cycles), ``feed``, ``feed_perf``,
        ``feed_sparse``, ``top_modes_precision_a``, ``top_layer_precision``
+   * - An abort with 24 read bursts open behind a 300-cycle memory that returns a read beat every fourth
+       cycle and starts the youngest ready burst first, as the AXI4 rules allow. The oldest burst came in
+       1,781 cycles after the ABORT write, and the reorder buffer then dropped its 384 beats one a cycle in
+       issue order, so STATE read FAILED after 2,139 cycles, past the specification's 2,000.
+     - medium
+     - A dropped burst whose beats have all landed leaves the reorder buffer in one cycle. The reorder
+       buffer checker and the formal read model drop a burst's range of entries.
+     - ``top_axi_drain_youngest_first`` (1,809 cycles), ``top_axi_slow_responses``, ``dma_flush``,
+       ``dma_errors``, ``make formal`` (``jnp_dma`` tasks)

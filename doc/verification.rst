@@ -106,7 +106,7 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        SLVERR whose drain sends the W beats of addresses still held, a load SLVERR and a clean job behind read
        beats every fourth cycle, two layers ordered by FENCE_LOAD_AFTER_STORE behind B responses 1,500 cycles
        late whose bytes reach memory only with the B response, and an abort with 24 reads open behind read
-       beats every fourth cycle returned youngest first (a known failure, see Error to failure bound)
+       beats every fourth cycle returned youngest first
    * - skip mode, slice order, monitor
      - ``top_modes_*``
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
@@ -150,8 +150,8 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - ``make test T=top_perf_dma_read``, ``make test T=dma_bandwidth``
    * - detection of an error to STATE FAILED, at most 2,000 cycles
      - 439 cycles at most with read beats one a cycle (abort with reads outstanding); 1,538 cycles with a
-       read beat every fourth cycle; 2,139 cycles, a known failure, with a read beat every fourth cycle and
-       the youngest burst first
+       read beat every fourth cycle; 1,809 cycles with a read beat every fourth cycle and the youngest burst
+       first
      - ``make test T=top_err_abort`` and the other ``top_err_*`` tests, ``make test
        T=top_axi_slow_responses``, ``make test T=top_axi_drain_youngest_first``
 
@@ -1201,13 +1201,10 @@ The bound holds only for a memory that returns the beats of a read burst one a c
 memory that returns a read beat every fourth cycle, ``top_axi_slow_responses`` fails a load on its first
 beat with 24 bursts open, and STATE reads FAILED 1,538 cycles later, because the beats arrive in issue
 order and are dropped as they come. ``top_axi_drain_youngest_first`` aborts with 24 bursts open and returns
-the youngest ready burst first, so the oldest arrives last. Its last R beat came 1,781 cycles after the
-ABORT write and FAILED 358 cycles after that, 2,139 cycles in all, which misses the specification's 2,000.
-The 358 cycles match the reorder buffer dropping its beats in issue order once the oldest burst is in. The
-test is listed as a known failure. ``a_fail_limit`` of ``jnp_drain_sva`` fires on every cycle past 1,994
-cycles of flush, so the simulator ends the run at its 50th error before the test prints its drain. The
-figures come from ``make test T=top_axi_drain_youngest_first`` with the error limit of ``SIM_LIMITS``
-(``tools/tools.mk``) raised to 5,000.
+the youngest ready burst first, so the oldest arrives last. The reorder buffer first dropped its beats
+one a cycle in issue order once the oldest burst was in, so FAILED came 358 cycles after the last R beat,
+2,139 cycles after the ABORT write, which missed the specification's 2,000. A landed burst is now dropped
+whole in one cycle, and the test reaches FAILED after 1,809 cycles.
 
 The drain limits of the accumulators and the post-processor are not proven. Tasks for them were tried
 and stopped while SymbiYosys was still building the netlist of the proof, after about 1 minute for the

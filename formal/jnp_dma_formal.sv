@@ -291,8 +291,10 @@ module jnp_dma_formal
   assign rob_write = u_dma.u_rd.r_valid_q &&
       {u_dma.u_rd.r_slot_q, u_dma.u_rd.r_landed} == rob_watch;
   assign rob_read = u_dma.u_rd.rob_re && u_dma.u_rd.rob_raddr == rob_watch;
+  // A landed burst is dropped whole, from the current beat to its last.
   assign rob_drop = u_dma.u_rd.go && u_dma.u_rd.drop &&
-      {u_dma.u_rd.meta.slot, u_dma.u_rd.beat} == rob_watch;
+      u_dma.u_rd.meta.slot == rob_watch[ROB_ADDR_W-1:4] && rob_watch[3:0] >= u_dma.u_rd.beat &&
+      rob_watch[3:0] <= (u_dma.u_rd.drop_whole ? u_dma.u_rd.meta.len_m1 : u_dma.u_rd.beat);
   assign rob_alloc = u_dma.u_rd.issue && u_dma.u_rd.alloc_slot == rob_watch[ROB_ADDR_W-1:4];
 
   always_ff @(posedge clk) begin

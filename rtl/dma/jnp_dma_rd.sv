@@ -262,6 +262,7 @@ module jnp_dma_rd
   logic       [CREDIT_W-1:0] inflight;
   logic                      arrived;
   logic                      drop;
+  logic                      drop_whole;
   logic                      go;
   logic                      read_valid;
   logic                      read_desc;
@@ -269,10 +270,14 @@ module jnp_dma_rd
   beat_info_t                read_info;
   beat_info_t                go_info;
 
+  // A dropped burst whose beats have all landed leaves in one cycle, so a drain behind a memory
+  // that returns the oldest burst last ends soon after that burst and not one beat a cycle later.
   assign arrived = head_landed > {1'b0, beat};
   assign drop = meta.desc ? flush : drain;
-  assign go = meta_valid && arrived && (drop || meta.desc || inflight < CREDIT_W'(CREDITS));
-  assign meta_pop = go && beat == meta.len_m1;
+  assign drop_whole = drop && head_landed > {1'b0, meta.len_m1};
+  assign go = meta_valid && (drop_whole || arrived &&
+      (drop || meta.desc || inflight < CREDIT_W'(CREDITS)));
+  assign meta_pop = go && (drop_whole || beat == meta.len_m1);
   assign release_slot = meta_pop;
   assign rob_re = go && !drop;
   assign rob_raddr = {meta.slot, beat};

@@ -375,7 +375,8 @@ module jnp_dma_rob_sva
     input logic                  read,
     input logic [ROB_ADDR_W-1:0] read_addr,
     input logic                  drop,
-    input logic [ROB_ADDR_W-1:0] drop_addr,
+    input logic [ROB_ADDR_W-1:0] drop_addr,       // first entry dropped
+    input logic [           3:0] drop_last_beat,  // a landed burst is dropped whole
     input logic                  alloc,
     input logic [ RD_SLOT_W-1:0] alloc_slot,
     input logic                  idle
@@ -384,13 +385,27 @@ module jnp_dma_rob_sva
   localparam int ENTRIES = 1 << ROB_ADDR_W;
 
   logic [ENTRIES-1:0] full;
+  logic [ENTRIES-1:0] dropped;
+  logic               drop_empty;
+
+  always_comb begin
+    dropped = '0;
+    for (int beat = 0; beat < AXI_MAX_BEATS; beat++) begin
+      if (drop && 4'(beat) >= drop_addr[3:0] && 4'(beat) <= drop_last_beat) begin
+        dropped[{drop_addr[ROB_ADDR_W-1:4], 4'(beat)}] = 1'b1;
+      end
+    end
+    drop_empty = (dropped & ~full) != '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       full <= '0;
     end else begin
       if (read) full[read_addr] <= 1'b0;
-      if (drop) full[drop_addr] <= 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (dropped[entry]) full[entry] <= 1'b0;
+      end
       if (write) full[write_addr] <= 1'b1;
     end
   end
@@ -412,10 +427,10 @@ module jnp_dma_rob_sva
   end
 
   rob_drop_full_a :
-  assert property (drop |-> full[drop_addr])
+  assert property (drop |-> !drop_empty)
   else begin
     jnp_sva_pkg::failures++;
-    $error("reorder buffer entry %0d dropped while empty", drop_addr);
+    $error("reorder buffer entries %0d to beat %0d dropped while empty", drop_addr, drop_last_beat);
   end
 
   rob_fresh_slot_a :
@@ -435,17 +450,18 @@ module jnp_dma_rob_sva
 endmodule
 
 bind jnp_dma_rd jnp_dma_rob_sva u_rob_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .write     (r_valid_q),
-    .write_addr({r_slot_q, r_landed}),
-    .read      (rob_re),
-    .read_addr (rob_raddr),
-    .drop      (go && drop),
-    .drop_addr ({meta.slot, beat}),
-    .alloc     (issue),
-    .alloc_slot(alloc_slot),
-    .idle      (idle)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .write         (r_valid_q),
+    .write_addr    ({r_slot_q, r_landed}),
+    .read          (rob_re),
+    .read_addr     (rob_raddr),
+    .drop          (go && drop),
+    .drop_addr     ({meta.slot, beat}),
+    .drop_last_beat(drop_whole ? meta.len_m1 : beat),
+    .alloc         (issue),
+    .alloc_slot    (alloc_slot),
+    .idle          (idle)
 );
 
 // DRAIN TO IDLE

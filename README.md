@@ -100,7 +100,7 @@ architecture's budget where that is said.
 | Same add with INT16 outputs | at least 0.95 beats a cycle | 0.957 beats a cycle | `make test T=top_perf_vpu_int16` |
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
-| Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 2,139 cycles with the youngest burst returned first, which fails (known issues) | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first"` |
+| Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,809 cycles with the youngest burst returned first | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first"` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +54.9 ps before buffering, no failing endpoint, the same in two runs; -5.0 ps with the layout estimate (from `rst_n` into the DMA store reader, so the target fails its own check); 2,782,858 cells, 529,761 registers, 749,249 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
 | Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass on the shipped RTL (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_dma`, `jnp_acc`, `jnp_vpu`), with at least 52.0 ps of setup slack (`jnp_cmd`, WC) 5.4 ps of hold slack (`jnp_seq`, BC); `jnp_dist` fails on one M8 Min Step violation (78.3 ps and 11.3 ps of least setup and hold slack, proved equal) and `jnp_spad` on timing (-262.9 ps of setup and -2.6 ps of hold slack at WC, proved equal); figures by unit in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
 | Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 80 cycles per CPU second) | `make gates` |
@@ -225,14 +225,12 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - A job whose LAST layer has finished still waits for descriptor fetches past its LAST entry, so a memory
   that never answers one ends the job with WATCHDOG, or never ends it with the watchdog off.
 - The bound from a detected error to STATE FAILED (`L + 786` cycles, 1,086 at a latency of 300) holds for a
-  memory that accepts addresses at once and returns the beats of a read burst one a cycle. In a drain the
-  DMA drops the up to 384 beats of its reorder buffer one a cycle in issue order. Behind a 300-cycle memory
-  that returns a read beat every fourth cycle, a load SLVERR with 24 bursts open returned oldest first took
-  1,538 cycles to STATE FAILED (`top_axi_slow_responses`). An abort with 24 bursts open returned youngest
-  first took 2,139 cycles, 1,781 of them up to the last R beat and 358 after it, which misses the
-  specification's 2,000 (`top_axi_drain_youngest_first`, in `dv/xfail.list`). Its checker error on every
-  cycle of flush past 1,994 ends the run at the simulator's 50th error, so the figures come from a run with
-  the simulator's error limit (`SIM_LIMITS` of `tools/tools.mk`) raised. The bound is proven in part: the
+  memory that accepts addresses at once and returns the beats of a read burst one a cycle. A slower memory
+  adds its own time. Behind a 300-cycle memory that returns a read beat every fourth cycle, a load SLVERR
+  with 24 bursts open returned oldest first took 1,538 cycles to STATE FAILED (`top_axi_slow_responses`),
+  and an abort with 24 bursts open returned youngest first took 1,809 cycles, most of it the memory's own
+  time up to the last R beat (`top_axi_drain_youngest_first`). A memory slower than that can exceed the
+  specification's 2,000 cycles, and the specification states no bound for it. The bound is proven in part: the
   sequence and bound of the command processor and the drains of the sequencer, the recoders, the
   distribution network, the monitor and one PE are proven, while the drains of the accumulators (3 cycles),
   the post-processor (34 cycles) and the DMA behind a slow memory come from the RTL and are checked in
