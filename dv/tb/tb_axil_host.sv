@@ -183,6 +183,88 @@ module tb_axil_host #(
     read_busy  = 1'b0;
   endtask
 
+  // TIMED ACCESSES
+  // Presents AW and W together so that both can be accepted at the edge whose cycle count is
+  // target_edge. The edge that did accept them is returned, as in last_write_cycle.
+  task automatic write_at(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                          input longint target_edge, output longint accepted,
+                          output logic [1:0] resp);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+
+    wait (!write_busy);
+    write_busy = 1'b1;
+    do @(posedge clk); while (cycle < target_edge - 1);
+    awaddr  <= addr;
+    awprot  <= 3'($urandom);
+    awvalid <= 1'b1;
+    wdata   <= data;
+    wstrb   <= strb;
+    wvalid  <= 1'b1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (!aw_done && awready) begin
+        aw_done = 1'b1;
+        awvalid <= 1'b0;
+      end
+      if (!w_done && wready) begin
+        w_done = 1'b1;
+        wvalid <= 1'b0;
+      end
+    end
+    accepted = cycle;
+    last_write_cycle = cycle;
+    wait_b(resp);
+    write_busy = 1'b0;
+  endtask
+
+  // A write, and a read whose address is accepted in the cycle in which the write takes effect,
+  // so the read returns the value just before the write.
+  task automatic write_with_read(
+      input logic [11:0] write_addr, input logic [31:0] data, input logic [3:0] strb,
+      input logic [11:0] read_addr, output longint write_edge, output longint read_edge,
+      output logic [31:0] read_data, output logic [1:0] write_resp, output logic [1:0] read_resp);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+
+    wait (!write_busy && !read_busy);
+    write_busy = 1'b1;
+    read_busy  = 1'b1;
+    @(posedge clk);
+    awaddr  <= write_addr;
+    awprot  <= 3'($urandom);
+    awvalid <= 1'b1;
+    wdata   <= data;
+    wstrb   <= strb;
+    wvalid  <= 1'b1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (!aw_done && awready) begin
+        aw_done = 1'b1;
+        awvalid <= 1'b0;
+      end
+      if (!w_done && wready) begin
+        w_done = 1'b1;
+        wvalid <= 1'b0;
+      end
+    end
+    write_edge = cycle;
+    last_write_cycle = cycle;
+    araddr  <= read_addr;
+    arprot  <= 3'($urandom);
+    arvalid <= 1'b1;
+    do @(posedge clk); while (!arready);
+    read_edge = cycle;
+    last_read_cycle = cycle;
+    arvalid <= 1'b0;
+    fork
+      wait_b(write_resp);
+      wait_r(read_data, read_resp);
+    join
+    write_busy = 1'b0;
+    read_busy  = 1'b0;
+  endtask
+
   // RESPONSE CHECKS
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -325,6 +325,7 @@ typedef struct packed {
   int              later;         // ERR_CODE.LATER, or -1 for no check
   int              other_code;    // a second code the job may fail with first, or 0
   bit              own_counters;  // the test checks the skip and tile counters itself
+  bit              irq_cleared;   // the test cleared the job's IRQ_STATUS bit after the end
 } expect_t;
 
 typedef struct packed {
@@ -353,6 +354,7 @@ function automatic expect_t expect_model();
   expected.later = -1;
   expected.other_code = 0;
   expected.own_counters = 1'b0;
+  expected.irq_cleared = 1'b0;
   return expected;
 endfunction
 
@@ -377,13 +379,27 @@ endtask
 
 task automatic start_job(int inst, int tail);
   /*verilator no_inline_task*/
+  program_ring(inst);
+  ring_doorbell(inst, tail);
+endtask
+
+// Rings the doorbell with the ring registers as they stand.
+task automatic ring_doorbell(int inst, int tail);
+  /*verilator no_inline_task*/
+  model_job(inst, tail);
+  reg_write(inst, REG_RING_TAIL, tail);
+  doorbell_cycle[inst] = last_write_cycle(inst);
+endtask
+
+// Runs the job from the ring head to the tail in the model, before the design starts it.
+function automatic void model_job(int inst, int tail);
+  /*verilator no_inline_task*/
   port_state st = port(inst);
   longint err_addr;
   int code;
   int sub_code;
   int head;
 
-  program_ring(inst);
   model_layers[inst] = jnp_dpi_run_job(
       inst,
       longint'(ring_base[inst]),
@@ -401,9 +417,7 @@ task automatic start_job(int inst, int tail);
   model_head[inst] = head;
   job_tail[inst] = tail;
   st.clear_job_state();
-  reg_write(inst, REG_RING_TAIL, tail);
-  doorbell_cycle[inst] = last_write_cycle(inst);
-endtask
+endfunction
 
 // Compares every beat that the design or the model stored during the job.
 task automatic compare_memory(int inst, string what);
@@ -812,8 +826,10 @@ task automatic check_job_end(int inst, expect_t expected, output outcome_t outco
   if (expected_code == 0)
     check_value($sformatf("instance %0d %s: ERR_ADDR", inst + 1, what), outcome.err_addr, 0);
   check_value($sformatf("instance %0d %s: RING_HEAD", inst + 1, what), outcome.head, expected_head);
-  reg_expect(inst, REG_IRQ_STATUS, expected_state == STATE_DONE ? IRQ_DONE : IRQ_FAILED,
-             IRQ_DONE | IRQ_FAILED);
+  if (expected.irq_cleared) reg_expect(inst, REG_IRQ_STATUS, 0, IRQ_DONE | IRQ_FAILED);
+  else
+    reg_expect(inst, REG_IRQ_STATUS, expected_state == STATE_DONE ? IRQ_DONE : IRQ_FAILED,
+               IRQ_DONE | IRQ_FAILED);
 
   // JOB_CYCLES runs from the cycle after the doorbell write to the end of BUSY
   if (outcome.job_cycles + 4 < longint'(outcome.end_cycle - outcome.doorbell_cycle) ||
@@ -1055,6 +1071,9 @@ task automatic run_test(string name);
     "top_review_depthwise_stride2": test_review_depthwise_stride2();
     "top_review_scrub_busy_bank": test_review_scrub_busy_bank();
     "top_review_reset_first_access": test_review_reset_first_access();
+    "top_csr_end_race": test_csr_end_race();
+    "top_csr_busy_writes": test_csr_busy_writes();
+    "top_csr_count_race": test_csr_count_race();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
