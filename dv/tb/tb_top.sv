@@ -249,6 +249,7 @@ module tb_top #(
   `include "test_spec_cases.svh"
   `include "test_spec.svh"
   `include "test_review_cases.svh"
+  `include "test_csr_races.svh"
 
   // SECOND INSTANCE
   // The tests reach the second instance only through this block, so a one-instance build still
