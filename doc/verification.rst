@@ -92,6 +92,15 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        findings in one job (ERR_CODE.LATER of 1). The accumulator error tests force the ready of the output
        beats low on every other cycle of a window, so tiles wait in the accumulator SRAM while its bits are
        flipped.
+   * - register races
+     - ``top_csr_end_race``, ``top_csr_busy_writes``, ``top_csr_count_race``
+     - A doorbell, an abort and a clear of IRQ_STATUS.DONE are landed on chosen cycles around the end of a
+       job, each judged against the last cycle in which STATE reads BUSY, which the edge of ``irq`` gives to
+       the cycle. JOB_CYCLES is checked to the cycle. RING_BASE, RING_SIZE, RING_HEAD and RING_TAIL are
+       written under a running job of seven layers that wraps the ring, and the next doorbell must take the
+       written base and size. WATCHDOG is turned off, raised, and lowered below and ahead of the cycles
+       already run. SPAD_CE_COUNT is cleared while it counts, each clear paired with a read in the cycle it
+       takes effect, and the reads must add up to the count of a run without clears.
    * - skip mode, slice order, monitor
      - ``top_modes_*``
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
