@@ -163,6 +163,7 @@ task automatic race_run(race_kind_e kind, int offset, layer_t layer, inout longi
         expected = expect_error(ERR_ABORTED, 0, 1'b0);
         expected.detect_cycle = write_edge + 1;
         expected.later = 0;
+        if (value[1:0] == STATE_DONE) compare_memory(0, {what, ", job that ended DONE"});
         wait_job(0, expected, outcome, what);
         if (outcome.state == STATE_FAILED)
           $display("RACE %s: ERR_ADDR 0x%0h", what, outcome.err_addr);
