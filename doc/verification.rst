@@ -1,5 +1,4 @@
 Jujube-NPU verification
-=======================
 
 The design is checked by unit testbenches for the hardest units, by one top-level testbench that runs two
 instances on one memory model, by a reference model, and by mutants planted in copies of the RTL. Every test
@@ -107,6 +106,17 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        beats every fourth cycle, two layers ordered by FENCE_LOAD_AFTER_STORE behind B responses 1,500 cycles
        late whose bytes reach memory only with the B response, and an abort with 24 reads open behind read
        beats every fourth cycle returned youngest first
+   * - register races
+     - ``top_csr_end_race``, ``top_csr_busy_writes``, ``top_csr_count_race``
+     - A doorbell, an abort and a clear of IRQ_STATUS.DONE are landed on chosen cycles around the end of a
+       job, each judged against the last cycle in which STATE reads BUSY, which the edge of ``irq`` gives to
+       the cycle. JOB_CYCLES is checked to the cycle. RING_BASE, RING_SIZE, RING_HEAD and RING_TAIL are
+       written under a running job of seven layers that wraps the ring, and the next doorbell must take the
+       written base and size. WATCHDOG is turned off, raised, and lowered below and ahead of the cycles
+       already run. SPAD_CE_COUNT is cleared while it counts, each clear paired with a read in the cycle it
+       takes effect, and the reads must add up to the count of a run without clears. ``top_csr_end_race``
+       is a known failure, because an abort written one or two cycles before the last BUSY cycle is
+       dropped and the job ends DONE.
    * - skip mode, slice order, monitor
      - ``top_modes_*``
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing
@@ -765,9 +775,7 @@ magnitude sum sets 1,500 cycles apart so that three ended tiles owe their sets a
 ``c_sums_full``. A coverage run pieced together from two parts of the unit tests then gave 99.2% of lines,
 99.2% of branches and 51 of 51 cover points. ``c_high_first_owed`` is hit by ``acc_owed_hf``.
 
-======= ===================== =====================
 Unit    Lines hit             Branches hit
-======= ===================== =====================
 acc     144 of 147 (98.0%)    247 of 252 (98.0%)
 cmd     136 of 136 (100.0%)   147 of 150 (98.0%)
 common  57 of 57 (100.0%)     76 of 76 (100.0%)
@@ -781,7 +789,6 @@ seq     117 of 120 (97.5%)    240 of 242 (99.2%)
 spad    87 of 87 (100.0%)     80 of 80 (100.0%)
 vpu     243 of 243 (100.0%)   353 of 354 (99.7%)
 all     1293 of 1304 (99.2%)  1880 of 1894 (99.3%)
-======= ===================== =====================
 
 Verilator gives ``jnp_top`` no points, because it holds only instances and wiring. The 36 top-level tests
 that had not run under Verilator were run on the one-instance coverage build (``make test SIM=verilator
@@ -795,15 +802,12 @@ coverage-full`` has not run whole.
 The five two-instance tests ran on the two-instance build without coverage (the build of ``make test
 SIM=verilator``, measured below), three at a time on the loaded machine:
 
-=================== ======== ======= ============ ==========================================
 Test                Cycles   CPU (s) Wall (s)     Result
-=================== ======== ======= ============ ==========================================
 top_dual_instance   5,391    21      88           pass
 top_pool_types      57,344   225     498          pass
 top_random_ring_s1  118,662  465     1,817        fails the feature check (known failure)
 top_random_ring_s2  110,283  431     1,690        pass
 top_random_ring_s3  103,266  405     1,575        pass
-=================== ======== ======= ============ ==========================================
 
 The passing ring tests ran about 255 cycles per CPU second. ``top_random_ring_s1`` draws other layers
 under Verilator than in the simulator, because the two give other ``$urandom`` values for one seed. With
@@ -861,14 +865,11 @@ Coverage build. We measured the settings of the unit bench builds bench by bench
 and system) with one compile job, on a machine loaded 25 to 40 processes deep. Two runs of one
 test on one build differed by about 10%.
 
-============================== ============= ============= ==================
 Build of ``tb_feed``           Translation   Compile       Tests
-============================== ============= ============= ==================
 current (``-O1``, split 20000) 9.4 s         180 s         154 s
 ``-O0`` everywhere             9.4 s         135 s         7 times as long
 ``-O0``, no precompiled header 9.4 s         254 s         not run
 ``--output-split 100000``      8.9 s         159 s         3 times as long
-============================== ============= ============= ==================
 
 - ``-O0`` saved a quarter of the compile, but the ``feed`` test took 33.6 s of CPU against 4.6 s at
   ``-O1``, so the model stays at ``-O1``.
@@ -1144,9 +1145,7 @@ sequence and a drain limit for each unit. A limit is the number of flush cycles 
 reports idle until flush falls, counting the cycle flush rises as 0. The flag sits in ``ctl_if`` or
 ``dma_if`` and is read by ``jnp_cmd``.
 
-============================= ======= ====================================================================
 Unit                          Limit   Source
-============================= ======= ====================================================================
 sequencer                     39      ``jnp_drain.seq`` and the walker tasks: a read on offer when flush
                                       rises stays until it is taken, within the client wait of 32 cycles
                                       (assumed), and is answered 5 cycles later
@@ -1165,7 +1164,6 @@ DMA, memory answering at once 12      ``jnp_dma.abort``, depth 24, two bursts ea
 DMA, any memory               Q + 396 the RTL: after the last response (Q cycles into the flush) the
                                       reorder buffer drops up to 384 beats, one a cycle in issue order,
                                       and 12 cycles are added as in the abort task
-============================= ======= ====================================================================
 
 ``jnp_cmd.sequence`` proves that a report raises flush in the next cycle and that the job fails in the cycle
 after the first cycle with flush held three cycles and every unit idle. A report is an error of a unit, a
@@ -1220,9 +1218,7 @@ We ran ``taskset -c 2-7 make formal NPROC=3`` with all 20 tasks while other jobs
 the machine near 28. It took 232 s of wall time. The wall time of each task and the CPU time SymbiYosys
 reported for it:
 
-======================== ========== ========= ========
 Task                     Result     Wall (s)  CPU (s)
-======================== ========== ========= ========
 ``jnp_cmd.sequence``     PASS       18        5
 ``jnp_cmd.bound``        PASS       75        22
 ``jnp_dma.writes``       PASS       32        9
@@ -1243,7 +1239,6 @@ Task                     Result     Wall (s)  CPU (s)
 ``jnp_skid.prove``       PASS       3         0
 ``jnp_spad_arb.scrub``   PASS       11        2
 ``jnp_spad_arb.client``  PASS       71        86
-======================== ========== ========= ========
 
 Earlier runs of the 11 tasks took 203 s of wall time and 149 s of CPU time on 8 cores with the load average
 between 60 and 75, and 230 s and 171 s on 2 cores (``taskset -c 0,1 make formal NPROC=2``) with the load
@@ -1289,9 +1284,7 @@ The table
 ``dv/mutants/mutants.tsv`` holds one row per mutant, with tab-separated columns. Its first line
 says that the rows are deliberate test bugs.
 
-========= ================================================================================
 Column    Meaning
-========= ================================================================================
 id        ``m01``, ``m02`` and so on
 class     ``control`` or ``data``
 unit      the unit directory under ``rtl/``
@@ -1300,7 +1293,6 @@ line      the line number when the row was drawn
 old       the line as it stands in the design, without its indentation
 new       the line with the fault
 test      the tests that should catch it, separated by commas
-========= ================================================================================
 
 The table is committed before any run. A row leaves it only if the mutant does not build or its
 line is gone. Later draws only add rows.
@@ -1330,9 +1322,7 @@ over zeros, keyed by ``MUTANT_SEED``). We take the first 15 of each class that a
 table yet. The fault of a line comes from the first operator of this ordered list that occurs in
 it:
 
-=========== ===========
 Old         New
-=========== ===========
 ``==``      ``!=``
 ``!=``      ``==``
 ``&&``      ``||``
@@ -1352,7 +1342,6 @@ Old         New
 ``!``       removed
 ``~``       removed
 ``if (``    ``if (!``
-=========== ===========
 
 Binary operators are matched only with a space on each side. This keeps the ``<=`` of an
 assignment from being read as a comparison.
@@ -1384,9 +1373,7 @@ that log instead of running again. Then, for each row and in parallel up to the 
 
 Each row gets one verdict:
 
-============== ====================================================== ====================
 Verdict        Meaning                                                Fails the run
-============== ====================================================== ====================
 killed         it built and ran, and a check, an assertion or the     no
                cycle watchdog failed
 survived       every test passed, and no eqy proof passed             yes
@@ -1396,7 +1383,6 @@ no build       compilation or elaboration failed                      yes, remov
 line gone      the old text is no longer in the file                  yes, remove the row
 no verdict     a wall-clock time-out, a missing log, or a failure     yes
                with no failed check in the log
-============== ====================================================== ====================
 
 A build failure is recognized by a compiler message that starts with a file and a line number
 and says ``error:``. A failed check is an ``ERROR:`` or ``FATAL:`` message followed by its
@@ -1439,9 +1425,7 @@ does reach the outputs, and eqy failed it as it should.
 Settings
 ~~~~~~~~
 
-====================== ============================ ==========================================
 Variable               Default                      Use
-====================== ============================ ==========================================
 MUTANT_UNITS           every unit                   units to draw or run
 MUTANT_TABLE           ``dv/mutants/mutants.tsv``   table to draw into or run
 MUTANT_WAIVERS         ``dv/mutants/waivers.tsv``   waivers
@@ -1456,7 +1440,6 @@ MUTANT_SEED            ``jujube``                   key of the shuffle
 CONTROL_COUNT          15                           control rows added by a draw
 DATA_COUNT             15                           data rows added by a draw
 TEST_TIMEOUT           900                          wall-clock limit of a test, in seconds
-====================== ============================ ==========================================
 
 Results
 ~~~~~~~
@@ -1555,9 +1538,7 @@ this release, on 2 or 3 threads while the other cores ran further layouts, synth
 Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area count
 every cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
 
-=============== ======= ========= ======== ==== ======== ======= ======== ======= === ======== =========== =======
 Unit            Cells   Cell area Die area Use  WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
-=============== ======= ========= ======== ==== ======== ======= ======== ======= === ======== =========== =======
 ``jnp_recoder`` 7,298   940       2,372    44%  211.4    45.5    256.2    8.4     0   0        proved      pass
 ``jnp_regs``    4,954   601       1,495    46%  316.1    48.6    384.8    10.9    0   0        proved      pass
 ``jnp_monitor`` 10,755  1,612     4,096    43%  279.0    42.0    282.0    7.4     0   0        proved      pass
@@ -1569,7 +1550,6 @@ Unit            Cells   Cell area Die area Use  WC setup WC hold BC setup BC hol
 ``jnp_vpu``     303,140 48,385    185,614  27%  190.7    37.6    288.8    8.4     0   0        proved      pass
 ``jnp_dist``    217,645 79,834    208,300  39%  78.3     37.9    299.0    11.3    1   0        proved      fail
 ``jnp_spad``    194,659 238,197   422,846  57%  -262.9   -2.6    223.0    9.4     0   0        proved      fail
-=============== ======= ========= ======== ==== ======== ======= ======== ======= === ======== =========== =======
 
 Every passing unit ends with 5 to 11 ps of hold slack at BC. The SoC's clock arrival of 300 ps applies at
 BC too, while the trees of the units reach their flops after 109 to 207 ps there, so an output driven
@@ -1736,13 +1716,10 @@ both rounds of timing fixes), ``tb_gate`` passed at cycle 2,114, and ``tb_ports`
 after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 39.2 s of CPU, 80.4 cycles per
 CPU second).
 
-=============== ========== ======== ================= ============= ========================
 Bench           Design     Cycles   Simulation        With compile  Rate
-=============== ========== ======== ================= ============= ========================
 ``tb_gate``     netlist    2,119                      118 s
 ``tb_ports``    netlist    3,167    118 s, 68 s CPU   215 s         47 cycles per CPU second
 ``tb_ports``    RTL        3,167    8 s CPU           9 s           378 cycles per CPU second
-=============== ========== ======== ================= ============= ========================
 
 Both benches pass. The job ends 986 cycles after the doorbell on the netlist, as on the RTL, and with
 another seed of the memory model (961 cycles) it does the same. The netlist run takes 4.2 GB. A copy of
