@@ -251,6 +251,8 @@ module jnp_cmd
           err_code_q <= ERR_ABORTED;
           err_addr_q <= unfinished_addr;
         end
+      end else if (state_q == JOB_STEP_RUN && succeed && !recorded) begin
+        err_addr_q <= unfinished_addr;  // for an abort that the register file takes too late
       end
       if (active) begin
         err_later_q <= later_sum[16] ? 16'hFFFF : later_sum[15:0];

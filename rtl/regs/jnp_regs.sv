@@ -186,6 +186,8 @@ module jnp_regs
   logic job_start;
   logic doorbell_ignored;
   logic aborting_q;
+  logic late_abort;
+  logic job_failed;
   logic start_q;
   logic abort_q;
 
@@ -200,8 +202,13 @@ module jnp_regs
   logic [15:0] err_later_q;
   logic [AXI_ADDR_W-1:0] err_addr_q;
 
+  // An abort written in the two cycles before the job's last one reaches the command processor
+  // after it has decided the job succeeded, so the job ends ABORTED here. Only an abort in the last
+  // cycle is ignored.
   assign busy = state_q == JOB_BUSY;
   assign job_end = busy & job.done;
+  assign late_abort = aborting_q & ~job.failed;
+  assign job_failed = job.failed | late_abort;
   assign tail_written = (ring_tail_q & write_keep[15:0]) | write_bits[15:0];
   assign job_start = write_tail & ~busy & (tail_written != ring_head_q) &
       (tail_written < ring_size_q);
@@ -249,14 +256,17 @@ module jnp_regs
         err_later_q <= '0;
         err_addr_q <= '0;
       end else if (job_end) begin
-        state_q <= job.failed ? JOB_FAILED : JOB_DONE;
+        state_q <= job_failed ? JOB_FAILED : JOB_DONE;
         aborting_q <= 1'b0;
-        ring_head_q <= job.new_head;
+        ring_head_q <= late_abort ? ring_tail_q : job.new_head;
         if (job.failed) begin
           err_code_q  <= job.err_code;
           err_sub_q   <= job.err_sub;
           err_later_q <= job.err_later;
           err_addr_q  <= job.err_addr;
+        end else if (late_abort) begin
+          err_code_q <= ERR_ABORTED;
+          err_addr_q <= job.err_addr;
         end
       end else if (write_abort && busy) begin
         aborting_q <= 1'b1;
@@ -300,8 +310,8 @@ module jnp_regs
   assign fault_acc = fault_class(err_acc.valid, err_acc.code);
   assign fault_set = fault_dma | fault_spad | fault_acc;
 
-  assign irq_set[IRQ_DONE] = job_end & ~job.failed;
-  assign irq_set[IRQ_FAILED] = job_end & job.failed;
+  assign irq_set[IRQ_DONE] = job_end & ~job_failed;
+  assign irq_set[IRQ_FAILED] = job_end & job_failed;
   assign irq_set[IRQ_FAULT] = |fault_set;
   assign irq_set[IRQ_DOORBELL_IGNORED] = doorbell_ignored;
 

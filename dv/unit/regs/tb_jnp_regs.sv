@@ -739,10 +739,17 @@ module tb_jnp_regs;
     expect_equal(aborts, aborts_then, "abort in the cycle the job ends");
     expect_read(STATUS, 32'h6, "STATUS after the abort race");
 
+    // The command processor ends this job as a success, but the abort was written while STATE
+    // read BUSY and before the last cycle, so the job fails ABORTED and RING_HEAD takes the tail.
+    clear_irq();
     start_next_job();
+    read(RING_TAIL, tail);
     race(ABORT, 32'h1, 4'hF, 1, EVENT_JOB_DONE);
     expect_equal(aborts, aborts_then + 1, "abort in the cycle prior the job ends");
-    expect_read(STATUS, 32'h6, "ABORTING cleared by the end");
+    expect_read(STATUS, 32'h7, "late abort fails the job and clears ABORTING");
+    expect_read(ERR_CODE, 32'h8, "ERR_CODE after a late abort");
+    expect_read(RING_HEAD, tail, "RING_HEAD after a late abort");
+    expect_read(IRQ_STATUS, 32'h2, "FAILED after a late abort");
     clear_irq();
   endtask
 
