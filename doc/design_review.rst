@@ -286,7 +286,8 @@ side (sequencer, recoder, monitor, distribution network, PE array, accumulators 
 looked for operations that meet on one state, full queues, an error or abort in every phase, resets in
 mid-operation and features simplified against the specification, and each stopped at five faults or at the
 end of its time. The control side showed five faults and the data side four. A later test of the AXI4
-orders that the top-level memory model had not used found one more, the last row. Three of the review's faults are a data
+orders that the top-level memory model had not used, and of register writes that meet the end of a job,
+found two more, the last rows. Three of the review's faults are a data
 corruption or a hang: a pooled layer that stored wrong outputs, an INT4 layer that hung, and store bursts that
 hung against a memory that waits for write data before it takes the address. Every fault has a test that
 failed before its fix.
@@ -392,3 +393,14 @@ failed before its fix.
        buffer checker and the formal read model drop a burst's range of entries.
      - ``top_axi_drain_youngest_first`` (1,809 cycles), ``top_axi_slow_responses``, ``dma_flush``,
        ``dma_errors``, ``make formal`` (``jnp_dma`` tasks)
+   * - A job of one 4x4x16 convolution with ABORT written one or two cycles before the last cycle in
+       which STATE reads BUSY. The register file passes an abort to the command processor a cycle after
+       the write, and the command processor drops an abort that arrives in or after the cycle in which it
+       decides the job succeeded, so the job ended DONE. The specification ignores only an abort written
+       in the last BUSY cycle.
+     - low
+     - The register file ends the job FAILED with ABORTED when an abort was written in an earlier BUSY
+       cycle and the job succeeded. RING_HEAD takes the job's RING_TAIL, and ERR_ADDR takes the entry the
+       job would fetch next, which the command processor records when the job succeeds.
+     - ``top_csr_end_race`` (abort at three, two and one cycles before the last BUSY cycle and in it),
+       ``regs``

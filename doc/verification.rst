@@ -114,9 +114,9 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        written under a running job of seven layers that wraps the ring, and the next doorbell must take the
        written base and size. WATCHDOG is turned off, raised, and lowered below and ahead of the cycles
        already run. SPAD_CE_COUNT is cleared while it counts, each clear paired with a read in the cycle it
-       takes effect, and the reads must add up to the count of a run without clears. ``top_csr_end_race``
-       is a known failure, because an abort written one or two cycles before the last BUSY cycle is
-       dropped and the job ends DONE.
+       takes effect, and the reads must add up to the count of a run without clears. An abort written
+       three, two and one cycles before the last BUSY cycle must end the job ABORTED, and one written in
+       that cycle must leave it DONE.
    * - skip mode, slice order, monitor
      - ``top_modes_*``
      - every layer type under SKIP_MODE A, W and auto in merged and high-first order, every precision pairing

@@ -244,6 +244,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   LATER, because the command processor cannot tell job entries from entries past LAST at that point. Reads
   of the accumulator SRAM in flight when a flush rises are dropped before their ECC check, so a damaged word
   there is not reported.
+- The specification does not say when MONITOR_MARGIN and MONITOR_THRESHOLD written while a job runs take
+  effect, and no test writes them then. ERR_ADDR of an abort that takes effect after the job's last store
+  (the entry the job would fetch next) is not checked by any test.
 - If RING_SIZE is lowered below RING_HEAD, the next doorbell walks the entries past RING_SIZE - 1 up to index
   65535 before it wraps to 0. The specification defines no wrap for such a head.
 - The top-level port model raises AWREADY after the first or after every W beat of a burst only in
@@ -306,7 +309,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - Verilator 5.052 runs all of its passes up to the code writer even with `--lint-only`, so the lint pass
   over the testbenches takes 522 to 725 s of CPU, 173 to 282 s of it and 2.2 GB for the two-instance
   `tb_top`, which bounds its wall time on any number of cores.
-- Every top-level test builds `tb_top` again (7 to 12 s of simulator CPU each, 77 tests), because the
+- Every top-level test builds `tb_top` again (7 to 12 s of simulator CPU each, 89 tests), because the
   simulator keeps no build of a bench that imports DPI-C functions. Its batch mode builds such a bench again
   for every run as well, so it gives nothing back. The reference model is compiled once into a library
   that every top-level test loads.
