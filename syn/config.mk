@@ -95,11 +95,20 @@ export MACRO_PLACE_HALO = 10 2
 export MACRO_PIN_KEEPOUT = 0.5
 endif
 
-# The scratchpad is nearly all macro area (64 fakeram7_2048x39 macros, 94% of its cell area), so at 40%
-# its core was 760 um wide and the clock tree took 1.3 ns to cross it. A denser core shortens the tree
-# and the wires between the ports and the bank arbiters.
+# The scratchpad is nearly all macro area (64 fakeram7_2048x39 macros, 94% of its cell area). The macro
+# placer stacked them in three rows above a strip of logic, with no rows between them, so the tree
+# reached the clock pins of the upper rows through nets of hundreds of um with slews of 1.3 ns and was
+# built to their delay, 830 ps. syn/spad_macros.tcl puts the macros in two rows above a band of logic
+# along the bottom edge, with every clock pin facing rows, and the core is sized for that band (about
+# 120 um). syn/spad_pins.tcl keeps the ports of the request-to-ready paths together and puts the clock
+# in the middle of the bottom edge. Hold is repaired to 10 ps, because with no margin a bank decoder
+# register missed hold by 2.6 ps at WC after extraction.
 ifeq ($(DESIGN_NAME),jnp_spad)
-export CORE_UTILIZATION ?= 55
+export CORE_UTILIZATION ?= 68
+export CORE_ASPECT_RATIO = 0.64
+export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_pins.tcl
+export HOLD_SLACK_MARGIN = 10
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

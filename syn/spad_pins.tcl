@@ -1,0 +1,31 @@
+# PORT TO PORT PATHS
+# Every ready is a bank grant formed from the valid, address and write mask of every port in the same
+# cycle, so these ports are kept in one group, which the pin placer puts in one place. Left to itself
+# the placer spread them over the bottom edge, 580 um apart, and buffers and wires took 730 ps of the
+# path from vpu_rd.req_wmask to dma_wr0.req_ready.
+set group {}
+foreach output [all_outputs] {
+  set inputs {}
+  foreach pin [get_fanin -to $output -startpoints_only] {
+    set name [get_full_name $pin]
+    if {[string first / $name] < 0 && $name ne "clk"} {
+      lappend inputs $name
+    }
+  }
+  if {[llength $inputs] > 0} {
+    lappend group [get_full_name $output] {*}$inputs
+  }
+}
+set group [lsort -unique $group]
+if {[llength $group] > 0} {
+  set_io_pin_constraint -group -order -pin_names $group
+}
+puts "spad pins: [llength $group] ports in one group"
+
+# CLOCK
+# The clock enters at the middle of the bottom edge, where the band of logic is, so that the trunk of
+# the tree is no longer than half the die width.
+set die [[ord::get_db_block] getDieArea]
+set units [[ord::get_db_block] getDbUnitsPerMicron]
+set middle [expr {([$die xMin] + [$die xMax]) / 2.0 / $units}]
+set_io_pin_constraint -pin_names clk -region [format "bottom:%.1f-%.1f" [expr {$middle - 5}] [expr {$middle + 5}]]
