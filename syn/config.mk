@@ -103,12 +103,18 @@ endif
 # 120 um). syn/spad_pins.tcl keeps the ports of the request-to-ready paths together and puts the clock
 # in the middle of the bottom edge. Hold is repaired to 10 ps, because with no margin a bank decoder
 # register missed hold by 2.6 ps at WC after extraction.
+# Setup is repaired to 150 ps. The estimate after global routing puts the WC tree 120 ps later than
+# extraction does, so the paths from the request ports to the bank registers lost that much after
+# routing, and their hold buffers had been sized to the later tree. With no margin the worst path from
+# dma_wr0.req_valid to the request registers of bank 14 had 42.9 ps after global routing and -75.4 ps
+# after extraction.
 ifeq ($(DESIGN_NAME),jnp_spad)
 export CORE_UTILIZATION ?= 68
 export CORE_ASPECT_RATIO = 0.64
 export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_pins.tcl
 export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 150
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
