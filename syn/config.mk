@@ -98,11 +98,11 @@ endif
 # The scratchpad is nearly all macro area (64 fakeram7_2048x39 macros, 94% of its cell area). The macro
 # placer stacked them in three rows above a strip of logic, with no rows between them, so the tree
 # reached the clock pins of the upper rows through nets of hundreds of um with slews of 1.3 ns and was
-# built to their delay, 830 ps. syn/spad_macros.tcl puts the macros in two rows above a band of logic
-# along the bottom edge, with every clock pin facing rows, and the core is sized for that band (about
-# 120 um). syn/spad_pins.tcl keeps the ports of the request-to-ready paths together and puts the clock
-# in the middle of the bottom edge. Hold is repaired to 10 ps, because with no margin a bank decoder
-# register missed hold by 2.6 ps at WC after extraction.
+# built to their delay, 830 to 880 ps at WC. syn/spad_macros.tcl puts the macros in two rows above a
+# band of logic along the bottom edge, with every clock pin facing rows, and the core is sized for that
+# band (about 120 um). syn/spad_pins.tcl keeps the ports of the request-to-ready paths together and puts
+# the clock in the middle of the bottom edge. Hold is repaired to 10 ps, because with no margin a bank
+# decoder register missed hold by 2.6 ps at WC after extraction.
 # Setup is repaired to 150 ps. The estimate after global routing puts the WC tree 120 ps later than
 # extraction does, so the paths from the request ports to the bank registers lost that much after
 # routing, and their hold buffers had been sized to the later tree. With no margin the worst path from

@@ -23,9 +23,10 @@ if {[llength $group] > 0} {
 puts "spad pins: [llength $group] ports in one group"
 
 # CLOCK
-# The clock enters at the middle of the bottom edge, where the band of logic is, so that the trunk of
-# the tree is no longer than half the die width.
+# The clock enters at the middle of the bottom edge, in the band of logic, so that the tree starts
+# in the middle of its sinks. Left to itself the pin placer put it near the bottom left corner.
 set die [[ord::get_db_block] getDieArea]
 set units [[ord::get_db_block] getDbUnitsPerMicron]
 set middle [expr {([$die xMin] + [$die xMax]) / 2.0 / $units}]
-set_io_pin_constraint -pin_names clk -region [format "bottom:%.1f-%.1f" [expr {$middle - 5}] [expr {$middle + 5}]]
+set span [format "bottom:%.1f-%.1f" [expr {$middle - 5}] [expr {$middle + 5}]]
+set_io_pin_constraint -pin_names clk -region $span
