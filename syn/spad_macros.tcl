@@ -71,5 +71,6 @@ foreach tile $tiles {
   $inst setPlacementStatus FIRM
   incr slot
 }
+set microns [expr {double([$block getDbUnitsPerMicron])}]
 puts [format "spad macros: two rows of %d pairs, channels of %.2f um, a band of %.2f um" $pair_count \
-  [expr {$channel / double([$block getDbUnitsPerMicron])}] [expr {$band / double([$block getDbUnitsPerMicron])}]]
+  [expr {$channel / $microns}] [expr {$band / $microns}]]
