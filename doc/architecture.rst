@@ -1493,9 +1493,10 @@ it from the port, so the readies that a reset masks in the same cycle get at lea
      - entry registers
 
 The registered outputs of the scratchpad get 1,000 ps rather than 500 ps. Its 64 macros spread its
-registers over a core about 650 um wide, and in its first layout with these budgets the clock tree reached
-them 677 to 720 ps after the clock source, 400 ps past the arrival that the constraints give the registers
-of the SoC. With 500 ps its response data missed by up to 451 ps after clock tree synthesis.
+registers over a core 731 um wide, and its routed clock tree reaches them 474 to 626 ps after the clock
+source at WC, up to 326 ps past the arrival that the constraints give the registers of the SoC. In its first
+layout with 500 ps (a tree of 677 to 720 ps) its response data missed by up to 451 ps after clock tree
+synthesis, and in the passing layout the registered outputs keep at least 189.7 ps of the 1,000 ps.
 
 The scratchpad readies take the largest share of the cycle. Each ready is the grant of a bank arbiter
 that weighs the valid, address and write mask of every port on its bank in the same cycle. With 40% of the
@@ -1507,9 +1508,9 @@ budgets instead, 800 ps from a valid and 950 ps from an address. A netlist of th
 for 600 ps and 850 ps took 604 ps and 797 ps on these paths, timed without wires. The clients keep 700 ps
 from the ready to their flops, where they pop a FIFO or move a pointer. The post-processor gates its
 request valids with the flush, so the flush leaves the command processor by 200 ps, and the post-processor
-keeps the 450 ps from the flush to its valids with which it passed its last layout. The scratchpad has not
-passed layout with these budgets yet, and in both runs its worst paths came from the depth and skew of its
-clock tree (Jujube-NPU verification, section Layout and gate level).
+keeps the 450 ps from the flush to its valids with which it passed its last layout. The scratchpad passes
+layout with these budgets once its request and ready ports sit together beside its logic (Jujube-NPU
+verification, section Layout and gate level).
 
 Every unit was synthesized alone with these budgets, with the parameters, libraries and options of the
 first step of ``make pnr``, and each meets the clock by the layout estimate of synthesis, with 0 to 49 ps

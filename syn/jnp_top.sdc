@@ -65,8 +65,8 @@ proc set_port_budget {source_budget patterns} {
 set_port_budget 500 {*.*}
 
 # Scratchpad outputs from flops
-# The clock tree of the scratchpad takes about 700 ps to reach its registers among the macros, 400 ps
-# past the arrival of the SoC clock, so its registered outputs get 1000 ps.
+# The clock tree of the scratchpad reaches its registers among the macros up to 626 ps after the source,
+# 326 ps past the arrival of the SoC clock, so its registered outputs get 1000 ps.
 set_port_budget 1000 {spad_*.rsp_* dma_wr*.rsp_* dma_rd*.rsp_* fetch_*.rsp_* vpu_*.rsp_*}
 set_port_budget 1000 {csr.spad_init_done stats.spad_ce err_spad.*}
 if {[llength [get_ports -quiet fetch_row.req_valid]] > 0} {
