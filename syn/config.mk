@@ -65,6 +65,9 @@ endif
 # took the clock tree's M8 and M9 trunks as free, and the extracted tree came out 100 ps later at WC.
 # syn/layer_rc.tcl adds the two layers. Hold is repaired to 15 ps, because paths repaired to 10 ps ended
 # at -1.4 ps at BC after extraction.
+# Detailed routing ends with 1 to 7 Min Step violations on M8, each where a one-track M8 jog ends under
+# the wider M8 pad of a VIA78, which its own iterations do not see. syn/route_repair.tcl routes the nets
+# of each violation again after detailed routing, and their neighbors too if that is not enough.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
@@ -77,6 +80,7 @@ export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
 export HOLD_SLACK_MARGIN = 15
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export FASTROUTE_TCL = $(JNP_ROOT)/syn/dist_fastroute.tcl
+export POST_DETAIL_ROUTE_TCL = $(JNP_ROOT)/syn/route_repair.tcl
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes

@@ -1,0 +1,89 @@
+set report_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set rounds 3
+set reach 2.0  ;# um around a violation whose nets are routed again from the second round
+
+set block [ord::get_db_block]
+set units [$block getDbUnitsPerMicron]
+
+proc read_violations {report_file units} {
+  set violations {}
+  set names {}
+  set report [open $report_file]
+  foreach line [split [read $report] "\n"] {
+    if {[regexp {^\s*srcs:\s*(.*)$} $line -> sources]} {
+      foreach source $sources {
+        if {[regexp {^net:(.+)$} $source -> name]} {
+          lappend names $name
+        }
+      }
+    } elseif {[regexp {bbox = \(([-0-9.]+), ([-0-9.]+)\) - \(([-0-9.]+), ([-0-9.]+)\)} $line -> x1 y1 x2 y2]} {
+      lappend violations [list [expr {round($x1 * $units)}] [expr {round($y1 * $units)}] \
+        [expr {round($x2 * $units)}] [expr {round($y2 * $units)}] $names]
+      set names {}
+    } elseif {[regexp {^violation type:} $line]} {
+      set names {}
+    }
+  }
+  close $report
+  return $violations
+}
+
+# RIP UP AND ROUTE AGAIN
+# Detailed routing ends with Min Step violations on M8 that its own iterations do not see, where a
+# one-track M8 jog ends under the wider M8 pad of a VIA78. The nets of each violation are ripped up and
+# routed again. From the second round every net whose wire comes within reach of a violation is ripped
+# up as well, so that the router can move the wires that crowd the jog.
+for {set round 1} {$round <= $rounds} {incr round} {
+  set violations [read_violations $report_file $units]
+  if {[llength $violations] == 0} {
+    break
+  }
+  set nets {}
+  foreach violation $violations {
+    foreach name [lindex $violation 4] {
+      set net [$block findNet $name]
+      if {$net eq "NULL"} {
+        error "route repair: no net $name"
+      }
+      lappend nets $net
+    }
+  }
+  if {$round > 1} {
+    set margin [expr {round($reach * $units)}]
+    foreach net [$block getNets] {
+      set wire [$net getWire]
+      if {$wire eq "NULL" || [$net getSigType] ne "SIGNAL"} {
+        continue
+      }
+      set box [$wire getBBox]
+      foreach violation $violations {
+        lassign $violation x1 y1 x2 y2
+        if {[$box xMin] <= $x2 + $margin && [$box xMax] >= $x1 - $margin
+            && [$box yMin] <= $y2 + $margin && [$box yMax] >= $y1 - $margin} {
+          lappend nets $net
+          break
+        }
+      }
+    }
+  }
+  set nets [lsort -unique $nets]
+  puts "route repair: round $round, [llength $violations] violations, [llength $nets] nets routed again"
+  foreach net $nets {
+    set wire [$net getWire]
+    if {$wire ne "NULL"} {
+      odb::dbWire_destroy $wire
+    }
+  }
+  detailed_route -output_drc $report_file -verbose 1
+}
+
+# WHOLE DESIGN CHECK
+# The flow counts what the last route reported. The whole design is checked again, and a violation
+# that the route did not report stops the flow.
+set routed [llength [read_violations $report_file $units]]
+drt::check_drc -output_file $report_file
+set left [llength [read_violations $report_file $units]]
+puts "route repair: $left violations in the whole design, $routed in the last route"
+if {$left > $routed} {
+  error "route repair: the check found $left violations and the route reported $routed, see $report_file"
+}
