@@ -1529,7 +1529,7 @@ itself:
 
 The unit also gets 36% core utilization with an aspect ratio of 1.15 and rows that keep 4 um from every
 macro (``MACRO_ROWS_HALO_X``), and its nets are routed up to M9 instead of M7 (below).
-``syn/dist_pins.tcl`` puts the ports of every port-to-port path of the unit in one group before pin
+``syn/port_path_pins.tcl`` puts the ports of every port-to-port path of the unit in one group before pin
 placement. Without it the pin placer put ``row_in.meta[15]`` and ``row_in.ready`` on opposite edges of the
 die, and that path missed timing by 196 ps after placement and by 47.8 ps after clock tree synthesis.
 

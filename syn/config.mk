@@ -51,7 +51,7 @@ endif
 # The distribution network holds 192 fakeregfile_128x64 macros. syn/dist_macros.tcl places them in
 # back-to-back column pairs, with every pin edge facing a channel of about 30 um and clear of the M5
 # straps, because the macro placer packed them with pin edges a few um from other macros and under the
-# straps. Rows keep 4 um from every macro, and syn/dist_pins.tcl keeps the ports of port-to-port paths
+# straps. Rows keep 4 um from every macro, and syn/port_path_pins.tcl keeps the ports of port-to-port paths
 # together. The M5 keepout of the post-processor makes the router reach every pin with an M4 wire from
 # the channel, because vias dropped onto the pins left 25,751 violations after three iterations, most of
 # them M4 spacing to the macro's own M4 strap beside the pin's row.
@@ -73,7 +73,7 @@ export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
 export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_macros.tcl
 export MACRO_ROWS_HALO_X = 4
-export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/port_path_pins.tcl
 export MAX_ROUTING_LAYER = M9
 export MACRO_PIN_KEEPOUT = 0.5
 export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl

@@ -3,24 +3,7 @@
 # cycle, so these ports are kept in one group, which the pin placer puts in one place. Left to itself
 # the placer spread them over the bottom edge, 580 um apart, and buffers and wires took 730 ps of the
 # path from vpu_rd.req_wmask to dma_wr0.req_ready.
-set group {}
-foreach output [all_outputs] {
-  set inputs {}
-  foreach pin [get_fanin -to $output -startpoints_only] {
-    set name [get_full_name $pin]
-    if {[string first / $name] < 0 && $name ne "clk"} {
-      lappend inputs $name
-    }
-  }
-  if {[llength $inputs] > 0} {
-    lappend group [get_full_name $output] {*}$inputs
-  }
-}
-set group [lsort -unique $group]
-if {[llength $group] > 0} {
-  set_io_pin_constraint -group -order -pin_names $group
-}
-puts "spad pins: [llength $group] ports in one group"
+source [file join [file dirname [info script]] port_path_pins.tcl]
 
 # CLOCK
 # The clock enters at the middle of the bottom edge, in the band of logic, so that the tree starts

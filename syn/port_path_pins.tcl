@@ -19,4 +19,4 @@ set group [lsort -unique $group]
 if {[llength $group] > 0} {
   set_io_pin_constraint -group -order -pin_names $group
 }
-puts "dist pins: [llength $group] ports in one group: $group"
+puts "port path pins: [llength $group] ports in one group"
