@@ -184,17 +184,11 @@ module tb_axil_host #(
   endtask
 
   // TIMED ACCESSES
-  // Presents AW and W together so that both can be accepted at the edge whose cycle count is
-  // target_edge. The edge that did accept them is returned, as in last_write_cycle.
-  task automatic write_at(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                          input longint target_edge, output longint accepted,
-                          output logic [1:0] resp);
+  // Presents AW and W together and returns at the edge that accepted the later of the two.
+  task automatic present_write(input logic [11:0] addr, input logic [31:0] data,
+                               input logic [3:0] strb);
     bit aw_done = 1'b0;
     bit w_done = 1'b0;
-
-    wait (!write_busy);
-    write_busy = 1'b1;
-    do @(posedge clk); while (cycle < target_edge - 1);
     awaddr  <= addr;
     awprot  <= 3'($urandom);
     awvalid <= 1'b1;
@@ -212,6 +206,17 @@ module tb_axil_host #(
         wvalid <= 1'b0;
       end
     end
+  endtask
+
+  // Presents AW and W together so that both can be accepted at the edge whose cycle count is
+  // target_edge. The edge that did accept them is returned, as in last_write_cycle.
+  task automatic write_at(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                          input longint target_edge, output longint accepted,
+                          output logic [1:0] resp);
+    wait (!write_busy);
+    write_busy = 1'b1;
+    do @(posedge clk); while (cycle < target_edge - 1);
+    present_write(addr, data, strb);
     accepted = cycle;
     last_write_cycle = cycle;
     wait_b(resp);
@@ -224,30 +229,11 @@ module tb_axil_host #(
       input logic [11:0] write_addr, input logic [31:0] data, input logic [3:0] strb,
       input logic [11:0] read_addr, output longint write_edge, output longint read_edge,
       output logic [31:0] read_data, output logic [1:0] write_resp, output logic [1:0] read_resp);
-    bit aw_done = 1'b0;
-    bit w_done = 1'b0;
-
     wait (!write_busy && !read_busy);
     write_busy = 1'b1;
     read_busy  = 1'b1;
     @(posedge clk);
-    awaddr  <= write_addr;
-    awprot  <= 3'($urandom);
-    awvalid <= 1'b1;
-    wdata   <= data;
-    wstrb   <= strb;
-    wvalid  <= 1'b1;
-    while (!(aw_done && w_done)) begin
-      @(posedge clk);
-      if (!aw_done && awready) begin
-        aw_done = 1'b1;
-        awvalid <= 1'b0;
-      end
-      if (!w_done && wready) begin
-        w_done = 1'b1;
-        wvalid <= 1'b0;
-      end
-    end
+    present_write(write_addr, data, strb);
     write_edge = cycle;
     last_write_cycle = cycle;
     araddr  <= read_addr;
