@@ -1496,7 +1496,8 @@ RTL of 6,562 cells, 284.2 ps and 48.0 ps at WC and 891.4 ps and 10.8 ps at BC.
 
 Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
 40% detailed routing left more violations (below), and ``jnp_vpu`` keeps the 25% that it passed with.
-``jnp_spad`` gets 55%, because 94% of its cell area is macros, and at 40% its core was 760 um wide.
+``jnp_dist`` gets 36% and ``jnp_spad`` 68% at an aspect ratio of 0.64, because 94% of the cell area of
+the scratchpad is macros (both below).
 
 After macro placement, ``syn/macro_tracks.tcl`` moves every macro by less than one track pitch, so that
 the edge that carries its pins lies on an M5 track and its pin centers lie on M4 tracks. The router
@@ -1532,6 +1533,40 @@ macro (``MACRO_ROWS_HALO_X``), and its nets are routed up to M9 instead of M7 (b
 ``syn/port_path_pins.tcl`` puts the ports of every port-to-port path of the unit in one group before pin
 placement. Without it the pin placer put ``row_in.meta[15]`` and ``row_in.ready`` on opposite edges of the
 die, and that path missed timing by 196 ps after placement and by 47.8 ps after clock tree synthesis.
+
+Every Min Step violation that detailed routing left in ``jnp_dist`` has one form. The router moves a wire
+from one M8 track to the next with a wrong-way M8 jog 40 nm wide, and where that jog meets a VIA78, whose M8
+pad is 54 nm wide, the pad sticks out of the jog by 7 nm on each side, or by 19 nm on one side when the via
+sits off the jog's center. Both steps are shorter than the 40 nm minimum step of M8. The router's
+iterations do not count them, so only its final check finds them. After detailed routing,
+``syn/route_repair.tcl`` rips up the nets of each violation in the router's report and routes them again.
+From the second round it also takes every net whose wire comes within 2 um of a violation, for up to three
+rounds. It ends with the router's check of the whole design and stops the flow if that check finds a
+violation that the last route did not report, so the count that ``make pnr`` judges is that of the whole
+layout. In the passing run the main route left one violation, on ``ring.row[146]``, whose driver sits 95 um
+below and 43 um left of its pin on the top edge. The net climbed to the edge in a staircase of M8 jogs, ran
+along the last M8 track and jogged down one track onto its VIA78 beside the pin. One round routed it again
+in 19 s, and the whole design was then clean. On an earlier layout with pins three tracks apart, two
+rounds cleared all seven violations.
+
+The macro placer stacked the 64 ``fakeram7_2048x39`` macros of ``jnp_spad`` in three rows with no rows of
+cells between them, above a strip of logic. The clock tree then reached the clock pins of the upper rows
+through nets of hundreds of um with slews of about 1.3 ns, and it was built to that delay, in 21 levels and
+830 to 880 ps at WC. Options of clock tree synthesis alone (skew and slew limits, M9 for the trunks) left
+the same 17 slow nets. ``syn/spad_macros.tcl`` therefore places the macros in two rows of 16 back-to-back
+pairs, with channels of 4.4 um between pairs, above a band of logic about 120 um high along the bottom edge.
+Both rows are mirrored, so the clock pin of every macro, at the top of its pin edge, faces rows of cells.
+The lower row faces the band and the upper row a 10 um channel between the rows. ``syn/spad_pins.tcl``
+keeps the 371 ports of the request-to-ready paths in one group, which the pin placer puts on the bottom edge
+beside the band, and puts the clock pin in the middle of that edge. Before this the ready paths ran between
+pins 580 um apart, and buffers and wire took 730 ps of the path from ``vpu_rd.req_wmask`` to
+``dma_wr0.req_ready``. Hold is repaired to 10 ps and setup to 150 ps, because the estimate after global
+routing puts the WC tree about 120 ps later than extraction does (758 to 774 ps against 635 to 656 ps). In
+the first run of this floorplan, without the setup margin, the paths from the request valids to the bank
+request registers lost that much after routing and missed by 75.4 ps. The tree now has 15 levels and
+reaches the registers 474 to 626 ps after the source at WC and 298 to 387 ps at BC. It still lies past the
+SoC's clock arrival of 300 ps, so the paths from the input ports need delay for hold, and hold repair added
+28,378 buffers (16% of the cells).
 
 Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the RTL, constraints and configuration of
 this release, on 2 or 3 threads while the other cores ran further layouts, syntheses and simulations.
@@ -1588,84 +1623,25 @@ endpoints and added 8,276 buffers. Earlier runs of it did not pass:
   and with the port delays on the ideal clock, hold repair after it found 6,847 endpoints and added 34,086
   buffers.
 
-The paragraphs above and below give the earlier layouts of each unit, on older RTL and before the port
-budgets, and how their settings came about.
+The paragraphs above give the earlier layouts of some units, on older RTL and before the port budgets,
+and how their settings came about. Before the steps above, the two largest macro units failed:
 
-Two units do not pass:
-
-- ``jnp_dist`` is laid out whole, at full size, with its 192 ``fakeregfile_128x64`` macros in the
-  back-to-back column pairs of ``syn/dist_macros.tcl``. Splitting the weight buffer out was not tried,
-  because alone it would still hold 160 of the same macros with the same pin access. The router reaches
-  every macro pin with an M4 wire from the channel, because M5 is kept clear for 0.5 um along every pin
-  edge. Vias dropped straight onto the pins had left thousands of M4 spacing violations against the
-  macro's own power straps. The pins stay off the left and right edges, because the macros block M1 to M4
-  over every column, and nets from pins on those edges crossed the columns on M6 and M8 (global routing
-  overflow fell from 7,005 to 1,132 tracks). Nets are routed up to M9, and global routing leaves half of M8
-  to detailed routing (``syn/dist_fastroute.tcl``). The platform gives M8 and M9 no resistance or
-  capacitance, so ``syn/layer_rc.tcl`` adds them. Without it the estimates before extraction put the clock
-  tree, whose trunks run on M8 and M9, 100 ps early at WC, and 271 input paths missed hold after
-  extraction. Hold is repaired with a 15 ps margin.
-
-  Eight runs were made, 17 to 32 minutes each. The keepout alone took detailed routing from 25,751
-  violations to none, but left -33.4 ps of hold slack at WC. With the parasitics, the port budgets and the
-  pin placement, detailed routing converges to no violation in its iterations, and its final check then
-  finds 1 to 7 Min Step violations on M8 among the pins at the top edge. The best run (in the table) has
-  one such violation, with every net routed, positive slack at both corners and its netlist proved equal
-  to the RTL. Router seeds 0 and 1 left the same violation. Pins three tracks apart left seven, and routing
-  up to M7 only ended clean but missed setup at WC by 49.8 ps on a reset path behind a chain of hold
-  buffers.
-- ``jnp_spad`` (113,484 cells and 64 ``fakeram7_2048x39`` macros after unit synthesis, a core of 577,000
-  um2) was stopped in clock tree synthesis after 13 minutes of layout, because it could no longer pass.
-  Its clock tree has an insertion delay of 1,303 to 1,343 ps, and the port delays of the block's
-  constraints count from the ideal clock edge, so paths from the inputs lost that much hold margin and
-  paths to the outputs that much setup margin. After the tree the worst setup slack was -1,067 ps on
-  1,344 endpoints, led by the port readies (``dma_wr1.req_ready``), and hold repair faced -1,104 ps on
-  3,116 endpoints and had added 31,681 buffers when it was stopped. The unit synthesis estimate already
-  misses 2,500 ps by 301 ps, on the combinational path from ``dma_rd.req_wmask`` to ``vpu_wr.req_ready``.
-  A later run with the virtual clock and the 55% core (a 650 um die) was stopped in global routing, for
-  lack of time. Its tree took 634 to 664 ps, hold repair after it fixed 752 endpoints with 4,581 buffers,
-  and 10 endpoints still missed setup, by up to 227.5 ps (-2,125.5 ps in all), every one a port ready on
-  the path from the requests. That path is not helped by any clock arrival. Each ready
-  is the grant of a bank arbiter that weighs the valid, address and write mask of every port on that bank
-  in the same cycle, and with 40% of the period at each end only 450 ps are left for it. The response
-  arrives ``SPAD_RD_LATENCY`` cycles after acceptance and the clients count on that, so a request
-  register inside the scratchpad would change the interface for every client.
-
-  The port budgets of the microarchitecture notes (section Port budgets) now give that path 800 ps from a
-  valid and 950 ps from an address, and two runs were made with them on this release's RTL, on the 55%
-  core (419,659 um2):
-
-  - With the budgets as first committed, where every registered output had 500 ps, unit synthesis gave
-    112,610 cells and met the clock with 41 ps to spare by its layout estimate. The clock tree took 677 to
-    720 ps, 400 ps past the SoC's arrival, and after the repair that follows it the readies met, by 8.6 ps
-    at worst, but 1,326 registered outputs missed, by up to 392.7 ps (``csr.spad_init_done``) and 451 ps
-    (``rsp_rdata``). The run was stopped in global routing after 11 minutes, unit synthesis included, and
-    the registered outputs of the scratchpad were given 1,000 ps.
-  - With 1,000 ps for the registered outputs, unit synthesis gave 113,936 cells and met the clock with
-    49 ps to spare. This time the clock tree took 1,036 to 1,085 ps, over 12 to 24 levels, and 17 of its
-    nets had slews of up to 1,324 ps. After the repair that follows it, the response data still missed
-    by up to 546 ps and the readies by up to 290 ps, and hold repair added 33,803 buffers on 3,162
-    endpoints. The run went on to the end in 45 minutes (1 minute of synthesis, 41 of layout and 3 of
-    report and equivalence check). Detailed routing ended with no violation and no unrouted net, and the
-    routed netlist was proved equal to the RTL, but the unit fails on timing: -338.7 ps of setup slack
-    and -24.2 ps of hold slack at WC, 300.4 ps and 4.6 ps at BC, with 216,857 cells and 240,372 um2 of
-    cell area in a 422,514 um2 die (57% of the core). The routed tree reaches the registers 678 to 1,026
-    ps after the source at WC, so 348 ps of skew lie between the macros and the bank pipelines. At WC the
-    requests missed the bank registers by up to 338.7 ps, paths between registers by up to 185.5 ps, the
-    response data by up to 288.5 ps and the readies by up to 194.3 ps (``dma_rd.req_ready``).
-
-  In the first run the readies met after clock tree synthesis. The misses at the registered outputs, the
-  bank registers and the hold checks follow from the depth and skew of the tree, which lies 400 ps or
-  more past the 300 ps that the constraints give the SoC's registers, and the two runs drew trees 350 ps
-  apart from the same floorplan settings. Why the readies missed by 194.3 ps in the second run has not
-  been traced.
-
-  A third run took the RTL of this release after its last timing change, in which the bank arbiters form
-  each grant from requesters that their pointers put first, so a request passes one AND-OR level. It
-  routed cleanly and was proved equal to the RTL, with 194,659 cells, and missed by 262.9 ps of setup and
-  2.6 ps of hold at WC (223.0 ps and 9.4 ps at BC). The worst paths run from a bank macro into the decoder
-  registers of its bank, from the registered response data to the ports, and from the request valids into
-  the bank registers. The tree again took 21 levels. No configuration of the scratchpad has passed.
+- ``jnp_dist`` took eight runs of 17 to 32 minutes. Splitting the weight buffer out was not tried,
+  because alone it would still hold 160 of the same macros with the same pin access. The M5 keepout took
+  detailed routing from 25,751 violations to none, but left -33.4 ps of hold slack at WC, which the M8 and
+  M9 parasitics of ``syn/layer_rc.tcl`` cured (without them the estimates put the clock tree, whose trunks
+  run on M8 and M9, 100 ps early at WC, and 271 input paths missed hold after extraction). Pins on the left
+  and right edges sent nets across the columns on M6 and M8, and keeping them off those edges took global
+  routing overflow from 7,005 to 1,132 tracks. Every run then ended with 1 to 7 Min Step violations on M8,
+  and router seeds 0 and 1 left the same one. Pins three tracks apart left seven, and routing up to M7 only
+  ended clean but missed setup at WC by 49.8 ps on a reset path behind a chain of hold buffers.
+- ``jnp_spad`` took three runs on the 55% core that the macro placer filled, after two stopped runs before
+  the port budgets. The first, with every registered output at 500 ps, left the registered outputs up to
+  451 ps short after clock tree synthesis. The second, with 1,000 ps for them, drew a tree of 1,036 to
+  1,085 ps over 12 to 24 levels and ended at -338.7 ps of setup and -24.2 ps of hold slack at WC. The third,
+  on the arbiters whose grants pass one AND-OR level, routed cleanly and was proved equal, but missed by
+  262.9 ps of setup and 2.6 ps of hold at WC, with a tree of 21 levels and 350 ps of skew between the
+  macros and the bank pipelines. Its worst path ran between the ready pins 580 um apart.
 
 Gate level
 ~~~~~~~~~~
