@@ -26,12 +26,16 @@ module tb_ports;
   );
   import "DPI-C" function string jnp_dpi_modes_text();
 
-  localparam string TEST_NAME = "top_ports_conv";
   localparam int RESET_CYCLES = 4;
   localparam int INIT_LIMIT = 2_200;  // SPAD_INIT_CYCLES plus pipeline and margin
   localparam int JOB_LIMIT = 30_000;
   localparam int RING_ENTRIES = 8;
   localparam int JOB_TAIL = 1;
+  localparam int FAILED_LATENCY = 64;  // fixed memory latency of the failing job
+  localparam int DRAIN_CYCLES = 786;  // detection to FAILED beyond the memory latency
+  localparam int ISSUE_SLACK = 4;  // an AR already on its way when the error response arrives
+
+  string test_name = "top_ports_conv";
 
   logic clk = 1'b0;
   logic rst_n;
@@ -320,10 +324,13 @@ module tb_ports;
       })
   );
 
-  // INTERRUPT EDGE
+  // INTERRUPT EDGE, FAILING READ BEATS AND FAULT
+  // One process watches all three. Another process here would reseed the test's random stimulus.
   longint irq_rise_cycle = -1;
   int outstanding_at_irq = 0;
   logic irq_prev = 1'b0;
+  int failing_beats = 0;
+  bit fault_seen = 1'b0;
 
   always @(posedge clk) begin
     irq_prev <= irq;
@@ -331,6 +338,8 @@ module tb_ports;
       irq_rise_cycle = cycle;
       outstanding_at_irq = u_mem.outstanding();
     end
+    if (rst_n && m_axi_rvalid && m_axi_rready === 1'b1 && m_axi_rresp != 2'b00) failing_beats++;
+    if (rst_n && fault === 1'b1) fault_seen = 1'b1;
   end
 
   // CHECKS
@@ -465,20 +474,167 @@ module tb_ports;
            ));
   endtask
 
+  // JOB STEPS
+  longint unsigned ring_base;
+  longint doorbell_cycle;
+
+  task automatic ring_doorbell(int tail);
+    write(REG_RING_TAIL, tail);
+    doorbell_cycle = u_host.last_write_cycle;
+  endtask
+
+  task automatic wait_interrupt();
+    logic [31:0] status;
+
+    while (irq_rise_cycle < 0) begin
+      @(posedge clk);
+      if (cycle - doorbell_cycle > JOB_LIMIT) begin
+        read(REG_STATUS, status);
+        $fatal(1, "no interrupt %0d cycles after the doorbell (STATUS 0x%0h)", JOB_LIMIT, status);
+      end
+    end
+  endtask
+
+  // JOB_CYCLES counts the cycles in which STATE reads BUSY.
+  task automatic check_job_cycles(output longint unsigned job_cycles);
+    read_counter64(REG_JOB_CYCLES_LO, job_cycles);
+    if (job_cycles + 4 < longint'(irq_rise_cycle - doorbell_cycle) ||
+        job_cycles > longint'(irq_rise_cycle - doorbell_cycle) + 4)
+      fail($sformatf(
+           "JOB_CYCLES %0d, interrupt %0d cycles after the doorbell",
+           job_cycles,
+           irq_rise_cycle - doorbell_cycle
+           ));
+  endtask
+
+  // Only entries from the head up to the tail, in ring order, may be fetched.
+  function automatic void check_ring_fetches(int head, int tail);
+    port_state st = port(0);
+
+    foreach (st.ar_log[i]) begin
+      longint unsigned offset;
+      int entry;
+
+      offset = (longint'(st.ar_log[i]) - ring_base) & ADDR_MASK;
+      entry  = int'(offset / 256);
+      if (offset < 256 * RING_ENTRIES &&
+          (entry - head + RING_ENTRIES) % RING_ENTRIES >= (tail - head + RING_ENTRIES) % RING_ENTRIES)
+        fail($sformatf("ring entry %0d fetched past the tail", entry));
+    end
+  endfunction
+
+  task automatic check_done_job(int job_head, int tail, int new_head,
+                                output longint unsigned job_cycles);
+    expect_read(REG_STATUS, STATUS_INIT_DONE | STATE_DONE, "STATUS");
+    expect_read(REG_ERR_CODE, 32'd0, "ERR_CODE");
+    expect_read(REG_ERR_ADDR_LO, 32'd0, "ERR_ADDR_LO");
+    expect_read(REG_ERR_ADDR_HI, 32'd0, "ERR_ADDR_HI");
+    expect_read(REG_RING_HEAD, new_head, "RING_HEAD");
+    expect_read(REG_RING_TAIL, tail, "RING_TAIL");
+    expect_read(REG_IRQ_STATUS, IRQ_DONE, "IRQ_STATUS");
+    expect_read(REG_FAULT_STATUS, 32'd0, "FAULT_STATUS");
+    expect_read(REG_SPAD_CE_COUNT, 32'd0, "SPAD_CE_COUNT");
+    expect_read(REG_ACC_CE_COUNT, 32'd0, "ACC_CE_COUNT");
+    check_job_cycles(job_cycles);
+    check_mode_counters();
+    if (outstanding_at_irq != 0)
+      fail($sformatf("%0d bursts outstanding at the interrupt", outstanding_at_irq));
+    check_ring_fetches(job_head, tail);
+
+    // interrupt pins
+    if (irq !== 1'b1) fail("irq low with DONE set and enabled");
+    if (fault !== 1'b0) fail("fault raised");
+    write(REG_IRQ_STATUS, IRQ_DONE);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq still high after DONE was cleared");
+
+    // results
+    compare_memory();
+  endtask
+
+  // A load that meets SLVERR fails its job with AXI_READ and the burst's ARADDR. Every further failing
+  // beat counts in LATER, and no fault flag is set. A store phase never starts, because it follows the load.
+  task automatic check_failed_job(int head, int tail);
+    port_state st = port(0);
+    longint unsigned job_cycles;
+    longint unsigned err_addr;
+    longint drain;
+    logic [31:0] value;
+    int later;
+
+    expect_read(REG_STATUS, STATUS_INIT_DONE | STATE_FAILED, "STATUS");
+    read(REG_ERR_CODE, value);
+    later = failing_beats > 65536 ? 65535 : failing_beats - 1;
+    $display("JOB 1 ERR_CODE 0x%08h, %0d failing beats", value, failing_beats);
+    if (failing_beats == 0) fail("no read beat met the error window");
+    if (value[3:0] != ERR_AXI_READ)
+      fail($sformatf("ERR_CODE.CODE %0d, expected AXI_READ (%0d)", value[3:0], ERR_AXI_READ));
+    if (value[31:16] != later)
+      fail($sformatf(
+           "ERR_CODE.LATER %0d after %0d failing beats, expected %0d",
+           value[31:16],
+           failing_beats,
+           later
+           ));
+    read(REG_ERR_ADDR_LO, value);
+    err_addr[31:0] = value;
+    read(REG_ERR_ADDR_HI, value);
+    err_addr[63:32] = value;
+    if (err_addr != longint'(st.first_error_addr))
+      fail($sformatf(
+           "ERR_ADDR 0x%0h, expected 0x%0h, the ARADDR of the first failing burst",
+           err_addr,
+           st.first_error_addr
+           ));
+    expect_read(REG_RING_HEAD, tail, "RING_HEAD");
+    expect_read(REG_RING_TAIL, tail, "RING_TAIL");
+    expect_read(REG_IRQ_STATUS, IRQ_FAILED, "IRQ_STATUS");
+    expect_read(REG_FAULT_STATUS, 32'd0, "FAULT_STATUS");
+    check_job_cycles(job_cycles);
+    check_ring_fetches(head, tail);
+
+    // drain
+    drain = irq_rise_cycle - st.first_error_cycle;
+    $display(
+        "JOB 1 failed with the interrupt %0d cycles after the doorbell and %0d after the failing beat",
+        irq_rise_cycle - doorbell_cycle, drain);
+    if (drain > FAILED_LATENCY + DRAIN_CYCLES)
+      fail($sformatf(
+           "FAILED %0d cycles after the failing beat, bound %0d",
+           drain,
+           FAILED_LATENCY + DRAIN_CYCLES
+           ));
+    if (outstanding_at_irq != 0)
+      fail($sformatf("%0d bursts outstanding at the interrupt", outstanding_at_irq));
+    if (st.last_ar_cycle > st.first_error_cycle + ISSUE_SLACK)
+      fail($sformatf(
+           "AR at cycle %0d after the error at %0d", st.last_ar_cycle, st.first_error_cycle));
+    if (st.last_aw_cycle >= 0)
+      fail($sformatf("AW at cycle %0d in a job whose load failed", st.last_aw_cycle));
+    if (st.written.num() != 0) fail("bytes stored in a job whose load failed");
+    st.failed = 1'b1;
+
+    // interrupt pins
+    if (irq !== 1'b1) fail("irq low with FAILED set and enabled");
+    if (fault !== 1'b0 || fault_seen) fail("fault raised by an AXI error");
+  endtask
+
   // TEST
   initial begin
     layer_t layer;
     place_t place;
-    longint unsigned ring_base;
     longint reset_exit;
-    longint doorbell_cycle;
     longint unsigned job_cycles;
     longint unsigned err_addr;
+    longint unsigned window;
     logic [31:0] status;
+    bit recovery;
+    int head;
+    int tail;
+    int model_head;
     int layers;
     int code;
     int sub_code;
-    int head;
     int in_h;
     int in_w;
     int in_c;
@@ -498,6 +654,8 @@ module tb_ports;
     void'($value$plusargs("in_w=%d", in_w));
     void'($value$plusargs("in_c=%d", in_c));
     void'($value$plusargs("out_c=%d", out_c));
+    recovery = $test$plusargs("recovery");
+    if (recovery) test_name = "top_ports_recovery";
     jnp_dpi_init();
     st = port(0);
     layer = layout::conv_layer(in_h, in_w, in_c, out_c, 3, 1, 1);
@@ -507,10 +665,21 @@ module tb_ports;
     placement::place_layer(0, layer, place);
     ring_base = placement::region_base(0);
     memory::init_words(ring_base, layout::desc_pack(layer));
-    layers = jnp_dpi_run_job(0, longint'(ring_base), RING_ENTRIES, 0, JOB_TAIL, code, sub_code,
-                             err_addr, head);
-    if (layers != 1 || code != 0 || head != JOB_TAIL)
-      $fatal(1, "the model ran %0d layers with code %0d and head %0d", layers, code, head);
+
+    // The failing job takes entry 0 and leaves the head at its tail, so the job that the model runs
+    // repeats the layer at entry 1.
+    head = 0;
+    tail = JOB_TAIL;
+    if (recovery) begin
+      head = JOB_TAIL;
+      tail = JOB_TAIL + 1;
+      memory::init_words(ring_base + 256 * head, layout::desc_pack(layer));
+      window = (longint'(layer.xfer[1].ext_addr) + 8 * wgt_words(layer)) & ~longint'(31);
+    end
+    layers = jnp_dpi_run_job(0, longint'(ring_base), RING_ENTRIES, head, tail, code, sub_code,
+                             err_addr, model_head);
+    if (layers != 1 || code != 0 || model_head != tail)
+      $fatal(1, "the model ran %0d layers with code %0d and head %0d", layers, code, model_head);
     $display("JOB conv %0dx%0dx%0d to %0d, 3x3, padding 1, INT8", in_h, in_w, in_c, out_c);
 
     // reset from unknown state
@@ -533,74 +702,47 @@ module tb_ports;
     write(REG_RING_BASE_HI, {24'd0, ring_base[39:32]});
     write(REG_RING_SIZE, RING_ENTRIES);
     write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_FAILED);
-    write(REG_RING_TAIL, JOB_TAIL);
-    doorbell_cycle = u_host.last_write_cycle;
 
-    while (irq_rise_cycle < 0) begin
-      @(posedge clk);
-      if (cycle - doorbell_cycle > JOB_LIMIT) begin
-        read(REG_STATUS, status);
-        $fatal(1, "no interrupt %0d cycles after the doorbell (STATUS 0x%0h)", JOB_LIMIT, status);
-      end
+    // failing job and recovery without a reset
+    if (recovery) begin
+      windows.push_back('{low: window[39:0], high: 40'(window + 31), resp: 2'b10});
+      st.fixed_mode(FAILED_LATENCY);
+      $display("JOB 1 SLVERR on the weight beat at 0x%0h, memory latency %0d", window,
+               FAILED_LATENCY);
+      ring_doorbell(JOB_TAIL);
+      wait_interrupt();
+      check_failed_job(0, JOB_TAIL);
+
+      write(REG_IRQ_STATUS, IRQ_FAILED);
+      repeat (2) @(posedge clk);
+      if (irq !== 1'b0) fail("irq still high after FAILED was cleared");
+      windows.delete();
+      st.random_mode();
+      st.clear_job_state();
+      irq_rise_cycle = -1;
     end
-    $display("JOB ended with the interrupt %0d cycles after the doorbell",
+
+    ring_doorbell(tail);
+    wait_interrupt();
+    $display("JOB %sended with the interrupt %0d cycles after the doorbell", recovery ? "2 " : "",
              irq_rise_cycle - doorbell_cycle);
-
-    // job status
-    expect_read(REG_STATUS, STATUS_INIT_DONE | STATE_DONE, "STATUS");
-    expect_read(REG_ERR_CODE, 32'd0, "ERR_CODE");
-    expect_read(REG_ERR_ADDR_LO, 32'd0, "ERR_ADDR_LO");
-    expect_read(REG_ERR_ADDR_HI, 32'd0, "ERR_ADDR_HI");
-    expect_read(REG_RING_HEAD, head, "RING_HEAD");
-    expect_read(REG_RING_TAIL, JOB_TAIL, "RING_TAIL");
-    expect_read(REG_IRQ_STATUS, IRQ_DONE, "IRQ_STATUS");
-    expect_read(REG_FAULT_STATUS, 32'd0, "FAULT_STATUS");
-    expect_read(REG_SPAD_CE_COUNT, 32'd0, "SPAD_CE_COUNT");
-    expect_read(REG_ACC_CE_COUNT, 32'd0, "ACC_CE_COUNT");
-    read_counter64(REG_JOB_CYCLES_LO, job_cycles);
-    if (job_cycles + 4 < longint'(irq_rise_cycle - doorbell_cycle) ||
-        job_cycles > longint'(irq_rise_cycle - doorbell_cycle) + 4)
-      fail($sformatf(
-           "JOB_CYCLES %0d, interrupt %0d cycles after the doorbell",
-           job_cycles,
-           irq_rise_cycle - doorbell_cycle
-           ));
-    check_mode_counters();
-    if (outstanding_at_irq != 0)
-      fail($sformatf("%0d bursts outstanding at the interrupt", outstanding_at_irq));
-    foreach (st.ar_log[i]) begin
-      longint unsigned offset;
-
-      offset = (longint'(st.ar_log[i]) - ring_base) & ADDR_MASK;
-      if (offset < 256 * RING_ENTRIES && offset >= 256 * JOB_TAIL)
-        fail($sformatf("ring entry %0d fetched past the tail", offset / 256));
-    end
-
-    // interrupt pins
-    if (irq !== 1'b1) fail("irq low with DONE set and enabled");
-    if (fault !== 1'b0) fail("fault raised");
-    write(REG_IRQ_STATUS, IRQ_DONE);
-    repeat (2) @(posedge clk);
-    if (irq !== 1'b0) fail("irq still high after DONE was cleared");
-
-    // results
-    compare_memory();
+    check_done_job(head, tail, model_head, job_cycles);
 
     wall_seconds = tb_wall_seconds() - wall_start;
     cpu_seconds  = tb_cpu_seconds() - cpu_start;
     $display("JOB_CYCLES %0d", job_cycles);
-    $display("TEST CYCLES %s: %0d", TEST_NAME, cycle);
+    $display("TEST CYCLES %s: %0d", test_name, cycle);
     $display(
         "RATE %0d cycles from reset in %.1f s (%.1f s of CPU), %.1f cycles/s, %.1f cycles per CPU second",
         cycle, wall_seconds, cpu_seconds, cycle / wall_seconds, cycle / cpu_seconds);
     if (errors == 0 && u_host.protocol_errors == 0 && st.protocol_errors == 0
         && u_control.errors == 0)
-      $display("TEST PASSED %s", TEST_NAME);
+      $display("TEST PASSED %s", test_name);
     else
       $fatal(
           1,
           "TEST FAILED %s with %0d errors",
-          TEST_NAME,
+          test_name,
           errors + u_host.protocol_errors + st.protocol_errors + u_control.errors
       );
     $finish;
