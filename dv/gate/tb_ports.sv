@@ -31,6 +31,8 @@ module tb_ports;
   localparam int JOB_LIMIT = 30_000;
   localparam int RING_ENTRIES = 8;
   localparam int JOB_TAIL = 1;
+  localparam int FAILING_TAIL = 2;  // entries of the failing job
+  localparam int SPAD_OFFSET = 'h10000;  // scratchpad regions of the failing job's second layer
   localparam int FAILED_LATENCY = 64;  // fixed memory latency of the failing job
   localparam int DRAIN_CYCLES = 786;  // detection to FAILED beyond the memory latency
   localparam int ISSUE_SLACK = 4;  // an AR already on its way when the error response arrives
@@ -553,7 +555,7 @@ module tb_ports;
   endtask
 
   // A load that meets SLVERR fails its job with AXI_READ and the burst's ARADDR. Every further failing
-  // beat counts in LATER, and no fault flag is set. A store phase never starts, because it follows the load.
+  // beat counts in LATER, and no fault flag is set.
   task automatic check_failed_job(int head, int tail);
     port_state st = port(0);
     longint unsigned job_cycles;
@@ -609,9 +611,21 @@ module tb_ports;
     if (st.last_ar_cycle > st.first_error_cycle + ISSUE_SLACK)
       fail($sformatf(
            "AR at cycle %0d after the error at %0d", st.last_ar_cycle, st.first_error_cycle));
-    if (st.last_aw_cycle >= 0)
-      fail($sformatf("AW at cycle %0d in a job whose load failed", st.last_aw_cycle));
-    if (st.written.num() != 0) fail("bytes stored in a job whose load failed");
+    if (st.last_aw_cycle > st.first_error_cycle + ISSUE_SLACK)
+      fail($sformatf(
+           "AW at cycle %0d after the error at %0d", st.last_aw_cycle, st.first_error_cycle));
+    else if (st.last_aw_cycle >= 0)
+      fail($sformatf(
+           "the first layer stored from cycle %0d, so the error at %0d no longer falls in its compute",
+           st.last_aw_cycle,
+           st.first_error_cycle
+           ));
+    if (st.last_data_cycle > st.first_error_cycle + ISSUE_SLACK)
+      fail($sformatf(
+           "strobed W beat at cycle %0d after the error at %0d",
+           st.last_data_cycle,
+           st.first_error_cycle
+           ));
     st.failed = 1'b1;
 
     // interrupt pins
@@ -666,15 +680,33 @@ module tb_ports;
     ring_base = placement::region_base(0);
     memory::init_words(ring_base, layout::desc_pack(layer));
 
-    // The failing job takes entry 0 and leaves the head at its tail, so the job that the model runs
-    // repeats the layer at entry 1.
+    // The failing job runs the convolution at entry 0 and a copy of it at entry 1, whose weight load
+    // meets SLVERR while the first layer computes. The copy has operands of its own in memory and
+    // other scratchpad regions. The job leaves the head at its tail, so the job that the model runs
+    // repeats the convolution at entry 2.
     head = 0;
     tail = JOB_TAIL;
     if (recovery) begin
-      head = JOB_TAIL;
-      tail = JOB_TAIL + 1;
+      layer_t first;
+      layer_t second;
+      place_t second_place;
+
+      first = layer;
+      first.last = 1'b0;
+      second = layer;
+      second.act_base += SPAD_OFFSET;
+      second.wgt_base += SPAD_OFFSET;
+      second.quant_base += SPAD_OFFSET;
+      second.out_base += SPAD_OFFSET;
+      second_place = place;
+      second_place.auto_spad = 1'b0;
+      placement::place_layer(0, second, second_place);
+      memory::init_words(ring_base, layout::desc_pack(first));
+      memory::init_words(ring_base + 256, layout::desc_pack(second));
+      window = (longint'(second.xfer[1].ext_addr) + 8 * wgt_words(second)) & ~longint'(31);
+      head   = FAILING_TAIL;
+      tail   = FAILING_TAIL + 1;
       memory::init_words(ring_base + 256 * head, layout::desc_pack(layer));
-      window = (longint'(layer.xfer[1].ext_addr) + 8 * wgt_words(layer)) & ~longint'(31);
     end
     layers = jnp_dpi_run_job(0, longint'(ring_base), RING_ENTRIES, head, tail, code, sub_code,
                              err_addr, model_head);
@@ -707,11 +739,11 @@ module tb_ports;
     if (recovery) begin
       windows.push_back('{low: window[39:0], high: 40'(window + 31), resp: 2'b10});
       st.fixed_mode(FAILED_LATENCY);
-      $display("JOB 1 SLVERR on the weight beat at 0x%0h, memory latency %0d", window,
-               FAILED_LATENCY);
-      ring_doorbell(JOB_TAIL);
+      $display("JOB 1 two layers, SLVERR on the second's weight beat at 0x%0h, memory latency %0d",
+               window, FAILED_LATENCY);
+      ring_doorbell(FAILING_TAIL);
       wait_interrupt();
-      check_failed_job(0, JOB_TAIL);
+      check_failed_job(0, FAILING_TAIL);
 
       write(REG_IRQ_STATUS, IRQ_FAILED);
       repeat (2) @(posedge clk);
