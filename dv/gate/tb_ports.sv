@@ -331,7 +331,7 @@ module tb_ports;
   longint irq_rise_cycle = -1;
   int outstanding_at_irq = 0;
   logic irq_prev = 1'b0;
-  int failing_beats = 0;
+  int failing_responses = 0;  // R beats and B responses other than OKAY
   bit fault_seen = 1'b0;
 
   always @(posedge clk) begin
@@ -340,7 +340,8 @@ module tb_ports;
       irq_rise_cycle = cycle;
       outstanding_at_irq = u_mem.outstanding();
     end
-    if (rst_n && m_axi_rvalid && m_axi_rready === 1'b1 && m_axi_rresp != 2'b00) failing_beats++;
+    if (rst_n && m_axi_rvalid && m_axi_rready === 1'b1 && m_axi_rresp != 2'b00) failing_responses++;
+    if (rst_n && m_axi_bvalid && m_axi_bready === 1'b1 && m_axi_bresp != 2'b00) failing_responses++;
     if (rst_n && fault === 1'b1) fault_seen = 1'b1;
   end
 
@@ -554,28 +555,31 @@ module tb_ports;
     compare_memory();
   endtask
 
-  // A load that meets SLVERR fails its job with AXI_READ and the burst's ARADDR. Every further failing
-  // beat counts in LATER, and no fault flag is set.
-  task automatic check_failed_job(int head, int tail);
+  // A load that meets SLVERR fails its job with AXI_READ and the burst's ARADDR, and a store with
+  // AXI_WRITE and the AWADDR. Every further failing beat or response counts in LATER, and no fault flag
+  // is set. Nothing of the second layer is stored, because its store follows the failing phase.
+  task automatic check_failed_job(int head, int tail, bit store, longint unsigned second_low,
+                                  longint unsigned second_high);
     port_state st = port(0);
     longint unsigned job_cycles;
     longint unsigned err_addr;
     longint drain;
     logic [31:0] value;
+    int code = store ? ERR_AXI_WRITE : ERR_AXI_READ;
     int later;
 
     expect_read(REG_STATUS, STATUS_INIT_DONE | STATE_FAILED, "STATUS");
     read(REG_ERR_CODE, value);
-    later = failing_beats > 65536 ? 65535 : failing_beats - 1;
-    $display("JOB 1 ERR_CODE 0x%08h, %0d failing beats", value, failing_beats);
-    if (failing_beats == 0) fail("no read beat met the error window");
-    if (value[3:0] != ERR_AXI_READ)
-      fail($sformatf("ERR_CODE.CODE %0d, expected AXI_READ (%0d)", value[3:0], ERR_AXI_READ));
+    later = failing_responses > 65536 ? 65535 : failing_responses - 1;
+    $display("JOB 1 ERR_CODE 0x%08h, %0d failing responses", value, failing_responses);
+    if (failing_responses == 0 || st.first_error_write != store)
+      fail("no response of the failing phase met the error window");
+    if (value[3:0] != code) fail($sformatf("ERR_CODE.CODE %0d, expected %0d", value[3:0], code));
     if (value[31:16] != later)
       fail($sformatf(
-           "ERR_CODE.LATER %0d after %0d failing beats, expected %0d",
+           "ERR_CODE.LATER %0d after %0d failing responses, expected %0d",
            value[31:16],
-           failing_beats,
+           failing_responses,
            later
            ));
     read(REG_ERR_ADDR_LO, value);
@@ -584,7 +588,7 @@ module tb_ports;
     err_addr[63:32] = value;
     if (err_addr != longint'(st.first_error_addr))
       fail($sformatf(
-           "ERR_ADDR 0x%0h, expected 0x%0h, the ARADDR of the first failing burst",
+           "ERR_ADDR 0x%0h, expected 0x%0h, the address of the first failing burst",
            err_addr,
            st.first_error_addr
            ));
@@ -598,11 +602,11 @@ module tb_ports;
     // drain
     drain = irq_rise_cycle - st.first_error_cycle;
     $display(
-        "JOB 1 failed with the interrupt %0d cycles after the doorbell and %0d after the failing beat",
+        "JOB 1 failed with the interrupt %0d cycles after the doorbell and %0d after the failing response",
         irq_rise_cycle - doorbell_cycle, drain);
     if (drain > FAILED_LATENCY + DRAIN_CYCLES)
       fail($sformatf(
-           "FAILED %0d cycles after the failing beat, bound %0d",
+           "FAILED %0d cycles after the failing response, bound %0d",
            drain,
            FAILED_LATENCY + DRAIN_CYCLES
            ));
@@ -614,12 +618,15 @@ module tb_ports;
     if (st.last_aw_cycle > st.first_error_cycle + ISSUE_SLACK)
       fail($sformatf(
            "AW at cycle %0d after the error at %0d", st.last_aw_cycle, st.first_error_cycle));
-    else if (st.last_aw_cycle >= 0)
+    else if (!store && st.last_aw_cycle >= 0)
       fail($sformatf(
            "the first layer stored from cycle %0d, so the error at %0d no longer falls in its compute",
            st.last_aw_cycle,
            st.first_error_cycle
            ));
+    foreach (st.written[key])
+      if (key >= second_low >> 5 && key <= second_high >> 5)
+        fail($sformatf("the second layer stored the beat at 0x%0h", key << 5));
     if (st.last_data_cycle > st.first_error_cycle + ISSUE_SLACK)
       fail($sformatf(
            "strobed W beat at cycle %0d after the error at %0d",
@@ -643,6 +650,9 @@ module tb_ports;
     longint unsigned window;
     logic [31:0] status;
     bit recovery;
+    bit store_error;
+    longint unsigned second_low;
+    longint unsigned second_high;
     int head;
     int tail;
     int model_head;
@@ -669,7 +679,8 @@ module tb_ports;
     void'($value$plusargs("in_c=%d", in_c));
     void'($value$plusargs("out_c=%d", out_c));
     recovery = $test$plusargs("recovery");
-    if (recovery) test_name = "top_ports_recovery";
+    store_error = $test$plusargs("store_error");
+    if (recovery) test_name = store_error ? "top_ports_recovery_store" : "top_ports_recovery";
     jnp_dpi_init();
     st = port(0);
     layer = layout::conv_layer(in_h, in_w, in_c, out_c, 3, 1, 1);
@@ -681,7 +692,8 @@ module tb_ports;
     memory::init_words(ring_base, layout::desc_pack(layer));
 
     // The failing job runs the convolution at entry 0 and a copy of it at entry 1, whose weight load
-    // meets SLVERR while the first layer computes. The copy has operands of its own in memory and
+    // meets SLVERR while the first layer computes. With +store_error the first layer's store meets
+    // it instead, while the copy computes. The copy has operands and outputs of its own in memory and
     // other scratchpad regions. The job leaves the head at its tail, so the job that the model runs
     // repeats the convolution at entry 2.
     head = 0;
@@ -703,9 +715,13 @@ module tb_ports;
       placement::place_layer(0, second, second_place);
       memory::init_words(ring_base, layout::desc_pack(first));
       memory::init_words(ring_base + 256, layout::desc_pack(second));
-      window = (longint'(second.xfer[1].ext_addr) + 8 * wgt_words(second)) & ~longint'(31);
-      head   = FAILING_TAIL;
-      tail   = FAILING_TAIL + 1;
+      if (store_error) window = longint'(layer.xfer[3].ext_addr) + 8 * out_words(layer);
+      else window = longint'(second.xfer[1].ext_addr) + 8 * wgt_words(second);
+      window = window & ~longint'(31);
+      second_low = second.xfer[3].ext_addr;
+      second_high = second_low + 16 * out_words(second) - 1;
+      head = FAILING_TAIL;
+      tail = FAILING_TAIL + 1;
       memory::init_words(ring_base + 256 * head, layout::desc_pack(layer));
     end
     layers = jnp_dpi_run_job(0, longint'(ring_base), RING_ENTRIES, head, tail, code, sub_code,
@@ -739,11 +755,11 @@ module tb_ports;
     if (recovery) begin
       windows.push_back('{low: window[39:0], high: 40'(window + 31), resp: 2'b10});
       st.fixed_mode(FAILED_LATENCY);
-      $display("JOB 1 two layers, SLVERR on the second's weight beat at 0x%0h, memory latency %0d",
-               window, FAILED_LATENCY);
+      $display("JOB 1 two layers, SLVERR on the %s beat at 0x%0h, memory latency %0d",
+               store_error ? "first's output" : "second's weight", window, FAILED_LATENCY);
       ring_doorbell(FAILING_TAIL);
       wait_interrupt();
-      check_failed_job(0, FAILING_TAIL);
+      check_failed_job(0, FAILING_TAIL, store_error, second_low, second_high);
 
       write(REG_IRQ_STATUS, IRQ_FAILED);
       repeat (2) @(posedge clk);
