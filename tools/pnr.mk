@@ -81,7 +81,10 @@ pnr-%: FORCE
 # GATE LEVEL
 # The netlist of make synth runs tb_gate and then tb_ports in poppy from unknown state, with the platform's
 # cell models and no specify blocks, so every gate has zero delay. The macros use the project's own models.
-# tb_ports runs the job of the test top_ports_conv, and GATES_JOB_ARGS can give it a smaller shape.
+# tb_ports runs the job of the test top_ports_conv, and GATES_JOB_ARGS can give it a smaller shape. Two
+# more runs of tb_ports fail a job on a load and on a store error and then run the convolution again
+# without a reset, as top_ports_recovery and top_ports_recovery_store do. They keep their own shape,
+# because each error must fall in a running compute.
 GATES_DIR      ?= build/gates
 GATES_NETLIST  ?= $(SYNTH_DIR)/$(TOP).v
 GATES_TIMEOUT  ?= 7200
@@ -104,7 +107,9 @@ define GATES_RECIPE
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	@test -f $(GATES_NETLIST) || { echo "error: no netlist $(GATES_NETLIST), run make synth first"; exit 1; }
 	@mkdir -p $(GATES_DIR)
-	@rm -f $(GATES_DIR)/gates.log $(GATES_DIR)/ports.log
+	@rm -f $(GATES_DIR)/gates.log $(GATES_DIR)/ports.log $(GATES_DIR)/recovery.log $(GATES_DIR)/recovery_store.log
 	$(call GATES_RUN,tb_gate,dv/gate/tb_gate.f,gates,gate_regs,)
 	$(call GATES_RUN,tb_ports,dv/gate/tb_ports.f,ports,top_ports_conv,$(GATES_JOB_ARGS))
+	$(call GATES_RUN,tb_ports,dv/gate/tb_ports.f,recovery,top_ports_recovery,+recovery)
+	$(call GATES_RUN,tb_ports,dv/gate/tb_ports.f,recovery_store,top_ports_recovery_store,+recovery +store_error)
 endef
