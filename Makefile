@@ -149,7 +149,8 @@ pnr: tools
 
 # The netlist of make synth runs tb_gate, which resets the block from unknown state, requires every control
 # output to be known from the first reset edge on and checks the register file, and then tb_ports, which
-# runs the convolution job of top_ports_conv and compares it with the reference model. Not run in CI.
+# runs the convolution job of top_ports_conv and compares it with the reference model, and runs it again
+# after a job failed on a load and on a store error. Not run in CI.
 gates: tools
 	$(GATES_RECIPE)
 

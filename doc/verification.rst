@@ -113,10 +113,12 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        post-processing, transfer patterns, every error code with its drain, head and recovery, the
        performance targets
    * - ports alone
-     - ``top_ports_conv``
+     - ``top_ports_conv``, ``top_ports_recovery``, ``top_ports_recovery_store``
      - a 3x3 INT8 convolution job driven at the ports of one ``jnp_top`` with no reference into the
        hierarchy, every stored byte and job register against the model, every control output known from
-       the first reset edge; the same bench runs on the netlist in ``make gates``
+       the first reset edge. In the two recovery tests a job that fails on a read or write SLVERR while a
+       layer computes comes before it, and the convolution then runs without a reset. The same bench runs
+       on the netlist in ``make gates``
 
 .. list-table::
    :header-rows: 1
@@ -1683,6 +1685,22 @@ share that check in ``tb_control_check``, which reports the first unknown output
   model stored, and checks STATUS, ERR_CODE, ERR_ADDR, RING_HEAD, IRQ_STATUS, FAULT_STATUS, both
   correctable-error counters, JOB_CYCLES against the interrupt, and the skip, tile and monitor registers
   against the model's choices. On the RTL it is the test ``top_ports_conv`` of ``make test``.
+- ``tb_ports`` with ``+recovery`` (the test ``top_ports_recovery``) first runs a job of two layers, the
+  convolution and a copy of it with its own operands and outputs in memory and its own scratchpad
+  regions, from a memory of a fixed 64-cycle latency. One weight beat of the copy is answered SLVERR,
+  which arrives while the first layer computes. The bench checks STATE FAILED, code AXI_READ with
+  ERR_CODE.LATER one below the failing responses seen at the port, ERR_ADDR against the ARADDR of the
+  failing burst, RING_HEAD at the job's tail, IRQ_STATUS FAILED alone with irq high, FAULT_STATUS 0 with
+  fault low throughout, JOB_CYCLES, no burst outstanding at the interrupt, no AR, AW or strobed W beat
+  more than four cycles after the failing response, no store of the copy, and FAILED within ``L + 786``
+  cycles of the failing response. A store of the first layer before the error fails the test, because the
+  error would then miss the compute. The host clears IRQ_STATUS.FAILED and rings the doorbell once more,
+  and the convolution runs from the next entry with the checks above, against the model, on the random
+  memory.
+- With ``+store_error`` as well (``top_ports_recovery_store``) the B response of one output beat of the
+  first layer is SLVERR instead, which arrives while the copy computes, and the failed job must show
+  AXI_WRITE with the AWADDR of the failing burst. The other checks and the convolution after it are those
+  of ``top_ports_recovery``.
 
 The cell models change a flop's output in the same time step as the clock edge, so the netlist is
 clocked 0.2 ns after the testbench and its inputs arrive 0.5 ns after the testbench drives them. The
@@ -1709,6 +1727,23 @@ both rounds of timing fixes), ``tb_gate`` passed at cycle 2,114, and ``tb_ports`
 after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 39.2 s of CPU, 80.4 cycles per
 CPU second).
 
+Both recovery runs of ``tb_ports`` passed in ``make gates`` on that netlist and on the netlist of the
+``make synth`` run of the release RTL (2,789,081 cells, 530,025 registers), with seed 1. The four runs of
+the target took 98 s and 86 s of wall time, of which the two recovery runs took 61 s and 56 s.
+
+================================ ======== ======= =============================== ============ ======== ==========
+Run                              Netlist  Cycles  Failed job, from the doorbell   Convolution  Wall     Simulation
+                                                  and from the failing response   after it     time     CPU
+================================ ======== ======= =============================== ============ ======== ==========
+``top_ports_recovery``           shipped  3,737   514 and 53 cycles               953 cycles   29 s     33.0 s
+``top_ports_recovery``           release  3,735   512 and 51 cycles               953 cycles   22 s     24.6 s
+``top_ports_recovery_store``     shipped  4,185   962 and 22 cycles               953 cycles   32 s     33.7 s
+``top_ports_recovery_store``     release  4,185   962 and 22 cycles               953 cycles   34 s     36.3 s
+================================ ======== ======= =============================== ============ ======== ==========
+
+Each run compared 33 stored beats with the model, and none differed. On the RTL the two tests took 4.5 and
+5.1 s of CPU in ``make test``.
+
 =============== ========== ======== ================= ============= ========================
 Bench           Design     Cycles   Simulation        With compile  Rate
 =============== ========== ======== ================= ============= ========================
@@ -1724,5 +1759,6 @@ run with 26 stored bytes wrong and W beats that changed before their handshake, 
 ``tb_gate``'s netlist whose cells were cut from rst_n failed with every control output unknown in reset,
 which shows that the netlist ran rather than the RTL.
 
-No other test runs at gate level, because the other top-level tests use the hierarchy. The routed
+No other test runs at gate level, because the other top-level tests use the hierarchy. Recovery is run at
+gate level from AXI errors alone. The routed
 netlists of ``make pnr`` were not simulated. Each is proved equal to its RTL instead.

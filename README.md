@@ -65,7 +65,7 @@ make -j3 lint test elab
 | `make coverage-full` | coverage over every test, the top-level tests included | no |
 | `make synth` | `jnp_top` synthesized at the ASAP7 slow corner, with area and timing by unit | no |
 | `make pnr` | the units of `jnp_top` laid out one at a time (one PE stands for the PE array), each routed netlist proved equal to its RTL | no |
-| `make gates` | the netlist of `make synth` run from unknown state in the simulator, with a register test and a convolution job at the ports | no |
+| `make gates` | the netlist of `make synth` run from unknown state in the simulator, with a register test, a convolution job at the ports, and the same job after a job failed on a load and on a store error | no |
 
 `.ci/run` installs what the flow needs and runs the test command, the proofs, the coverage and the mutants.
 The tools and their versions are listed in `tools/README.rst`.
@@ -103,7 +103,7 @@ architecture's budget where that is said.
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues) | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +54.9 ps before buffering, no failing endpoint, the same in two runs; -5.0 ps with the layout estimate (from `rst_n` into the DMA store reader, so the target fails its own check); 2,782,858 cells, 529,761 registers, 749,249 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
 | Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass on the shipped RTL (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_dma`, `jnp_acc`, `jnp_vpu`), with at least 52.0 ps of setup slack (`jnp_cmd`, WC) 5.4 ps of hold slack (`jnp_seq`, BC); `jnp_dist` fails on one M8 Min Step violation (78.3 ps and 11.3 ps of least setup and hold slack, proved equal) and `jnp_spad` on timing (-262.9 ps of setup and -2.6 ps of hold slack at WC, proved equal); figures by unit in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
-| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 80 cycles per CPU second) | `make gates` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 80 cycles per CPU second). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on that netlist and on the netlist of the release RTL (3,735 to 4,185 cycles) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 69 rows: 66 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -279,10 +279,11 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   11 ps of hold slack at BC, because the SoC's 300 ps clock arrival applies at BC too, and `jnp_cmd` and
   `jnp_dma` need hold repair margins (20 and 30 ps) to pass. The 100 ps wire allowance of the port budgets
   is an assumption that no layout of the whole block has checked.
-- `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only `top_ports_conv`, one 3x3 INT8
-  convolution job driven at the ports, runs on the netlist of `make synth`, at about 41 cycles per CPU
-  second. Error recovery, the second instance and long layers are not run at gate level, and gate-level
-  timing is not simulated.
+- `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only the port bench runs on the
+  netlist of `make synth`, at about 41 cycles per CPU second. It runs one 3x3 INT8 convolution job
+  (`top_ports_conv`), and the same job after a job failed on a read or a write SLVERR (`top_ports_recovery`
+  and `top_ports_recovery_store`). Recovery from the other error codes, the second instance and long layers
+  are not run at gate level, and gate-level timing is not simulated.
 - `make coverage` runs the unit tests only, because the top-level tests take hours of CPU under Verilator.
   `make coverage-full` adds them outside CI and has not run whole. The coverage data of the 31 one-instance
   top-level tests that ran under Verilator, merged with that of the unit tests, hit no further line or
