@@ -1128,7 +1128,10 @@ are reset. In the other cycles where only one side is in reset, its readies are 
 from flops that the reset has cleared. The checkers see the reset of their own unit. The stage flop carries
 a keep attribute, because in the first synthesis of the whole block all ten stages were joined with the DMA
 engine's own registered copy of ``rst_n`` into one flop that drove every reset net. The readies of the FIFOs
-inside the DMA engine still take ``rst_n`` from the port.
+inside the DMA engine still take ``rst_n`` from the port. The store reader decides its issue from the counts
+of its request and chunk queues rather than from their readies, because a path from ``rst_n`` through those
+readies into its address and plan accept missed the layout estimate of the whole block by 5 ps. Outside
+reset the two are the same, and in reset the queues still refuse the push.
 
 Inside the units we still keep the reset out of arbitration and accept logic. The scratchpad arbiters see
 only the registered initialization flag, and the reset masks the port readies at the output.

@@ -26,6 +26,8 @@ module jnp_dma_st
   localparam int CREDIT_W = $clog2(CREDITS + 1);
   localparam int REQ_DEPTH = 2;
   localparam int SIDE_DEPTH = 2 * CREDITS;
+  localparam int REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+  localparam int SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
   localparam int EVEN = 0;
   localparam int ODD = 1;
 
@@ -57,19 +59,20 @@ module jnp_dma_st
 
   // READ PORTS
   logic    [             1:0] port_room;
-  logic    [             1:0] req_in_ready;
+  logic    [ REQ_COUNT_W-1:0] req_count  [2];
   logic    [             1:0] port_push;
   logic    [             1:0] port_pop;
   logic    [             1:0] req_valid;
   logic    [             1:0] req_ready;
-  logic    [SPAD_WADDR_W-1:0] req_addr      [2];
-  logic    [SPAD_WADDR_W-1:0] push_addr     [2];
-  logic    [    CREDIT_W-1:0] outstanding   [2];
+  logic    [SPAD_WADDR_W-1:0] req_addr   [2];
+  logic    [SPAD_WADDR_W-1:0] push_addr  [2];
+  logic    [    CREDIT_W-1:0] outstanding[2];
   logic    [             1:0] rsp_valid;
-  landed_t                    rsp_in        [2];
+  landed_t                    rsp_in     [2];
   logic    [             1:0] land_valid;
-  landed_t                    landed        [2];
-  logic                       side_in_ready;
+  landed_t                    landed     [2];
+  logic    [SIDE_COUNT_W-1:0] side_count;
+  logic                       side_room;
 
   // The row covers the odd word of this chunk when it starts on it, and the even word unless
   // it starts on the odd one. The chunk is the last of the row when no word is left after it.
@@ -78,11 +81,17 @@ module jnp_dma_st
   assign chunk_last = word_addr[0] ? left_m1 == '0 : left_m1 <= ROW_WORDS_W'(1);
 
   // ISSUE
+  // Room comes from the queue counts, not from their readies, which carry rst_n from the port and
+  // would put its late arrival in front of the address and the plan accept. In reset the queues
+  // still refuse every push.
   for (genvar p = 0; p < 2; p++) begin : g_room
-    assign port_room[p] = req_in_ready[p] && outstanding[p] < CREDIT_W'(CREDITS);
+    assign port_room[p] = req_count[p] != REQ_COUNT_W'(REQ_DEPTH) &&
+        outstanding[p] < CREDIT_W'(CREDITS);
   end
 
-  assign issue = active && !drain && side_in_ready && (!take_even || port_room[EVEN]) &&
+  assign side_room = side_count != SIDE_COUNT_W'(SIDE_DEPTH);
+
+  assign issue = active && !drain && side_room && (!take_even || port_room[EVEN]) &&
       (!take_odd || port_room[ODD]);
   assign port_push = {issue && take_odd, issue && take_even};
   assign plan_ready = !drain && (!active || (issue && chunk_last));
@@ -133,12 +142,12 @@ module jnp_dma_st
         .rst_n    (rst_n),
         .flush    (1'b0),
         .in_valid (port_push[p]),
-        .in_ready (req_in_ready[p]),
+        .in_ready (),
         .in_data  (push_addr[p]),
         .out_valid(req_valid[p]),
         .out_ready(req_ready[p]),
         .out_data (req_addr[p]),
-        .count    ()
+        .count    (req_count[p])
     );
 
     always_ff @(posedge clk) begin
@@ -202,12 +211,12 @@ module jnp_dma_st
       .rst_n    (rst_n),
       .flush    (1'b0),
       .in_valid (issue),
-      .in_ready (side_in_ready),
+      .in_ready (),
       .in_data  (side_in),
       .out_valid(side_valid),
       .out_ready(chunk_valid && chunk_ready),
       .out_data (side),
-      .count    ()
+      .count    (side_count)
   );
 
   // CHUNK ASSEMBLY

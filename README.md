@@ -253,19 +253,23 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   pessimistic for layers that hold their weights, so the automatic choice undervalues mode W there.
 - No checker at the post-processor asserts that output bands arrive in order. The sequencer's checker
   guards the block shape that keeps them in order.
-- `make synth` fails its own check on the slack with the layout estimate, -5.0 ps, on the path from `rst_n`
-  into the address of the DMA engine's store reader, whose issue waits on FIFO readies that take `rst_n`
-  from the port. The slack before buffering is +54.9 ps with no failing endpoint. Runs of slightly
-  different RTL moved the unbuffered slack by up to 250 ps, and paths that failed in some runs of this
-  release and pass in the last keep little margin there: the head of the accumulators' beat queue (-183.1 ps
-  in one run), the PE head decode (-253.3 ps in one run), the sequencer's queue head (-78.6 ps) and the
-  magnitude sums of the distribution network's rows (-18.5 ps).
+- `make synth` failed its own check on the slack with the layout estimate, -5.0 ps, on the path from `rst_n`
+  into the address of the DMA engine's store reader, whose issue waited on FIFO readies that take `rst_n`
+  from the port. The store reader now takes the room of its queues from their counts, and
+  `make synth TOP=jnp_dma` no longer times any path from `rst_n` into its address, but the whole block has
+  not been synthesized again on this RTL. The slack before buffering was +54.9 ps with no failing endpoint.
+  Runs of slightly different RTL moved the unbuffered slack by up to 250 ps, and paths that failed in some
+  runs of this release and pass in the last keep little margin there: the head of the accumulators' beat
+  queue (-183.1 ps in one run), the PE head decode (-253.3 ps in one run), the sequencer's queue head (-78.6
+  ps) and the magnitude sums of the distribution network's rows (-18.5 ps).
 - The pair stage of the accumulator unit's speculation compares 34-bit signed bounds in one stage. These
   are compares, not adds, but each is a 34-bit carry chain beside the rule that no stage holds more than a
   32-bit add.
 - The register file and the DMA engine take `rst_n` from the port with a 40% input delay, in all their
   flops and in the readies of the DMA engine's FIFOs, because the specification ties the port readies to
-  the first reset edge. Every other unit enters and leaves reset one cycle later, through its own stage flop.
+  the first reset edge. The store reader's issue reads the queue counts instead of those readies, so there
+  `rst_n` ends at the flop resets and the queue writes. Every other unit enters and leaves reset one cycle
+  later, through its own stage flop.
 - The PE array holds 64% of the registers and 42% of the area of the block (table above), mostly the PE
   accumulators (2,048 flops a PE) and the queue of four words in each PE. Both are read and written across
   all lanes every cycle, so no register-file macro fits them.
