@@ -307,6 +307,18 @@ package jnp_pkg;
     return waddr[14:4];
   endfunction
 
+  // PREFIX OR
+  // Bit i is set when any bit from 0 to i is, in log2(PREFIX_W) levels. A narrower vector is
+  // extended with zeros and only its own bits are kept, so the levels above it fold away.
+  localparam int PREFIX_W = NUM_PE > LANES ? NUM_PE : LANES;
+
+  function automatic logic [PREFIX_W-1:0] prefix_or(input logic [PREFIX_W-1:0] bits);
+    logic [PREFIX_W-1:0] result;
+    result = bits;
+    for (int span = 1; span < PREFIX_W; span = span * 2) result = result | (result << span);
+    return result;
+  endfunction
+
   // SLICES PER ELEMENT
   function automatic logic [2:0] prec_slices(input prec_e prec);
     case (prec)

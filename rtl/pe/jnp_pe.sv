@@ -304,7 +304,7 @@ module jnp_pe
   // Rows before word_row hold no remaining slice, so the window of two rows is tested with masks
   // of their slices rather than by comparing slice indices. The popped slice is the lowest one,
   // so it comes from the first row whenever that row holds one.
-  assign remaining_after = remaining & (prefix_or(remaining) << 1);
+  assign remaining_after = remaining & (LANES'(prefix_or(PREFIX_W'(remaining))) << 1);
   assign slice_first = first_set(remaining);
 
   assign in_first = !skip && first_live;
@@ -581,14 +581,6 @@ module jnp_pe
       end
     end
     return several_level[0];
-  endfunction
-
-  // Bit i is set when any bit from 0 to i is, in log2(LANES) levels.
-  function automatic logic [LANES-1:0] prefix_or(input logic [LANES-1:0] bits);
-    logic [LANES-1:0] result;
-    result = bits;
-    for (int span = 1; span < LANES; span = span * 2) result = result | (result << span);
-    return result;
   endfunction
 
   // A high-first word holds one slice per entry, all of the same position.

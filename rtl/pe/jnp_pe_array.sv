@@ -172,7 +172,7 @@ module jnp_pe_array
   // the late grant.
   assign tile_done = done_round ^ {NUM_PE{round}};
   assign eligible = pe_req & ~tile_done & ~take_hot;
-  assign eligible_below = prefix_or(eligible) << 1;
+  assign eligible_below = NUM_PE'(prefix_or(PREFIX_W'(eligible))) << 1;
   assign pick_hot = eligible & ~eligible_below;
 
   always_comb begin
@@ -312,13 +312,5 @@ module jnp_pe_array
 
   // IDLE
   assign ctl.pe_idle = &pe_idle && !take_valid && out_count == '0;
-
-  // Bit p is set when any bit from 0 to p is, in log2(NUM_PE) levels.
-  function automatic logic [NUM_PE-1:0] prefix_or(input logic [NUM_PE-1:0] bits);
-    logic [NUM_PE-1:0] result;
-    result = bits;
-    for (int span = 1; span < NUM_PE; span = span * 2) result = result | (result << span);
-    return result;
-  endfunction
 
 endmodule
