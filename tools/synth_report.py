@@ -136,10 +136,11 @@ def parse_estimate(lines):
     number, line = lines[0]
     missed = re.search(r"the clock of [0-9]+ ps is missed by ([0-9.]+) ps", line)
     met = re.search(r"the clock of [0-9]+ ps is met with ([0-9.]+) ps", line)
+    # The note gives whole ps, so a miss of less than half a ps reads "missed by 0 ps" and still fails.
     if missed:
-        return -float(missed.group(1))
+        return -float(missed.group(1)), True
     if met:
-        return float(met.group(1))
+        return float(met.group(1)), False
     raise ReportError(f"line {number}: cannot read the slack of '{line}'")
 
 
@@ -179,7 +180,7 @@ def summarize(args):
     listed = config_macros(args.config)
     period = clock_period(args.period_sdc)
     wns = float(results["wns"])
-    estimate = parse_estimate(sections["ESTIMATE"])
+    estimate, estimate_missed = parse_estimate(sections["ESTIMATE"])
     if not worst:
         raise ReportError("the worst path list is empty")
 
@@ -222,7 +223,7 @@ def summarize(args):
         for variable, names in listed.items():
             if name not in names:
                 errors.append(f"macro {name} is used but missing from {variable} in {args.config}")
-    if wns < 0 or estimate < 0:
+    if wns < 0 or estimate_missed:
         errors.append(f"setup slack is negative ({wns:.1f} ps, {estimate:.1f} ps with the layout "
                       f"estimate, at a period of {period:.0f} ps)")
 
