@@ -261,6 +261,10 @@ module jnp_cmd
   // JOB STEPS
   logic [1:0] flush_count_q;
   logic flush_q;
+  // The DMA engine takes a copy of the flush from a flop of its own, because behind the one flop
+  // that also reaches every other unit its drain missed the clock by 110 ps. The copy is kept, so
+  // that synthesis does not join the two flops again.
+  (* keep *) logic dma_flush_q;
   logic done_q;
   logic failed_q;
   logic [15:0] new_head_q;
@@ -275,6 +279,7 @@ module jnp_cmd
       state_q <= JOB_STEP_IDLE;
       flush_count_q <= '0;
       flush_q <= 1'b0;
+      dma_flush_q <= 1'b0;
       done_q <= 1'b0;
       failed_q <= 1'b0;
       new_head_q <= '0;
@@ -291,6 +296,7 @@ module jnp_cmd
             if (error_now) begin
               state_q <= JOB_STEP_DRAIN;
               flush_q <= 1'b1;
+              dma_flush_q <= 1'b1;
               flush_count_q <= '0;
             end
           end
@@ -302,6 +308,7 @@ module jnp_cmd
           if (error_now) begin
             state_q <= JOB_STEP_DRAIN;
             flush_q <= 1'b1;
+            dma_flush_q <= 1'b1;
             flush_count_q <= '0;
             finish_wait_q <= 1'b0;
           end else if (succeed) begin
@@ -321,6 +328,7 @@ module jnp_cmd
             flush_count_q <= flush_count_q + 2'd1;
           end else if (all_idle) begin
             flush_q <= 1'b0;
+            dma_flush_q <= 1'b0;
             state_q <= JOB_STEP_END;
             done_q <= 1'b1;
             failed_q <= 1'b1;
@@ -334,7 +342,7 @@ module jnp_cmd
   end
 
   // OUTPUTS
-  assign dma.flush = flush_q;
+  assign dma.flush = dma_flush_q;
   assign ctl.flush = flush_q;
   assign job.busy = state_q != JOB_STEP_IDLE;
   assign job.done = done_q;
