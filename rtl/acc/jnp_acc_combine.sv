@@ -46,12 +46,11 @@ module jnp_acc_combine
   localparam int HALF_COUNT_W = $clog2(WB_DEPTH + 1);
 
   typedef struct packed {
-    logic [SLOT_W-1:0]                 slot;
-    logic [DRAIN_LANES-1:0][ACC_W-1:0] values;
-    logic                              half1;
-    logic [ROTATE_W-1:0]               rotate;
-    logic                              tile_end;
-    logic [ERR_ADDR_W-1:0]             addr;
+    logic [SLOT_W-1:0]     slot;
+    logic                  half1;
+    logic [ROTATE_W-1:0]   rotate;
+    logic                  tile_end;
+    logic [ERR_ADDR_W-1:0] addr;
   } pending_t;
 
   typedef struct packed {
@@ -96,7 +95,6 @@ module jnp_acc_combine
   always_comb begin
     pending_in          = '0;
     pending_in.slot     = in_slot;
-    pending_in.values   = in_values;
     pending_in.half1    = in_half1;
     pending_in.rotate   = in_rotate;
     pending_in.tile_end = in_tile_end;
@@ -119,9 +117,33 @@ module jnp_acc_combine
       .count    (pending_count)
   );
 
+  // LOWER-PASS HALVES
+  // Each granted read queues the half of the beat that its return adds, so the adds read a
+  // register. With both halves queued per beat, ret_half picked the lane operands in front of the
+  // adds and missed the clock by 163 ps. Reads in flight never exceed the write-back room.
+  logic [HALF_LANES-1:0][ACC_W-1:0] lower_in;
+  logic [HALF_LANES-1:0][ACC_W-1:0] lower;
+
+  assign lower_in = issue_half ? in_values[DRAIN_LANES-1:HALF_LANES] : in_values[HALF_LANES-1:0];
+
+  jnp_fifo #(
+      .WIDTH(HALF_LANES * ACC_W),
+      .DEPTH(WB_DEPTH)
+  ) u_lower (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (rd_grant),
+      .in_ready (),
+      .in_data  (lower_in),
+      .out_valid(),
+      .out_ready(ret_valid),
+      .out_data (lower),
+      .count    ()
+  );
+
   // ADD
   logic                                    ret_half;
-  logic        [HALF_LANES-1:0][ACC_W-1:0] lower;
   logic        [HALF_LANES-1:0][ACC_W-1:0] sum;
   logic        [HALF_LANES-1:0][      1:0] wrap;
   logic        [HALF_LANES-1:0][      1:0] operand_res;
@@ -131,8 +153,6 @@ module jnp_acc_combine
   logic        [           1:0]            added_res;
   logic        [ERR_ADDR_W-1:0]            added_addr;
 
-  assign lower = ret_half ? pending_head.values[DRAIN_LANES-1:HALF_LANES] :
-      pending_head.values[HALF_LANES-1:0];
   assign pending_pop = ret_valid && pending_valid && (ret_half || !pending_head.half1);
 
   // A signed overflow leaves the stored sum 2^32 away from the true one, and 2^32 = 1 (mod 3).
