@@ -279,13 +279,18 @@ module jnp_acc_spec
       s0_width_log2 <= tile.width_log2;
       s0_pixels <= tile.pixels;
       s0_lane_valid <= lane_valid;
-      s0_values <= beat.values;
-      s0_sum <= sums[sums_read];
       read_bank <= head_bank;
       read_single <= tile.mode_w;
       read_group <= 3'((tile.c0[5:0] + {beat.upper, 4'd0}) >> 3);
       read_slot <= tile.c0[5:0] + 6'(beat.pe);
     end
+  end
+
+  // The wide values and sums load in every cycle, because stage 1 reads them only after a take,
+  // and the late take on the enables of all 1,536 flops left no margin in the whole block.
+  always_ff @(posedge clk) begin
+    s0_values <= beat.values;
+    s0_sum <= sums[sums_read];
   end
 
   // WINDOW GEOMETRY
