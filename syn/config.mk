@@ -51,7 +51,7 @@ endif
 # The distribution network holds 192 fakeregfile_128x64 macros. syn/dist_macros.tcl places them in
 # back-to-back column pairs, with every pin edge facing a channel of about 30 um and clear of the M5
 # straps, because the macro placer packed them with pin edges a few um from other macros and under the
-# straps. Rows keep 4 um from every macro, and syn/dist_pins.tcl keeps the ports of port-to-port paths
+# straps. Rows keep 4 um from every macro, and syn/port_path_pins.tcl keeps the ports of port-to-port paths
 # together. The M5 keepout of the post-processor makes the router reach every pin with an M4 wire from
 # the channel, because vias dropped onto the pins left 25,751 violations after three iterations, most of
 # them M4 spacing to the macro's own M4 strap beside the pin's row.
@@ -65,18 +65,22 @@ endif
 # took the clock tree's M8 and M9 trunks as free, and the extracted tree came out 100 ps later at WC.
 # syn/layer_rc.tcl adds the two layers. Hold is repaired to 15 ps, because paths repaired to 10 ps ended
 # at -1.4 ps at BC after extraction.
+# Detailed routing ends with 1 to 7 Min Step violations on M8, each where a one-track M8 jog ends under
+# the wider M8 pad of a VIA78, which its own iterations do not see. syn/route_repair.tcl routes the nets
+# of each violation again after detailed routing, and their neighbors too if that is not enough.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
 export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_macros.tcl
 export MACRO_ROWS_HALO_X = 4
-export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/dist_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/port_path_pins.tcl
 export MAX_ROUTING_LAYER = M9
 export MACRO_PIN_KEEPOUT = 0.5
 export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
 export HOLD_SLACK_MARGIN = 15
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export FASTROUTE_TCL = $(JNP_ROOT)/syn/dist_fastroute.tcl
+export POST_DETAIL_ROUTE_TCL = $(JNP_ROOT)/syn/route_repair.tcl
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
@@ -95,11 +99,26 @@ export MACRO_PLACE_HALO = 10 2
 export MACRO_PIN_KEEPOUT = 0.5
 endif
 
-# The scratchpad is nearly all macro area (64 fakeram7_2048x39 macros, 94% of its cell area), so at 40%
-# its core was 760 um wide and the clock tree took 1.3 ns to cross it. A denser core shortens the tree
-# and the wires between the ports and the bank arbiters.
+# The scratchpad is nearly all macro area (64 fakeram7_2048x39 macros, 94% of its cell area). The macro
+# placer stacked them in three rows above a strip of logic, with no rows between them, so the tree
+# reached the clock pins of the upper rows through nets of hundreds of um with slews of 1.3 ns and was
+# built to their delay, 830 to 880 ps at WC. syn/spad_macros.tcl puts the macros in two rows above a
+# band of logic along the bottom edge, with every clock pin facing rows, and the core is sized for that
+# band (about 120 um). syn/spad_pins.tcl keeps the ports of the request-to-ready paths together and puts
+# the clock in the middle of the bottom edge. Hold is repaired to 10 ps, because with no margin a bank
+# decoder register missed hold by 2.6 ps at WC after extraction.
+# Setup is repaired to 150 ps. The estimate after global routing puts the WC tree 120 ps later than
+# extraction does, so the paths from the request ports to the bank registers lost that much after
+# routing, and their hold buffers had been sized to the later tree. With no margin the worst path from
+# dma_wr0.req_valid to the request registers of bank 14 had 42.9 ps after global routing and -75.4 ps
+# after extraction.
 ifeq ($(DESIGN_NAME),jnp_spad)
-export CORE_UTILIZATION ?= 55
+export CORE_UTILIZATION ?= 68
+export CORE_ASPECT_RATIO = 0.64
+export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_pins.tcl
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 150
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
