@@ -92,6 +92,7 @@ module jnp_pe
 
   // SCHEDULER DECISION
   logic [1:0] queue_lg;  // log2 of slices per queue element in the head word
+  logic [1:0] next_lg;  // the same for the word the head loads next
   logic [1:0] row_lg;
   logic [1:0] step_mask;
   logic high_first;
@@ -188,11 +189,14 @@ module jnp_pe
 
   // HEAD REGISTER
   // The scheduler reads a register rather than a queue mux, and the late word_done only enables
-  // the load. The skip map of the head word is the remaining map further down.
+  // the load. The skip map of the head word is the remaining map further down. The element size
+  // of the word is registered with it, because its decode from the mode fields selects every lane
+  // and missed the clock by 106 ps in the whole block.
   always_ff @(posedge clk) begin
     if (head_take) begin
       head       <= next_entry.word;
       head_fault <= next_entry.fault;
+      queue_lg   <= next_lg;
     end
   end
 
@@ -296,7 +300,6 @@ module jnp_pe
 
   // HEAD WORD FORMAT
   assign high_first = head.mode.high_first;
-  assign queue_lg = queue_log(head.mode.high_first, head.mode.queue_prec);
   assign row_lg = prec_log(head.mode.row_prec);
   assign step_mask = {queue_lg == 2'd2, queue_lg != 2'd0};
 
@@ -415,10 +418,10 @@ module jnp_pe
 
   // ROW MASKS
   // The masks of the two window rows move with word_row, so no shift by word_row is needed.
+  assign next_lg = queue_log(next_entry.word.mode.high_first, next_entry.word.mode.queue_prec);
+
   always_comb begin
-    logic [1:0] next_lg;
-    next_lg = queue_log(next_entry.word.mode.high_first, next_entry.word.mode.queue_prec);
-    load_first_mask = ~(LANES'('1) << (1 << next_lg));
+    load_first_mask  = ~(LANES'('1) << (1 << next_lg));
     load_second_mask = load_first_mask << (1 << next_lg);
   end
 

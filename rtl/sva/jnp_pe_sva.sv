@@ -33,7 +33,9 @@ module jnp_pe_sva
     input logic                                first_live,
     input logic                                second_live,
     input logic                                first_multiple,
-    input logic                                second_multiple
+    input logic                                second_multiple,
+    input logic        [                  1:0] queue_lg,
+    input logic        [                  1:0] mode_lg           // decoded from the head's mode
 );
 
   localparam int CREDIT_W = $clog2(QUEUE_DEPTH) + 2;
@@ -43,6 +45,14 @@ module jnp_pe_sva
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || flush);
+
+  // HEAD WORD
+  a_queue_lg :
+  assert property (head_valid |-> queue_lg == mode_lg)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("registered element size %0d differs from the head's mode (%0d)", queue_lg, mode_lg);
+  end
 
   // RING
   a_rows_in_order :
@@ -436,7 +446,9 @@ bind jnp_pe jnp_pe_sva u_pe_sva (
     .first_live     (first_live),
     .second_live    (second_live),
     .first_multiple (first_multiple),
-    .second_multiple(second_multiple)
+    .second_multiple(second_multiple),
+    .queue_lg       (queue_lg),
+    .mode_lg        (queue_log(head.mode.high_first, head.mode.queue_prec))
 );
 
 bind jnp_pe_mac jnp_pe_mac_sva u_mac_sva (
