@@ -30,6 +30,11 @@ module jnp_dma_bursts
 
   logic                     emit;
   logic   [            3:0] room_m1;
+  logic   [ROW_BEATS_W-1:0] left_next;
+  logic   [            3:0] plan_room_m1;
+  // The last burst of the row is known a cycle ahead, because comparing the beats left with the
+  // room in the cycle of the emit put that compare in front of the row walker's step, which
+  // missed the clock by 133 ps in the whole block.
   logic                     last;
   logic   [            3:0] len_m1;
 
@@ -41,7 +46,8 @@ module jnp_dma_bursts
 
   // A burst stops at the next 16-beat boundary, so it never crosses 4 KiB.
   assign room_m1 = ~beat_addr[3:0];
-  assign last = left_m1 <= ROW_BEATS_W'(room_m1);
+  assign left_next = left_m1 - ROW_BEATS_W'(room_m1) - 1'b1;
+  assign plan_room_m1 = ~plan.ext_addr[8:5];
   assign len_m1 = last ? left_m1[3:0] : room_m1;
   assign emit = active && slot_valid != 2'b11;
   assign plan_ready = !purge && (!active || (emit && last));
@@ -66,10 +72,12 @@ module jnp_dma_bursts
       tag <= plan.tag;
       align <= plan.align;
       chunk <= plan.spad_addr[SPAD_ADDR_W-1:5];
+      last <= plan.beats_m1 <= ROW_BEATS_W'(plan_room_m1);
     end else if (emit) begin
       first <= 1'b0;
       beat_addr <= {beat_addr[BEAT_ADDR_W-1:4] + 1'b1, 4'd0};
-      left_m1 <= left_m1 - ROW_BEATS_W'(room_m1) - 1'b1;
+      left_m1 <= left_next;
+      last <= left_next <= ROW_BEATS_W'(15);
     end
   end
 

@@ -54,6 +54,8 @@ module jnp_dma_st
   logic                       take_even;
   logic                       take_odd;
   logic                       chunk_last;
+  logic                       words_left;
+  logic    [ ROW_WORDS_W-1:0] left_next;
   logic                       issue;
   side_t                      side_in;
 
@@ -76,9 +78,12 @@ module jnp_dma_st
 
   // The row covers the odd word of this chunk when it starts on it, and the even word unless
   // it starts on the odd one. The chunk is the last of the row when no word is left after it.
-  assign take_even  = !word_addr[0];
-  assign take_odd   = word_addr[0] || left_m1 != '0;
-  assign chunk_last = word_addr[0] ? left_m1 == '0 : left_m1 <= ROW_WORDS_W'(1);
+  // That flag and whether any word is left are registered with the address, because their compares
+  // in the issue cycle reached the row walker's step through the plan ready and missed the clock by
+  // up to 309 ps in the whole block.
+  assign take_even = !word_addr[0];
+  assign take_odd  = word_addr[0] || words_left;
+  assign left_next = left_m1 - (take_even && take_odd ? ROW_WORDS_W'(2) : ROW_WORDS_W'(1));
 
   // ISSUE
   // Room comes from the queue counts, not from their readies, which carry rst_n from the port and
@@ -112,10 +117,14 @@ module jnp_dma_st
       left_m1 <= plan.words_m1;
       first <= 1'b1;
       align <= plan.align;
+      chunk_last <= plan.spad_addr[4] ? plan.words_m1 == '0 : plan.words_m1 <= ROW_WORDS_W'(1);
+      words_left <= plan.words_m1 != '0;
     end else if (issue) begin
       word_addr <= {word_addr[SPAD_WADDR_W-1:1] + 1'b1, 1'b0};
-      left_m1 <= left_m1 - (take_even && take_odd ? ROW_WORDS_W'(2) : ROW_WORDS_W'(1));
+      left_m1 <= left_next;
       first <= 1'b0;
+      chunk_last <= left_next <= ROW_WORDS_W'(1);
+      words_left <= left_next != '0;
     end
   end
 

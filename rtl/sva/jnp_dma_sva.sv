@@ -464,6 +464,80 @@ bind jnp_dma_rd jnp_dma_rob_sva u_rob_sva (
     .idle          (idle)
 );
 
+// BURST SPLITTER
+// The last-burst flag is registered a cycle ahead and must match the beats left and the room.
+module jnp_dma_bursts_sva
+  import jnp_dma_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   active,
+    input logic                   last,
+    input logic [ROW_BEATS_W-1:0] left_m1,
+    input logic [            3:0] room_m1
+);
+
+  last_burst_a :
+  assert property (@(posedge clk) disable iff (!rst_n) active |->
+      last == (left_m1 <= ROW_BEATS_W'(room_m1)))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("last-burst flag %0d with %0d beats left and room %0d", last, left_m1, room_m1);
+  end
+
+endmodule
+
+bind jnp_dma_bursts jnp_dma_bursts_sva u_bursts_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .active (active),
+    .last   (last),
+    .left_m1(left_m1),
+    .room_m1(room_m1)
+);
+
+// STORE READER
+// The last-chunk flag is registered with the address and must match the words left.
+module jnp_dma_st_sva
+  import jnp_pkg::*;
+  import jnp_dma_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   active,
+    input logic                   chunk_last,
+    input logic                   words_left,
+    input logic                   odd_start,
+    input logic [ROW_WORDS_W-1:0] left_m1
+);
+
+  last_chunk_a :
+  assert property (@(posedge clk) disable iff (!rst_n) active |->
+      chunk_last == (odd_start ? left_m1 == '0 : left_m1 <= ROW_WORDS_W'(1)))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("last-chunk flag %0d with %0d words left", chunk_last, left_m1);
+  end
+
+  words_left_a :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> words_left == (left_m1 != '0))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("words-left flag %0d with %0d words left", words_left, left_m1);
+  end
+
+endmodule
+
+bind jnp_dma_st jnp_dma_st_sva u_st_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .active    (active),
+    .chunk_last(chunk_last),
+    .words_left(words_left),
+    .odd_start (word_addr[0]),
+    .left_m1   (left_m1)
+);
+
 // DRAIN TO IDLE
 // The engine reports idle only when every burst it issued has completed: all R beats and every B
 // response taken, and every W beat sent.
