@@ -80,7 +80,7 @@ module jnp_dma_st
   // it starts on the odd one. The chunk is the last of the row when no word is left after it.
   // That flag and whether any word is left are registered with the address, because their compares
   // in the issue cycle reached the row walker's step through the plan ready and missed the clock by
-  // up to 309 ps in the whole block.
+  // up to 133 ps in the whole block.
   assign take_even = !word_addr[0];
   assign take_odd  = word_addr[0] || words_left;
   assign left_next = left_m1 - (take_even && take_odd ? ROW_WORDS_W'(2) : ROW_WORDS_W'(1));
