@@ -1068,7 +1068,11 @@ these banks with those of its own slots. A word still reaches its port a cycle a
 The combining add of the accumulator unit registers the overflow wrap of each lane, and the residue check
 of the next stage sums the wraps over the lanes beside the residues of the sums. Summed in the add stage,
 behind the half select and the 32-bit add, they missed the clock by 28 ps in the timing of the whole block.
-The check still fails in the same cycle.
+The check still fails in the same cycle. Each granted read also queues the half of the beat that its return
+adds, in a queue of four halves beside the pending beats, so the adds read a register. With the select by
+the returning half in front of the adds, the path missed the clock by 163 ps. The speculation stage of the
+unit loads the values and sums of the head beat in every cycle, because its next stage reads them only
+after a take, and the late take is kept off the enables of 1,536 flops.
 
 The plan of the sequencer decides in its check state whether the patches of all blocks fit one half of
 the patch buffer, and the offsets state takes the registered answer for the hold and split flags. The patch
@@ -1106,6 +1110,18 @@ moves the pointer. That ready is stopped in the same cycle by a write response e
 timing of the whole block the path from the registered B response through the issue, the splitter and the
 plan handshake into the row walkers missed the clock by up to 90 ps. A burst still reaches the issue logic a
 cycle after it is emitted, and the splitter may now run one burst further ahead.
+
+The burst splitter registers whether its next burst ends the row, and the store reader registers whether its
+next chunk ends the row and whether any word is left after it, each with the address it follows. Their
+compares in the issue cycle reached the step of the store row walker through the plan handshake, and the
+step then fans out to every walker register, which missed the clock by up to 133 ps in the timing of the
+whole block. The command processor drives the flush of the DMA engine from a flop of its own, kept apart in
+synthesis from the flop that reaches the other units. Behind the shared flop the drain of the DMA engine
+missed the clock by 110 ps. No cycle moves.
+
+Each PE registers the element size of its head word when the word is loaded. Decoded from the mode fields of
+the head, it selects the operand of every lane, and that path missed the clock by 106 ps in the timing of
+the whole block.
 
 The read engine of the DMA forms its credit count for both outcomes of a reorder-buffer read, and the read,
 which is decided late from the landed count of the head slot, only picks one. The add behind the read missed

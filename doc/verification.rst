@@ -1543,15 +1543,20 @@ Unit            Cells   Cell area Die area Use  WC setup WC hold BC setup BC hol
 ``jnp_regs``    4,954   601       1,495    46%  316.1    48.6    384.8    10.9    0   0        proved      pass
 ``jnp_monitor`` 10,755  1,612     4,096    43%  279.0    42.0    282.0    7.4     0   0        proved      pass
 ``jnp_seq``     22,967  2,976     7,300    43%  178.3    47.2    229.4    5.4     0   0        proved      pass
-``jnp_cmd``     32,677  4,976     11,106   47%  52.0     60.1    272.3    8.8     0   0        proved      pass
-``jnp_pe``      27,754  4,542     11,122   43%  315.8    47.7    385.7    9.3     0   0        proved      pass
-``jnp_dma``     75,070  13,945    48,038   30%  168.9    78.1    233.3    5.8     0   0        proved      pass
-``jnp_acc``     196,973 55,428    135,037  42%  182.5    34.8    270.5    7.6     0   0        proved      pass
+``jnp_cmd``     33,355  5,034     11,097   48%  42.1     57.8    265.1    12.3    0   0        proved      pass
+``jnp_pe``      28,494  4,597     11,194   43%  292.3    46.1    372.6    9.7     0   0        proved      pass
+``jnp_dma``     74,429  13,906    48,063   30%  178.7    76.2    241.3    9.0     0   0        proved      pass
+``jnp_acc``     196,336 55,359    134,985  42%  169.8    34.6    264.0    8.4     0   0        proved      pass
 ``jnp_vpu``     303,140 48,385    185,614  27%  190.7    37.6    288.8    8.4     0   0        proved      pass
 ``jnp_dist``    217,645 79,834    208,300  39%  78.3     37.9    299.0    11.3    1   0        proved      fail
 ``jnp_spad``    194,659 238,197   422,846  57%  -262.9   -2.6    223.0    9.4     0   0        proved      fail
 
-Every passing unit ends with 5 to 11 ps of hold slack at BC. The SoC's clock arrival of 300 ps applies at
+The rows of ``jnp_cmd``, ``jnp_pe``, ``jnp_dma`` and ``jnp_acc`` come from layouts of the RTL of the last
+``make synth`` run, after the third round of timing fixes, on 3 threads. They took 61, 68, 99 and 275 s with
+unit synthesis and the equivalence check. The other rows are from the RTL before that round, which did not
+change those units.
+
+Every passing unit ends with 5 to 13 ps of hold slack at BC. The SoC's clock arrival of 300 ps applies at
 BC too, while the trees of the units reach their flops after 109 to 207 ps there, so an output driven
 straight from a flop has almost no hold margin. The router's estimate before extraction also puts the BC
 tree 12 to 24 ps later than extraction does, so hold repair saw some outputs meet that then missed after
@@ -1714,7 +1719,10 @@ cycles per CPU second).
 On the netlist of the ``make synth`` run of the shipped RTL (2,782,858 cells, after the review fixes and
 both rounds of timing fixes), ``tb_gate`` passed at cycle 2,114, and ``tb_ports`` ended its job 951 cycles
 after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 39.2 s of CPU, 80.4 cycles per
-CPU second).
+CPU second). On the netlist of the last ``make synth`` run (2,789,081 cells, after the third round of timing
+fixes), ``tb_gate`` passed at cycle 2,114 in 8 s with compilation, and ``tb_ports`` ended its job 951
+cycles after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 19.9 s of CPU, 158.0
+cycles per CPU second, 19 s with compilation).
 
 Bench           Design     Cycles   Simulation        With compile  Rate
 ``tb_gate``     netlist    2,119                      118 s

@@ -101,9 +101,9 @@ architecture's budget where that is said.
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,809 cycles with the youngest burst returned first | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first"` |
-| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +54.9 ps before buffering, no failing endpoint, the same in two runs; -5.0 ps with the layout estimate (from `rst_n` into the DMA store reader, so the target fails its own check); 2,782,858 cells, 529,761 registers, 749,249 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass on the shipped RTL (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_dma`, `jnp_acc`, `jnp_vpu`), with at least 52.0 ps of setup slack (`jnp_cmd`, WC) 5.4 ps of hold slack (`jnp_seq`, BC); `jnp_dist` fails on one M8 Min Step violation (78.3 ps and 11.3 ps of least setup and hold slack, proved equal) and `jnp_spad` on timing (-262.9 ps of setup and -2.6 ps of hold slack at WC, proved equal); figures by unit in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
-| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 80 cycles per CPU second) | `make gates` |
+| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -20.3 ps before buffering on 3 endpoints of the post-processor (46.5 ps in all), so the target fails its own check, the same in two runs; +16.0 ps with the layout estimate; 2,789,081 cells, 530,025 registers, 750,328 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_dma`, `jnp_acc`, `jnp_vpu`), the four units changed in the third round of timing fixes on the RTL of the `make synth` run above and the others on the RTL before it, with at least 42.1 ps of setup slack (`jnp_cmd`, WC) and 5.4 ps of hold slack (`jnp_seq`, BC); `jnp_dist` fails on one M8 Min Step violation (78.3 ps and 11.3 ps of least setup and hold slack, proved equal) and `jnp_spad` on timing (-262.9 ps of setup and -2.6 ps of hold slack at WC, proved equal); figures by unit in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 19.9 s of CPU, 158 cycles per CPU second) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 69 rows: 66 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -112,18 +112,19 @@ Area by unit, from the same `make synth` run:
 
 | Instance | Cells | Registers | Macros | Area (um2) | Share |
 |---|---|---|---|---|---|
-| `u_pe_array` | 1,894,813 | 338,408 | 640 | 311,410 | 41.6% |
-| `u_spad` | 100,798 | 20,575 | 64 | 228,984 | 30.6% |
-| `u_dist` | 149,391 | 32,169 | 198 | 75,476 | 10.1% |
-| `u_acc` | 196,035 | 43,019 | 16 | 57,158 | 7.6% |
-| `u_vpu` | 291,621 | 59,489 | 30 | 50,371 | 6.7% |
-| `u_dma` | 57,846 | 15,930 | 15 | 12,747 | 1.7% |
-| `u_cmd` | 28,269 | 7,914 | 6 | 4,677 | 0.6% |
-| `u_seq` | 21,970 | 4,797 | 0 | 3,152 | 0.4% |
-| other units and the top | 42,115 | 7,460 | 0 | 5,274 | 0.7% |
+| `u_pe_array` | 1,902,650 | 338,408 | 640 | 312,590 | 41.7% |
+| `u_spad` | 100,226 | 20,575 | 64 | 228,932 | 30.5% |
+| `u_dist` | 149,325 | 32,170 | 198 | 75,456 | 10.1% |
+| `u_acc` | 194,733 | 43,282 | 16 | 57,075 | 7.6% |
+| `u_vpu` | 291,742 | 59,489 | 30 | 50,412 | 6.7% |
+| `u_dma` | 57,451 | 15,934 | 15 | 12,726 | 1.7% |
+| `u_cmd` | 28,266 | 7,915 | 6 | 4,678 | 0.6% |
+| `u_seq` | 21,911 | 4,797 | 0 | 3,140 | 0.4% |
+| other units and the top | 42,777 | 7,455 | 0 | 5,319 | 0.7% |
 
-Layout by unit on the shipped RTL, each from `make pnr PNR_UNITS=<unit>` (worst slack over the WC and BC
-corners, in ps):
+Layout by unit, each from `make pnr PNR_UNITS=<unit>` (worst slack over the WC and BC corners, in ps).
+`jnp_cmd`, `jnp_pe`, `jnp_dma` and `jnp_acc` were laid out on the RTL of the `make synth` run above, the
+other units on the RTL before the third round of timing fixes, which did not change them:
 
 | Unit | Cells | Utilization | Worst setup slack | Worst hold slack | DRC | Equivalence | Verdict |
 |---|---|---|---|---|---|---|---|
@@ -131,18 +132,19 @@ corners, in ps):
 | `jnp_regs` | 4,954 | 46% | 316.1 | 10.9 | 0 | proved | pass |
 | `jnp_monitor` | 10,755 | 43% | 279.0 | 7.4 | 0 | proved | pass |
 | `jnp_seq` | 22,967 | 43% | 178.3 | 5.4 | 0 | proved | pass |
-| `jnp_cmd` | 32,677 | 47% | 52.0 | 8.8 | 0 | proved | pass |
-| `jnp_pe` | 27,754 | 43% | 315.8 | 9.3 | 0 | proved | pass |
-| `jnp_dma` | 75,070 | 30% | 168.9 | 5.8 | 0 | proved | pass |
-| `jnp_acc` | 196,973 | 42% | 182.5 | 7.6 | 0 | proved | pass |
+| `jnp_cmd` | 33,355 | 48% | 42.1 | 12.3 | 0 | proved | pass |
+| `jnp_pe` | 28,494 | 43% | 292.3 | 9.7 | 0 | proved | pass |
+| `jnp_dma` | 74,429 | 30% | 178.7 | 9.0 | 0 | proved | pass |
+| `jnp_acc` | 196,336 | 42% | 169.8 | 8.4 | 0 | proved | pass |
 | `jnp_vpu` | 303,140 | 27% | 190.7 | 8.4 | 0 | proved | pass |
 | `jnp_dist` | 217,645 | 39% | 78.3 | 11.3 | 1 | proved | fail |
 | `jnp_spad` | 194,659 | 57% | -262.9 | -2.6 | 0 | proved | fail |
 
 The slack before buffering moved by up to 250 ps between runs of slightly different RTL, because a change in
-one unit redraws the paths of others, while two runs of the same RTL gave the same figures. The paths that
-failed in the recent runs were fixed in the RTL (`doc/architecture.rst`, section Pipelining), and
-the last run has none. `make gates` ran on the netlist of this run.
+one unit redraws the paths of others, while two runs of the same RTL gave the same netlist. The paths that
+failed in the recent runs were fixed in the RTL (`doc/architecture.rst`, section Pipelining), but the last
+run still has three failing endpoints in the post-processor (known issues). `make gates` ran on the netlist
+of this run.
 
 `.ci/run` on a clean clone with an empty HOME passed in 1,681 s (28.0 minutes) on the 8 cores, beside
 layouts of four units at low priority, and in 3,163 s (52.7 minutes) on 2 cores (`taskset -c 0,1`) while the
@@ -260,15 +262,21 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   pessimistic for layers that hold their weights, so the automatic choice undervalues mode W there.
 - No checker at the post-processor asserts that output bands arrive in order. The sequencer's checker
   guards the block shape that keeps them in order.
-- `make synth` failed its own check on the slack with the layout estimate, -5.0 ps, on the path from `rst_n`
-  into the address of the DMA engine's store reader, whose issue waited on FIFO readies that take `rst_n`
-  from the port. The store reader now takes the room of its queues from their counts, and
-  `make synth TOP=jnp_dma` no longer times any path from `rst_n` into its address, but the whole block has
-  not been synthesized again on this RTL. The slack before buffering was +54.9 ps with no failing endpoint.
-  Runs of slightly different RTL moved the unbuffered slack by up to 250 ps, and paths that failed in some
-  runs of this release and pass in the last keep little margin there: the head of the accumulators' beat
-  queue (-183.1 ps in one run), the PE head decode (-253.3 ps in one run), the sequencer's queue head (-78.6
-  ps) and the magnitude sums of the distribution network's rows (-18.5 ps).
+- `make synth` fails its own check on the slack before buffering, -20.3 ps on three endpoints of the
+  post-processor: from the pooling stride register into the row count of the pooling walker (-20.3 and -19.4
+  ps) and from the queue head of the second elementwise operand into the activation queue count (-6.8 ps).
+  The layout estimate meets the clock with 16.0 ps, on the path from `rst_n` to `s_axil_arready`. The paths
+  that failed in runs of this release were fixed in the RTL, but each fix redrew the paths of other units,
+  and runs of slightly different RTL ranged from -162.7 ps to +60.8 ps before buffering. A registered
+  stride-two flag in the pooling walker and a registered last block in the sequencer's weight walker each
+  shortened their own path, but the run with both failed elsewhere by -6.9 ps on 19 endpoints (and -1.0 ps
+  with the layout estimate), and the run with the pooling flag alone by -112.7 ps on 529 endpoints, so
+  neither was kept. Paths that failed in some runs keep little margin: the row walker of the DMA store path
+  behind the plan handshake, the head of the accumulators' beat queue, the sequencer's tile queue head
+  (-39.5 ps in one run), the read ports of the post-processor behind the sequencer's held fetch (-136.6 ps
+  in one run) and the magnitude sums of the distribution network's rows (+33.5 ps in the last run). The
+  readies and valids of the AXI4-Lite port take `rst_n` with 40% of the period at each end, and their slack
+  with the layout estimate has been between -6.5 ps and +63.4 ps in the runs of this release.
 - The pair stage of the accumulator unit's speculation compares 34-bit signed bounds in one stage. These
   are compares, not adds, but each is a 34-bit carry chain beside the rule that no stage holds more than a
   32-bit add.
@@ -280,14 +288,14 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - The PE array holds 64% of the registers and 42% of the area of the block (table above), mostly the PE
   accumulators (2,048 flops a PE) and the queue of four words in each PE. Both are read and written across
   all lanes every cycle, so no register-file macro fits them.
-- `make pnr` passes for 9 of the 11 units on the shipped RTL, and two fail after several attempts each.
+- `make pnr` passes for 9 of the 11 units, and two fail after several attempts each.
   `jnp_dist` is laid out whole at full size and routes every net with positive slack at both corners and its
   netlist proved equal to the RTL, but detailed routing leaves one Min Step violation on M8 among the pins at
   the top edge (eight runs, with 1 to 7 such violations in most). `jnp_spad` routes cleanly and is proved
   equal, but misses setup at WC by 262.9 ps and hold by 2.6 ps. Its clock tree over 64 macros takes 21
   levels and reaches its registers 400 ps or more after the 300 ps that the constraints give the SoC's
   registers, with 350 ps of skew, and the port budgets did not change that. Every passing unit has only 5 to
-  11 ps of hold slack at BC, because the SoC's 300 ps clock arrival applies at BC too, and `jnp_cmd` and
+  13 ps of hold slack at BC, because the SoC's 300 ps clock arrival applies at BC too, and `jnp_cmd` and
   `jnp_dma` need hold repair margins (20 and 30 ps) to pass. The 100 ps wire allowance of the port budgets
   is an assumption that no layout of the whole block has checked.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only `top_ports_conv`, one 3x3 INT8
