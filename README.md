@@ -288,21 +288,22 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - The PE array holds 64% of the registers and 42% of the area of the block (table above), mostly the PE
   accumulators (2,048 flops a PE) and the queue of four words in each PE. Both are read and written across
   all lanes every cycle, so no register-file macro fits them.
-- `make pnr` passes for 9 of the 11 units, and two fail after several attempts each.
-  `jnp_dist` is laid out whole at full size and routes every net with positive slack at both corners and its
-  netlist proved equal to the RTL, but detailed routing leaves one Min Step violation on M8 among the pins at
-  the top edge (eight runs, with 1 to 7 such violations in most). `jnp_spad` routes cleanly and is proved
-  equal, but misses setup at WC by 262.9 ps and hold by 2.6 ps. Its clock tree over 64 macros takes 21
-  levels and reaches its registers 400 ps or more after the 300 ps that the constraints give the SoC's
-  registers, with 350 ps of skew, and the port budgets did not change that. Every passing unit has only 5 to
-  13 ps of hold slack at BC, because the SoC's 300 ps clock arrival applies at BC too, and `jnp_cmd` and
-  `jnp_dma` need hold repair margins (20 and 30 ps) to pass. The 100 ps wire allowance of the port budgets
-  is an assumption that no layout of the whole block has checked.
+- `make pnr` passes for all 11 units, some with little margin. Every unit has only 5 to 13 ps of hold
+  slack at BC, because the SoC's 300 ps clock arrival applies at BC too, and `jnp_cmd`, `jnp_dma`,
+  `jnp_dist` and `jnp_spad` need hold repair margins (20, 30, 15 and 10 ps) to pass. `jnp_spad` also
+  repairs setup to 150 ps, because the estimate after global routing puts its WC clock tree about 120 ps
+  later than extraction does, a difference whose cause was not traced. Its tree (474 to 626 ps at WC) lies
+  up to 326 ps past the SoC's clock arrival, so hold repair adds 28,378 buffers (16% of its cells).
+  `jnp_dist` passes because a step after detailed routing routes the nets of its M8 Min Step violations
+  again. The router's own iterations miss that step, and a layout whose violations outlast three rounds of
+  the repair fails. The 100 ps wire allowance of the port budgets is an assumption that no layout of the
+  whole block has checked.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only the port bench runs on the
   netlist of `make synth`, at about 41 cycles per CPU second. It runs one 3x3 INT8 convolution job
   (`top_ports_conv`), and the same job after a job failed on a read or a write SLVERR (`top_ports_recovery`
   and `top_ports_recovery_store`). Recovery from the other error codes, the second instance and long layers
-  are not run at gate level, and gate-level timing is not simulated.
+  are not run at gate level, and gate-level timing is not simulated. No fault planted in a netlist has
+  shown that the recovery runs catch a flop left without reset.
 - `make coverage` runs the unit tests only, because the top-level tests take hours of CPU under Verilator.
   `make coverage-full` adds them outside CI and has not run whole. The coverage data of the 31 one-instance
   top-level tests that ran under Verilator, merged with that of the unit tests, hit no further line or
