@@ -5,6 +5,10 @@ SYNTH_DIR      ?= build/synth
 SYNTH_SDC      ?= syn/jnp_top.sdc
 SYNTH_CONFIG   ?= syn/config.mk
 SYNTH_THREADS  ?= 4
+# The effort and the seed of gatesyn's build. The order in which it meets the gates decides much of the
+# slack before buffering: on the same RTL, seed 1 and high effort moved it by 26 ps and 198 ps.
+SYNTH_EFFORT   ?= medium
+SYNTH_SEED     ?= 0
 SYNTH_TIMEOUT  ?= 3600
 SYNTH_MEMORY_MAX_BITS ?= 12288
 SYNTH_SCRIPT   := tools/synth.tcl
@@ -35,7 +39,7 @@ define SYNTH_RECIPE
 	@rm -f $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/$(TOP).v
 	timeout $(SYNTH_TIMEOUT) $(SYNTH) $(SYNTH_SCRIPT) $(TOP) $(RTL_FILES) $(SYNTH_SDC) \
 	  $(SYNTH_DIR) $(SYNTH_THREADS) $(SYNTH_MEMORY_MAX_BITS) "$(SYNTH_LEFS)" \
-	  "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+	  "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(SYNTH_EFFORT) $(SYNTH_SEED) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E "ERROR|error" $(SYNTH_DIR)/synth.log | head -20; \
 	  echo "error: synthesis failed or timed out, see $(SYNTH_DIR)/synth.log"; exit 1; }
 	python3 $(SYNTH_REPORT) --log $(SYNTH_DIR)/synth.log --config $(SYNTH_CONFIG) \

@@ -1,6 +1,6 @@
 # ARGUMENTS
 # The LEF files and the Liberty files come as one quoted list each, with the macros' Liberty last.
-lassign $argv top file_list sdc_file out_dir threads memory_bits lef_files lib_files
+lassign $argv top file_list sdc_file out_dir threads memory_bits lef_files lib_files effort seed
 
 # Expand a file list and the lists it names with -f.
 proc list_sources {list_file} {
@@ -41,7 +41,7 @@ read_rtl -top $top -ignore_assertions [list_sources $file_list]
 read_sdc $sdc_file
 
 # BUILD
-synthesize
+synthesize -effort $effort -seed $seed
 write_netlist -flat -paths $out_dir/$top.v
 
 # REPORTS
