@@ -102,7 +102,7 @@ architecture's budget where that is said.
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,809 cycles with the youngest burst returned first | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first"` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -20.3 ps before buffering on 3 endpoints of the post-processor (46.5 ps in all), so the target fails its own check, the same in two runs; +16.0 ps with the layout estimate; 2,789,081 cells, 530,025 registers, 750,328 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | 9 of 11 units pass (`jnp_recoder`, `jnp_regs`, `jnp_monitor`, `jnp_seq`, `jnp_cmd`, `jnp_pe`, `jnp_dma`, `jnp_acc`, `jnp_vpu`), the four units changed in the third round of timing fixes on the RTL of the `make synth` run above and the others on the RTL before it, with at least 42.1 ps of setup slack (`jnp_cmd`, WC) and 5.4 ps of hold slack (`jnp_seq`, BC); `jnp_dist` fails on one M8 Min Step violation (78.3 ps and 11.3 ps of least setup and hold slack, proved equal) and `jnp_spad` on timing (-262.9 ps of setup and -2.6 ps of hold slack at WC, proved equal); figures by unit in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | all 11 units pass on the RTL of the `make synth` run above, with at least 42.1 ps of setup slack (`jnp_cmd`, WC) and 5.4 ps of hold slack (`jnp_seq`, BC); figures by unit below and in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
 | Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 19.9 s of CPU, 158 cycles per CPU second). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on that netlist and on the netlist of the release RTL (3,735 to 4,185 cycles) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
@@ -122,14 +122,13 @@ Area by unit, from the same `make synth` run:
 | `u_seq` | 21,911 | 4,797 | 0 | 3,140 | 0.4% |
 | other units and the top | 42,777 | 7,455 | 0 | 5,319 | 0.7% |
 
-Layout by unit, each from `make pnr PNR_UNITS=<unit>` (worst slack over the WC and BC corners, in ps).
-`jnp_cmd`, `jnp_pe`, `jnp_dma` and `jnp_acc` were laid out on the RTL of the `make synth` run above, the
-other units on the RTL before the third round of timing fixes, which did not change them:
+Layout by unit on the RTL of the `make synth` run above, each from `make pnr PNR_UNITS=<unit>` (worst slack
+over the WC and BC corners, in ps):
 
 | Unit | Cells | Utilization | Worst setup slack | Worst hold slack | DRC | Equivalence | Verdict |
 |---|---|---|---|---|---|---|---|
 | `jnp_recoder` | 7,298 | 44% | 211.4 | 8.4 | 0 | proved | pass |
-| `jnp_regs` | 4,954 | 46% | 316.1 | 10.9 | 0 | proved | pass |
+| `jnp_regs` | 4,956 | 46% | 289.7 | 12.0 | 0 | proved | pass |
 | `jnp_monitor` | 10,755 | 43% | 279.0 | 7.4 | 0 | proved | pass |
 | `jnp_seq` | 22,967 | 43% | 178.3 | 5.4 | 0 | proved | pass |
 | `jnp_cmd` | 33,355 | 48% | 42.1 | 12.3 | 0 | proved | pass |
@@ -137,14 +136,15 @@ other units on the RTL before the third round of timing fixes, which did not cha
 | `jnp_dma` | 74,429 | 30% | 178.7 | 9.0 | 0 | proved | pass |
 | `jnp_acc` | 196,336 | 42% | 169.8 | 8.4 | 0 | proved | pass |
 | `jnp_vpu` | 303,140 | 27% | 190.7 | 8.4 | 0 | proved | pass |
-| `jnp_dist` | 217,645 | 39% | 78.3 | 11.3 | 1 | proved | fail |
-| `jnp_spad` | 194,659 | 57% | -262.9 | -2.6 | 0 | proved | fail |
+| `jnp_dist` | 217,645 | 39% | 78.3 | 11.3 | 0 | proved | pass |
+| `jnp_spad` | 179,551 | 70% | 93.3 | 9.9 | 0 | proved | pass |
 
 The slack before buffering moved by up to 250 ps between runs of slightly different RTL, because a change in
-one unit redraws the paths of others, while two runs of the same RTL gave the same netlist. The paths that
-failed in the recent runs were fixed in the RTL (`doc/architecture.rst`, section Pipelining), but the last
-run still has three failing endpoints in the post-processor (known issues). `make gates` ran on the netlist
-of this run.
+one unit redraws the paths of others, and by 26 ps and 198 ps on the same RTL with another seed or effort of
+synthesis (`make synth SYNTH_SEED=1`, `make synth SYNTH_EFFORT=high`), while two runs with the same settings
+gave the same netlist. The paths that failed in the recent runs were fixed in the RTL (`doc/architecture.rst`,
+section Pipelining), but the last run still has three failing endpoints in the post-processor (known issues),
+so `make synth` fails its own check. `make gates` ran on the netlist of this run.
 
 `.ci/run` on a clean clone with an empty HOME passed in 1,681 s (28.0 minutes) on the 8 cores, beside
 layouts of four units at low priority, and in 3,163 s (52.7 minutes) on 2 cores (`taskset -c 0,1`) while the
@@ -271,7 +271,12 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   stride-two flag in the pooling walker and a registered last block in the sequencer's weight walker each
   shortened their own path, but the run with both failed elsewhere by -6.9 ps on 19 endpoints (and -1.0 ps
   with the layout estimate), and the run with the pooling flag alone by -112.7 ps on 529 endpoints, so
-  neither was kept. Paths that failed in some runs keep little margin: the row walker of the DMA store path
+  neither was kept. Taking the pooling window's layer constants and the operand queue's port indices from
+  flops removed all three paths, but that run failed by -132.4 ps on the sequencer's weight queue head.
+  On the same RTL as the last run, seed 1 gave -45.9 ps on 127 endpoints and high effort -218.0 ps on 448,
+  while the layout estimate stayed between +6.0 and +23.0 ps in every run, so the slack before buffering
+  reflects the order in which synthesis meets the gates as much as the RTL. No release is declared while
+  this check fails. Paths that failed in some runs keep little margin: the row walker of the DMA store path
   behind the plan handshake, the head of the accumulators' beat queue, the sequencer's tile queue head
   (-39.5 ps in one run), the read ports of the post-processor behind the sequencer's held fetch (-136.6 ps
   in one run) and the magnitude sums of the distribution network's rows (+33.5 ps in the last run). The
