@@ -1571,13 +1571,15 @@ SoC's clock arrival of 300 ps, so the paths from the input ports need delay for 
 28,378 buffers (16% of the cells).
 
 Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the RTL, constraints and configuration of
-this release, on 2 or 3 threads while the other cores ran further layouts, syntheses and simulations.
+this release, on 2 or 3 threads while the other cores ran further layouts, syntheses and simulations. At a
+load average below 10 the larger units took 5 to 14 minutes each with the equivalence check (``jnp_dist``
+13 minutes 41 seconds, ``jnp_spad`` 5 minutes 21 seconds, ``jnp_acc`` 275 s).
 Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area count
 every cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
 
 Unit            Cells   Cell area Die area Use  WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
 ``jnp_recoder`` 7,298   940       2,372    44%  211.4    45.5    256.2    8.4     0   0        proved      pass
-``jnp_regs``    4,954   601       1,495    46%  316.1    48.6    384.8    10.9    0   0        proved      pass
+``jnp_regs``    4,956   602       1,500    46%  289.7    51.6    370.0    12.0    0   0        proved      pass
 ``jnp_monitor`` 10,755  1,612     4,096    43%  279.0    42.0    282.0    7.4     0   0        proved      pass
 ``jnp_seq``     22,967  2,976     7,300    43%  178.3    47.2    229.4    5.4     0   0        proved      pass
 ``jnp_cmd``     33,355  5,034     11,097   48%  42.1     57.8    265.1    12.3    0   0        proved      pass
@@ -1585,8 +1587,8 @@ Unit            Cells   Cell area Die area Use  WC setup WC hold BC setup BC hol
 ``jnp_dma``     74,429  13,906    48,063   30%  178.7    76.2    241.3    9.0     0   0        proved      pass
 ``jnp_acc``     196,336 55,359    134,985  42%  169.8    34.6    264.0    8.4     0   0        proved      pass
 ``jnp_vpu``     303,140 48,385    185,614  27%  190.7    37.6    288.8    8.4     0   0        proved      pass
-``jnp_dist``    217,645 79,834    208,300  39%  78.3     37.9    299.0    11.3    1   0        proved      fail
-``jnp_spad``    194,659 238,197   422,846  57%  -262.9   -2.6    223.0    9.4     0   0        proved      fail
+``jnp_dist``    217,645 79,834    208,300  39%  78.3     37.9    299.0    11.3    0   0        proved      pass
+``jnp_spad``    179,551 236,338   342,264  70%  93.3     46.9    439.7    9.9     0   0        proved      pass
 
 The rows of ``jnp_cmd``, ``jnp_pe``, ``jnp_dma`` and ``jnp_acc`` come from layouts of the RTL of the last
 ``make synth`` run, after the third round of timing fixes, on 3 threads. They took 61, 68, 99 and 275 s with
