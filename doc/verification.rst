@@ -1728,14 +1728,18 @@ the target took 98 s and 86 s of wall time, of which the two recovery runs took 
 Run                              Netlist  Cycles  Failed job, from the doorbell   Convolution  Wall     Simulation
                                                   and from the failing response   after it     time     CPU
 ================================ ======== ======= =============================== ============ ======== ==========
-``top_ports_recovery``           shipped  3,737   514 and 53 cycles               953 cycles   29 s     33.0 s
+``top_ports_recovery``           earlier  3,737   514 and 53 cycles               953 cycles   29 s     33.0 s
 ``top_ports_recovery``           release  3,735   512 and 51 cycles               953 cycles   22 s     24.6 s
-``top_ports_recovery_store``     shipped  4,185   962 and 22 cycles               953 cycles   32 s     33.7 s
+``top_ports_recovery_store``     earlier  4,185   962 and 22 cycles               953 cycles   32 s     33.7 s
 ``top_ports_recovery_store``     release  4,185   962 and 22 cycles               953 cycles   34 s     36.3 s
 ================================ ======== ======= =============================== ============ ======== ==========
 
-Each run compared 33 stored beats with the model, and none differed. On the RTL the two tests took 4.5 and
-5.1 s of CPU in ``make test``.
+The earlier netlist is that of the shipped RTL above (2,782,858 cells). Each run compared 33 stored beats
+with the model, and none differed. On the RTL the two tests took 4.5 and 5.1 s of CPU in ``make test``. A
+second ``make synth`` of the release RTL, with the effort and seed of the synthesis given as make
+variables at their defaults, gave the same figures (-20.3 ps before buffering, +16.0 ps with the layout
+estimate, 2,789,081 cells), and ``make gates`` passed all four runs on its netlist again, in 26.8 to 36.9 s
+of simulation CPU each.
 
 =============== ========== ======== ================= ============= ========================
 Bench           Design     Cycles   Simulation        With compile  Rate

@@ -304,7 +304,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   the repair fails. The 100 ps wire allowance of the port budgets is an assumption that no layout of the
   whole block has checked.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only the port bench runs on the
-  netlist of `make synth`, at about 41 cycles per CPU second. It runs one 3x3 INT8 convolution job
+  netlist of `make synth`, at 113 to 158 cycles per CPU second. It runs one 3x3 INT8 convolution job
   (`top_ports_conv`), and the same job after a job failed on a read or a write SLVERR (`top_ports_recovery`
   and `top_ports_recovery_store`). Recovery from the other error codes, the second instance and long layers
   are not run at gate level, and gate-level timing is not simulated. No fault planted in a netlist has
