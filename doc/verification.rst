@@ -1573,7 +1573,9 @@ SoC's clock arrival of 300 ps, so the paths from the input ports need delay for 
 Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the RTL, constraints and configuration of
 this release, on 2 or 3 threads while the other cores ran further layouts, syntheses and simulations. At a
 load average below 10 the larger units took 5 to 14 minutes each with the equivalence check (``jnp_dist``
-13 minutes 41 seconds, ``jnp_spad`` 5 minutes 21 seconds, ``jnp_acc`` 275 s).
+13 minutes 41 seconds, ``jnp_spad`` 5 minutes 21 seconds, ``jnp_acc`` 275 s). All eleven were then run
+again from one commit of the release, in three streams of ``make pnr`` with several units each, and gave
+the same figures.
 Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area count
 every cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
 
