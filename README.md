@@ -122,8 +122,12 @@ Area by unit, from the same `make synth` run:
 | `u_seq` | 21,911 | 4,797 | 0 | 3,140 | 0.4% |
 | other units and the top | 42,777 | 7,455 | 0 | 5,319 | 0.7% |
 
-Layout by unit on the RTL of the `make synth` run above, each from `make pnr PNR_UNITS=<unit>` (worst slack
-over the WC and BC corners, in ps):
+`make pnr` lays out each unit of `jnp_top` alone at full size, from one configuration (`syn/config.mk`) and
+the block's constraints (`syn/jnp_top.sdc`), with one PE standing for the PE array of 64. No unit is laid out
+at a reduced size or in parts. The distribution network is laid out whole, with its 192 register-file
+macros placed by `syn/dist_macros.tcl` so that every pin edge faces a channel, and the scratchpad with its 64
+RAM macros placed by `syn/spad_macros.tcl` (`doc/verification.rst`, section Layout and gate level). Layout by
+unit on the RTL of the `make synth` run above (worst slack over the WC and BC corners, in ps):
 
 | Unit | Cells | Utilization | Worst setup slack | Worst hold slack | DRC | Equivalence | Verdict |
 |---|---|---|---|---|---|---|---|
