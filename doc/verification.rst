@@ -552,6 +552,18 @@ and the 6-core runs used ``taskset -c 2-7`` beside a 2-core run and a synthesis 
      - 287 s
      - 398 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 1,681 s (28.0 minutes), passed (mutants 69 rows, 66 killed, 3 proved)
+   * - release content, 2 cores, beside layouts at low priority for most of ``make test``
+     - 1,172 s
+     - 1,717 s (179 tests)
+     - 74 s
+     - 543 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 1,933 s (32.2 minutes), passed (mutants 69 rows, 66 killed, 3 proved)
+   * - release content, 8 cores alone on the machine
+     - 277 s
+     - 1,707 s (179 tests)
+     - 38 s
+     - 225 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 654 s (10.9 minutes), passed (mutants 69 rows, 66 killed, 3 proved)
 
 In the earlier 2-core runs nearly all of the time beyond ``make test``, ``make formal`` and ``make coverage``
 went to the mutant table, about 14 minutes, and it now takes about 8, because it judges its baseline from
@@ -563,6 +575,13 @@ last release took 91.6, although the lint pass over the testbenches was added. T
 why. The earlier runs were made on more heavily loaded machines, so part of the difference is likely
 the load, and the 2-core figure is not certain to hold on a busier machine. The test command took 542 s
 on 8 cores, under the 10 minutes we aim at.
+
+The release content was measured on a machine with far less other work, and its 2-core run took 32.2
+minutes with eight more top-level tests, while ``make test`` used 1,707 to 1,717 s of simulator CPU. A
+clone grows to about 3 GB during the run, most of it the coverage builds. One run on a disk with less
+room than that failed in the coverage builds of the command processor, PE array and accumulator benches.
+A planted fault that broke a checker in every PE and every cycle once wrote a 7.5 GB log before the cycle
+watchdog ended its run, so every simulation now ends at its 50th error.
 
 Two changes cut CPU time since the last release. The reference model is compiled once into a library (about
 150 s of simulator CPU). Verilator's runtime library is compiled once and copied into every coverage build

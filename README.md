@@ -150,12 +150,12 @@ gave the same netlist. The paths that failed in the recent runs were fixed in th
 section Pipelining), but the last run still has three failing endpoints in the post-processor (known issues),
 so `make synth` fails its own check. `make gates` ran on the netlist of this run.
 
-`.ci/run` on a clean clone with an empty HOME passed in 1,681 s (28.0 minutes) on the 8 cores, beside
-layouts of four units at low priority, and in 3,163 s (52.7 minutes) on 2 cores (`taskset -c 0,1`) while the
-other cores ran layouts and syntheses. On 8 cores the test command took 542 s, with 171 simulations (all
-passed, 2,403 s of simulator CPU) and the model cross-check (678 cases), `make formal` 287 s, `make coverage`
-398 s and the installs and the mutant table the rest. On 2 cores they took 1,760 s, 113 s and 775 s. The
-figures and what was run are in `doc/verification.rst`.
+`.ci/run` on a clean clone with an empty HOME passed in 654 s (10.9 minutes) on the 8 cores of an otherwise
+idle machine, and in 1,933 s (32.2 minutes) on 2 cores (`taskset -c 0,1`) while the other cores ran layouts
+for most of its first half. On 8 cores `make test` took 277 s, with 179 simulations (all passed, 1,707 s of
+simulator CPU) and the model cross-check (678 cases), `make formal` 38 s, `make coverage` 225 s and the
+installs, lint and the mutant table the rest. On 2 cores they took 1,172 s, 74 s and 543 s. The run writes
+up to 3 GB into its clone. The figures and what was run are in `doc/verification.rst`.
 
 ## Known issues
 
@@ -336,11 +336,12 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   simulator keeps no build of a bench that imports DPI-C functions. Its batch mode builds such a bench again
   for every run as well, so it gives nothing back. The reference model is compiled once into a library
   that every top-level test loads.
-- `.ci/run` took 52.7 minutes on 2 cores, inside CI's 120 minutes and the last release's 91.6, but the 2-core
-  runs have varied with the load on the other cores (84.8 and 91.6 minutes were measured before, on less
-  work), so the margin is not certain on a busier machine. The lint pass over the testbenches adds 522 to
-  725 s of CPU, and the mutant table gives about as much back by judging its baseline from the logs of
-  `make test`.
+- `.ci/run` took 32.2 minutes on 2 cores, inside CI's 120 minutes, but the 2-core runs have varied with the
+  load on the other cores (52.7, 84.8 and 91.6 minutes were measured before on busier machines), so the
+  margin is not certain on a busier machine. The lint pass over the testbenches adds 522 to 725 s of CPU,
+  and the mutant table gives about as much back by judging its baseline from the logs of `make test`. A
+  run needs about 3 GB of free disk, and one that found too little failed in the coverage builds of the
+  three largest unit benches.
 - The proof `jnp_cmd.bound` of `make formal` took 63 to 112 s in most runs but 478 s in one and ran past its
   600 s limit in another, both on a machine running many other jobs, where it fails as a time-out.
 - The bound checkers take about a quarter of the simulator's CPU time. On a machine loaded far beyond its
