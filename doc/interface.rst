@@ -321,15 +321,18 @@ Running past the tail. If the entry just before RING_TAIL has been fetched and h
 with DESC_INVALID, sub-code PAST_TAIL, with that entry's address. No entry at or beyond RING_TAIL is
 fetched.
 
-Fetch ahead. Up to four entries are fetched ahead of the one being validated, in ring order, and fetching
-stops once a LAST descriptor has arrived. Entries after the LAST entry and before RING_TAIL may therefore be
+Fetch ahead. Up to four entries are fetched ahead of the one being validated, in ring order. The DMA engine
+passes read data on in the order the reads were issued, loads included, and an entry has arrived when its
+first beat has been passed on. This happens after every earlier read has been passed on, and at the earliest
+four cycles after the beat is taken at the port. Fetching stops once the LAST entry and every entry before it
+have arrived. At most two fetches are issued after that, and with ARREADY high and a read ID free no fetch is
+issued later than four cycles after it. Entries after the LAST entry and before RING_TAIL may therefore be
 read. They are dropped, and a read error on them is never reported. A read error on an entry of the job is
-reported as AXI_READ when validation reaches that entry, and every further failing beat of that entry counts
-in ERR_CODE.LATER.
+reported as AXI_READ when validation reaches that entry.
 
 Abort. A write of 1 to ABORT[0] while STATE is BUSY ends the job with code ABORTED unless an error has
-already been recorded, in which case the first error stays. STATUS.ABORTING reads 1 until the job ends.
-An abort while not busy is ignored.
+already been recorded, in which case the first error stays. STATUS.ABORTING reads 1 from such a write until
+the job ends, also when an earlier error makes the abort ignored. An abort while not busy is ignored.
 
 A job may start before INIT_DONE. It waits for INIT_DONE before its first fetch.
 
@@ -502,8 +505,8 @@ descriptor's address in ERR_ADDR. Layers of the job that are still running are a
    * - 7
      - TYPE_RULE
      - depthwise with ``IN_C != OUT_C``; matrix multiply with a kernel other than 1x1, stride 2 or any
-       padding; elementwise add with a kernel other than 1x1, stride 2, any padding, ``OUT_C != IN_C`` or
-       pooling
+       padding; elementwise add with a kernel other than 1x1, stride 2, any padding, ``OUT_C != IN_C`` or a
+       POOL_MODE other than 0
    * - 8
      - POOL
      - POOL_MODE 3, or pooling with POOL_SIZE not 2 or 3, POOL_STRIDE not 1 or 2, or ``OUT_H`` or ``OUT_W``
@@ -736,9 +739,10 @@ too. Should ``o'`` be dropped as well, its output is still exact, by the ReLU ru
 needs ``R' = 0``. The window's maximum is therefore unchanged even when two outputs dominate each other.
 
 The sequencer cuts the output into blocks of 64 pixels, ``2^w`` columns wide and ``64/2^w`` rows high,
-starting at pixel (0, 0). It picks ``w`` once per layer: 3 (8 by 8) unless the output is fewer than 8
-rows high or fewer than 8 columns wide, or the input patch of such a block does not fit half the patch
-buffer. A layer with pooling never takes ``w`` below 3, so its blocks are at most 8 rows high.
+starting at pixel (0, 0). It picks ``w`` once per layer. With ``h`` and ``v`` the smallest integers up to 6
+for which ``OUT_H <= 2^h`` and ``OUT_W <= 2^v``, ``w`` starts at ``max(6 - h, 3)``, or at ``v`` when ``v`` is
+smaller and pooling is off, and moves one step toward 3 while the patch ``P`` of such a block (see Sparsity
+monitor) exceeds 512 words. A layer with pooling therefore has blocks at most 8 rows high.
 Pixel ``i`` of a block lies at row ``i >> w`` and column ``i mod 2^w`` of the block. A mode A tile
 holds the 64 pixels of its block, and a mode W tile holds ``E_a`` consecutive pixels of it (``i`` from
 ``k * E_a`` to ``k * E_a + E_a - 1``). A window that reaches a pixel outside the group never lets an output
@@ -792,8 +796,8 @@ depthwise layer, and it streams these words.
   there is one word for every position of the input patch of ``(TH-1)*STRIDE + KERNEL_H`` rows by
   ``(TW-1)*STRIDE + KERNEL_W`` columns. Positions outside the input give all-zero words.
 * Weights. For every block, tap and output channel there are the weight words that hold the block's input
-  channels, which is ``E_a/E_w`` words when ``E_a > E_w`` and one word otherwise. Channels past OUT_C give
-  all-zero words. A depthwise tile streams one word per tap.
+  channels, which is ``E_a/E_w`` words when ``E_a > E_w`` and one word otherwise. Words past ``cw(IN_C)``
+  and channels past OUT_C give all-zero words. A depthwise tile streams one word per tap.
 
 Depthwise words carry ``E`` channels, with the narrower operand sign-extended to the wider precision, and
 all digits of the wider precision are counted. Padding elements of activation words are counted as stored.
@@ -884,8 +888,10 @@ Errors and recovery
 -------------------
 
 The first error of a job is recorded in ERR_CODE and ERR_ADDR. Later errors of the job only increment
-ERR_CODE.LATER. Every detection counts, also while the job drains: each further failing R beat or B
-response, each uncorrectable word read by a client or the scrubber, and each accumulator or residue error.
+ERR_CODE.LATER. Every detection counts, also while the job drains: each further failing R beat of a transfer
+or B response, each failing beat of the reported descriptor entry, each uncorrectable word read by a client
+or the scrubber, and each accumulator or residue error. Failing beats of other descriptor fetches and
+accumulator reads dropped by the flush are not counted, and the watchdog stops at the first error.
 When several scratchpad banks find an uncorrectable word in the same cycle, the word whose bank is lowest
 is the one reported and the others count in LATER. The bank of word address ``w`` is the XOR of the four
 nibbles of ``w``. The syndrome registers are written when the job ends, in the cycle STATE becomes FAILED, so
@@ -927,21 +933,25 @@ they read 0 while the job drains.
      - WATCHDOG
      - WATCHDOG is not 0 and that many cycles passed since the job started (including the wait for
        INIT_DONE) or a layer last finished
-     - address of the oldest unfinished descriptor, or, when every fetched descriptor has finished, of
-       the entry the job fetches next
+     - address of the oldest validated descriptor of the job whose layer has not finished, or, when there
+       is none, of the entry after the last one validated (the job's first entry before any is validated)
    * - 8
      - ABORTED
      - software abort
      - as for WATCHDOG
 
-After the first error the block stops issuing work and drains:
+A layer's finish restarts the WATCHDOG count at most 11 cycles after its last B response is taken, and 4
+cycles after it when no completion of another transfer is reported in those cycles.
 
-* no new AR or AW is issued;
-* every outstanding R beat and B response is accepted;
-* the W beats of every burst whose AW was already issued are sent, with WSTRB all zero from the first beat
-  after the error was detected, so every burst completes exactly once and no byte is written after the
-  failure;
-* compute is flushed, and partially computed tiles are dropped.
+After the first error the block stops issuing work and drains. An AXI error is detected in the cycle after
+its failing R beat or B response is taken.
+
+* From the cycle after the detection no new AR or AW is offered.
+* Every outstanding R beat and B response is accepted.
+* The W beats of every burst whose AW was already issued are sent, and every beat first offered from the
+  second cycle after the detection has WSTRB all zero, so every burst completes exactly once and no byte is
+  written after STATE reads FAILED.
+* Compute is flushed, and partially computed tiles are dropped.
 
 When no AXI transaction is outstanding and every unit is idle, RING_HEAD becomes the job's tail, STATE becomes
 FAILED and IRQ_STATUS.FAILED is set. The block then accepts the next doorbell without a reset. With a memory
@@ -979,11 +989,13 @@ AXI4 manager behaviour
 * Bursts are INCR, 32 bytes a beat (``axsize`` 5), 1 to 16 beats, and never cross a 4 KiB boundary.
   ``axcache`` is 0b0010 and ``axprot`` is 0.
 * Read bursts use IDs 0 to 23 and at most 24 are outstanding; an ID is not reused until its last beat has
-  arrived. Write bursts use IDs 0 to 15 and at most 16 are outstanding; an ID is not reused until its B
-  response has arrived. Read data of different IDs may return in any order and interleaved.
+  arrived. Read bursts free their IDs in issue order, so a burst that returns late stops new reads once the
+  23 bursts after it have been issued. Write bursts use IDs 0 to 15 and at most 16 are outstanding; an ID is
+  not reused until its B response has arrived. Read data of different IDs may return in any order and
+  interleaved.
 * A descriptor fetch is one 8-beat read of the 256-byte entry.
-* Loads read whole 32-byte beats, so they may read up to 31 bytes before and after each row. Stores write
-  only the bytes of their rows, marked by WSTRB.
+* Loads read only the 32-byte beats that hold bytes of their rows, so they may read up to 31 bytes before
+  and after each row. Stores write only the bytes of their rows, marked by WSTRB.
 * The manager sends W beats in AW order. The first W beat of a burst may be offered from the cycle its
   AWVALID rises, before AWREADY, so a subordinate may wait for WVALID before it raises AWREADY. No W beat
   is offered before its burst's AWVALID.
@@ -1044,3 +1056,6 @@ target.
      - contiguous load from a memory with a fixed 300-cycle latency
    * - at most 2,000 cycles from any detected error to STATE FAILED
      - memory latency of 300 cycles
+
+Dense operands have no zero slice. In the second target every activation slice is zero with probability one
+half, and the dense cycle count is the MAC-bound 225,792 cycles.
