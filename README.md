@@ -191,8 +191,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - Mode W holds the weights of a super-tile in the weight buffer of the distribution network only where they
   fit (`64 * W * K <= 4096`, 3x3 layers up to 112 input channels at INT8), and their high-first tiles
   replay the lower passes from it also where speculation is allowed. Other layers fetch every weight word
-  once per array tile (or pass) and run at about half the MAC rate in mode W. The automatic choice keeps such layers in mode A, but SKIP_MODE 2 still
-  forces them.
+  once per array tile (or pass) and run at about half the MAC rate in mode W with 64 output channels, and in
+  proportion slower with fewer, because every tile streams the weight words of all 64 channel slots. The
+  automatic choice keeps such layers in mode A, but SKIP_MODE 2 still forces them.
 - The monitor's estimates leave out the spread of work between PEs, which mode W meets more than mode A.
   On the dense 3x3 layer of `feed_perf` with random weights the automatic choice moves two of nine
   super-tiles to mode W and takes 43,582 cycles against 41,614 in mode A. The overlap of a change to mode W
@@ -244,15 +245,10 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - A detection that reaches the command processor in the cycle in which it ends the job (STATE still BUSY)
   neither fails the job nor counts in ERR_CODE.LATER. The specification's tie rule covers only the cycle in
   which the last store finishes.
-- Up to two W beats with nonzero strobes can leave in the two cycles after an AXI error response is taken at
-  the port, before the job is reported failed. The top-level tests allow this.
-- Failing R beats of descriptor fetches that are still outstanding in a drain are dropped without a count in
-  LATER, because the command processor cannot tell job entries from entries past LAST at that point. Reads
-  of the accumulator SRAM in flight when a flush rises are dropped before their ECC check, so a damaged word
-  there is not reported.
 - The specification does not say when MONITOR_MARGIN and MONITOR_THRESHOLD written while a job runs take
-  effect, and no test writes them then. ERR_ADDR of an abort that takes effect after the job's last store
-  (the entry the job would fetch next) is not checked by any test.
+  effect, and no test writes them then.
+- No test checks ERR_ADDR of an abort that takes effect after the LAST layer has finished, which is the
+  address of the entry after the LAST entry.
 - If RING_SIZE is lowered below RING_HEAD, the next doorbell walks the entries past RING_SIZE - 1 up to index
   65535 before it wraps to 0. The specification defines no wrap for such a head.
 - The top-level port model raises AWREADY after the first or after every W beat of a burst only in
