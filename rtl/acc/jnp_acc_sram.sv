@@ -172,6 +172,22 @@ module jnp_acc_sram
       default: $error("backdoor_flip: word %0d is outside the accumulator SRAM", word_index);
     endcase
   endtask
+
+  task automatic backdoor_write(input int word_index, input logic [ACC_CODE_W-1:0] code);
+    logic [ACC_ROW_W-1:0] row;
+    row = ACC_ROW_W'(word_index);
+    case (word_index >> ACC_ROW_W)
+      0: g_bank[0].u_ram.backdoor_write(row, code);
+      1: g_bank[1].u_ram.backdoor_write(row, code);
+      2: g_bank[2].u_ram.backdoor_write(row, code);
+      3: g_bank[3].u_ram.backdoor_write(row, code);
+      4: g_bank[4].u_ram.backdoor_write(row, code);
+      5: g_bank[5].u_ram.backdoor_write(row, code);
+      6: g_bank[6].u_ram.backdoor_write(row, code);
+      7: g_bank[7].u_ram.backdoor_write(row, code);
+      default: $error("backdoor_write: word %0d is outside the accumulator SRAM", word_index);
+    endcase
+  endtask
 `endif
 
 endmodule

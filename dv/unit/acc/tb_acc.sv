@@ -49,6 +49,7 @@ module tb_acc;
   int drain_pct;
   bit hold_out;
   bit all_tiles;  // issue the mode W tiles that lie wholly past the output, as the sequencer does
+  bit random_sram;  // start every SRAM word from a random code, as silicon powers up
   logic tile_ready_q;
   logic drain_ready_q;
 
@@ -568,6 +569,7 @@ module tb_acc;
     drain_pct        = 100;
     hold_out         = 1'b0;
     all_tiles        = $test$plusargs("all_tiles");
+    random_sram      = $test$plusargs("random_sram");
     skip_values_tile = -1;
     skip_values_pe   = -1;
     tile_sent        = 0;
@@ -666,8 +668,21 @@ module tb_acc;
         add_layer(9, 9, 80, 1, 1, 1'b0, 1'b1, 1, 4, 0, 100);
         out_ready_pct = 50;
       end
+      // OUT_C of 39 leaves mode W tiles with 39 active PEs and mode A tiles with 7 lanes.
+      "partial_channels": begin
+        add_layer(16, 20, 39, 0, 1, 1'b0, 1'b1, -1, -1, 1, 60, 40);
+        out_ready_pct = 60;
+        drain_pct = 80;
+      end
       default:  $fatal(1, "unknown scenario %s", scenario);
     endcase
+
+    // RANDOM SRAM START
+    if (random_sram) begin
+      for (int word = 0; word < ROW_BANKS * BANK_ROWS; word++) begin
+        u_acc.u_sram.backdoor_write(word, ACC_CODE_W'({$urandom, $urandom}));
+      end
+    end
 
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -793,6 +808,10 @@ module tb_acc;
     wait_done();
     if (scenario == "ecc" && ce_total != 10) begin
       $error("acc_ce counted %0d corrections, expected 10", ce_total);
+      errors++;
+    end
+    if (scenario != "ecc" && ce_total != 0) begin
+      $error("acc_ce counted %0d corrections without an injected error", ce_total);
       errors++;
     end
     if (scenario == "backpressure" && (sram_tiles == 0 || bypass_tiles == 0)) begin
