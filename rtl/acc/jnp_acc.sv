@@ -30,6 +30,7 @@ module jnp_acc
     logic [DRAIN_LANES-1:0][ACC_W-1:0] values;
     logic                              write;
     logic                              half1;     // lanes 8 to 15 hold valid outputs
+    logic [DRAIN_LANES-1:0]            used;      // lanes that carry outputs
     logic [ROTATE_W-1:0]               rotate;
     logic                              tile_end;
     logic                              combine;   // lower passes added to the stored top pass
@@ -79,6 +80,7 @@ module jnp_acc
   logic                                                    p1_emit;
   logic                                                    p1_tile_end;
   logic                                                    p1_half1;
+  logic         [          DRAIN_LANES-1:0]                p1_used;
   logic         [             ROTATE_W-1:0]                p1_rotate;
   logic                                                    p1_combine;
   logic         [           ERR_ADDR_W-1:0]                p1_err_addr;
@@ -119,6 +121,7 @@ module jnp_acc
   logic                                                    rd_mode_w;
   logic         [            ACC_BANKS-1:0][ACC_ROW_W-1:0] rd_rows;
   logic         [             ROTATE_W-1:0]                rd_rotate;
+  logic         [           HALF_LANES-1:0]                rd_lanes;
   logic                                                    rd_half;
   logic                                                    rd_first;
   logic         [             PE_IDX_W-1:0]                rd_pe;
@@ -132,6 +135,7 @@ module jnp_acc
   logic                                                    sram_rd_grant;
   logic         [            ACC_BANKS-1:0][ACC_ROW_W-1:0] sram_rd_rows;
   logic         [             ROTATE_W-1:0]                sram_rd_rotate;
+  logic         [           HALF_LANES-1:0]                sram_rd_lanes;
   logic                                                    rd_beat_done;
   read_meta_t                                              meta_in;
   logic                                                    meta_valid;
@@ -164,6 +168,7 @@ module jnp_acc
   logic                                                    combine_rd_grant;
   logic         [            ACC_ROW_W-1:0]                combine_rd_row;
   logic         [             ROTATE_W-1:0]                combine_rd_rotate;
+  logic         [           HALF_LANES-1:0]                combine_rd_lanes;
   logic                                                    combine_wb_valid;
   logic                                                    combine_wb_grant;
   logic         [            ACC_ROW_W-1:0]                combine_wb_row;
@@ -230,6 +235,7 @@ module jnp_acc
   // transposed in the SRAM. A high-first tile drains twice, its top pass and then its lower
   // passes, and the second round is added to the first in the SRAM.
   logic [DRAIN_LANES-1:0] beat_pixels;  // mode W pixels of the beat inside the output
+  logic [DRAIN_LANES-1:0] beat_used;
 
   assign meta = beat_meta(
       rec.tile.y0,
@@ -244,6 +250,7 @@ module jnp_acc
   );
   assign beat_pixels = beat.upper ? rec.pixel_mask[PIXELS_W-1:DRAIN_LANES] :
       rec.pixel_mask[DRAIN_LANES-1:0];
+  assign beat_used = rec.tile.mode_w ? beat_pixels : meta.lane_valid;
   assign emits = rec.tile.pe_active[beat.pe] &&
       (rec.tile.mode_w ? beat_pixels != '0 : meta.lane_valid != '0);
 
@@ -300,8 +307,8 @@ module jnp_acc
       p1_tile_end <= beat.tile_last && !beat.top_pass;
       p1_combine <= rec.tile.high_first && !beat.top_pass;
       p1_err_addr <= rec.err_addr;
-      p1_half1           <= rec.tile.mode_w ? beat_pixels[DRAIN_LANES-1:HALF_LANES] != '0 :
-          meta.lane_valid[DRAIN_LANES-1:HALF_LANES] != '0;
+      p1_half1 <= beat_used[DRAIN_LANES-1:HALF_LANES] != '0;
+      p1_used <= beat_used;
       p1_rotate <= rec.tile.mode_w ? beat.pe[ROTATE_W-1:0] : '0;
       p1_slot <= {tile_started ? tile_region : region_next, beat.pe, beat.upper};
       p1_beat <= meta;
@@ -352,6 +359,7 @@ module jnp_acc
     write_in.values   = p1_beat.values;
     write_in.write    = p1_emit;
     write_in.half1    = p1_half1;
+    write_in.used     = p1_used;
     write_in.rotate   = p1_rotate;
     write_in.tile_end = p1_tile_end;
     write_in.combine  = p1_combine;
@@ -399,6 +407,7 @@ module jnp_acc
       .in_slot    (write_head.slot),
       .in_values  (write_head.values),
       .in_half1   (write_head.half1),
+      .in_used    (write_head.used),
       .in_rotate  (write_head.rotate),
       .in_tile_end(write_head.tile_end),
       .in_addr    (write_head.err_addr),
@@ -407,6 +416,7 @@ module jnp_acc
       .rd_grant   (combine_rd_grant),
       .rd_row     (combine_rd_row),
       .rd_rotate  (combine_rd_rotate),
+      .rd_lanes   (combine_rd_lanes),
       .ret_valid  (ret_valid && ret_tag),
       .ret_data   (ret_data),
       .wb_valid   (combine_wb_valid),
@@ -535,6 +545,7 @@ module jnp_acc
   assign combine_rd_grant = sram_rd_grant && !rd_valid;
   assign sram_rd_rows = rd_valid ? rd_rows : {ACC_BANKS{combine_rd_row}};
   assign sram_rd_rotate = rd_valid ? rd_rotate : combine_rd_rotate;
+  assign sram_rd_lanes = rd_valid ? rd_lanes : combine_rd_lanes;
   assign out_ret_valid = ret_valid && !ret_tag;
 
   // READ ROWS
@@ -557,6 +568,8 @@ module jnp_acc
   end
 
   assign rd_rotate = rd_mode_w ? rd_pe[ROTATE_W-1:0] : '0;
+  assign rd_lanes = rd_half ? rd_meta.lane_valid[DRAIN_LANES-1:HALF_LANES] :
+      rd_meta.lane_valid[HALF_LANES-1:0];
 
   jnp_acc_sram u_sram (
       .clk      (clk),
@@ -571,6 +584,7 @@ module jnp_acc
       .rd_grant (sram_rd_grant),
       .rd_rows  (sram_rd_rows),
       .rd_rotate(sram_rd_rotate),
+      .rd_lanes (sram_rd_lanes),
       .rd_tag   (!rd_valid),
       .ret_valid(ret_valid),
       .ret_tag  (ret_tag),

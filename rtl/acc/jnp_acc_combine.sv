@@ -15,6 +15,7 @@ module jnp_acc_combine
     input  logic [     SLOT_W-1:0]            in_slot,
     input  logic [DRAIN_LANES-1:0][ACC_W-1:0] in_values,
     input  logic                              in_half1,
+    input  logic [DRAIN_LANES-1:0]            in_used,      // lanes that carry outputs
     input  logic [   ROTATE_W-1:0]            in_rotate,
     input  logic                              in_tile_end,
     input  logic [ ERR_ADDR_W-1:0]            in_addr,
@@ -25,6 +26,7 @@ module jnp_acc_combine
     input  logic                             rd_grant,
     output logic [ ACC_ROW_W-1:0]            rd_row,
     output logic [  ROTATE_W-1:0]            rd_rotate,
+    output logic [HALF_LANES-1:0]            rd_lanes,
     input  logic                             ret_valid,
     input  logic [HALF_LANES-1:0][ACC_W-1:0] ret_data,
 
@@ -80,6 +82,7 @@ module jnp_acc_combine
   assign rd_valid = in_valid && in_write && room;
   assign rd_row = {in_slot, issue_half};
   assign rd_rotate = in_rotate;
+  assign rd_lanes = issue_half ? in_used[DRAIN_LANES-1:HALF_LANES] : in_used[HALF_LANES-1:0];
   assign pending_push = rd_grant && !issue_half;
 
   // An entry without a write only closes its tile, once every earlier write has landed.

@@ -19,6 +19,7 @@ module jnp_acc_sram
     output logic                                 rd_grant,
     input  logic [ ACC_BANKS-1:0][ACC_ROW_W-1:0] rd_rows,    // own row per bank
     input  logic [  ROTATE_W-1:0]                rd_rotate,  // lane l comes from bank l + rotate
+    input  logic [HALF_LANES-1:0]                rd_lanes,   // lanes that carry outputs
     input  logic                                 rd_tag,     // returned with the data
     output logic                                 ret_valid,
     output logic                                 ret_tag,
@@ -34,24 +35,28 @@ module jnp_acc_sram
 
   localparam int BANK_W = $clog2(ACC_BANKS);
 
-  logic                                 prefer_read;
-  logic [ACC_BANKS-1:0][ ACC_ROW_W-1:0] bank_addr;
-  logic [ACC_BANKS-1:0][ACC_CODE_W-1:0] bank_rdata;
+  logic                                  prefer_read;
+  logic [ ACC_BANKS-1:0][ ACC_ROW_W-1:0] bank_addr;
+  logic [ ACC_BANKS-1:0][ACC_CODE_W-1:0] bank_rdata;
 
   // READ PIPELINE
-  logic                                 r1_valid;
-  logic [ACC_BANKS-1:0][ ACC_ROW_W-1:0] r1_rows;
-  logic [ ROTATE_W-1:0]                 r1_rotate;
-  logic                                 r1_tag;
-  logic                                 r2_valid;
-  logic [ACC_BANKS-1:0][ ACC_ROW_W-1:0] r2_rows;
-  logic [ ROTATE_W-1:0]                 r2_rotate;
-  logic                                 r2_tag;
-  logic [ACC_BANKS-1:0][ACC_CODE_W-1:0] r2_code;
-  logic [ACC_BANKS-1:0][     ACC_W-1:0] decoded;
-  logic [ACC_BANKS-1:0]                 corrected;
-  logic [ACC_BANKS-1:0]                 uncorrectable;
-  logic [   BANK_W-1:0]                 ded_bank;
+  logic                                  r1_valid;
+  logic [ ACC_BANKS-1:0][ ACC_ROW_W-1:0] r1_rows;
+  logic [  ROTATE_W-1:0]                 r1_rotate;
+  logic                                  r1_tag;
+  logic [HALF_LANES-1:0]                 r1_lanes;
+  logic                                  r2_valid;
+  logic [ ACC_BANKS-1:0][ ACC_ROW_W-1:0] r2_rows;
+  logic [  ROTATE_W-1:0]                 r2_rotate;
+  logic                                  r2_tag;
+  logic [ ACC_BANKS-1:0]                 r2_checked;
+  logic [ ACC_BANKS-1:0][ACC_CODE_W-1:0] r2_code;
+  logic [ ACC_BANKS-1:0][     ACC_W-1:0] decoded;
+  logic [ ACC_BANKS-1:0]                 corrected;
+  logic [ ACC_BANKS-1:0]                 uncorrectable;
+  logic [ ACC_BANKS-1:0]                 lane_corrected;
+  logic [ ACC_BANKS-1:0]                 lane_failed;
+  logic [    BANK_W-1:0]                 ded_bank;
 
   // ARBITRATION
   // Every bank does the same kind of access, so a cycle is either one write or one read of a
@@ -120,9 +125,9 @@ module jnp_acc_sram
       ded_valid <= 1'b0;
       ded_extra <= '0;
     end else begin
-      ce_count  <= r2_valid ? 4'($countones(corrected & ~uncorrectable)) : '0;
-      ded_valid <= r2_valid && uncorrectable != '0;
-      ded_extra <= r2_valid && uncorrectable != '0 ? 4'($countones(uncorrectable)) - 1'b1 : '0;
+      ce_count  <= r2_valid ? 4'($countones(lane_corrected)) : '0;
+      ded_valid <= r2_valid && lane_failed != '0;
+      ded_extra <= r2_valid && lane_failed != '0 ? 4'($countones(lane_failed)) - 1'b1 : '0;
     end
   end
 
@@ -131,12 +136,14 @@ module jnp_acc_sram
       r1_rows   <= rd_rows;
       r1_rotate <= rd_rotate;
       r1_tag    <= rd_tag;
+      r1_lanes  <= rd_lanes;
     end
     if (r1_valid) begin
       r2_rows   <= r1_rows;
       r2_rotate <= r1_rotate;
       r2_tag    <= r1_tag;
       r2_code   <= bank_rdata;
+      for (int b = 0; b < ACC_BANKS; b++) r2_checked[b] <= r1_lanes[ROTATE_W'(b)-r1_rotate];
     end
     if (r2_valid) begin
       for (int l = 0; l < HALF_LANES; l++) ret_data[l] <= decoded[ROTATE_W'(l)+r2_rotate];
@@ -145,11 +152,18 @@ module jnp_acc_sram
     end
   end
 
+  // CHECKED BANKS
+  // Only the banks of lanes that carry outputs are checked and counted, because the other lanes of
+  // a half beat can hold words that the tile never wrote (mode W channels at or above OUT_C), whose
+  // check bits are whatever the SRAM held before.
+  assign lane_corrected = corrected & ~uncorrectable & r2_checked;
+  assign lane_failed = uncorrectable & r2_checked;
+
   // The lowest failing bank of a half beat is reported and the others are counted.
   always_comb begin
     ded_bank = '0;
     for (int b = ACC_BANKS - 1; b >= 0; b--) begin
-      if (uncorrectable[b]) ded_bank = BANK_W'(b);
+      if (lane_failed[b]) ded_bank = BANK_W'(b);
     end
   end
 
