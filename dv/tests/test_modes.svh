@@ -636,3 +636,49 @@ task automatic test_modes_monitor();
   run_mode_placed(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place_default(),
                   "monitor conv 8x8 output", counts);
 endtask
+
+// MODE W LAYERS WITH A PARTIAL CHANNEL GROUP
+// The test line starts the block from random flop and memory values, so the accumulator SRAM holds random
+// words and check bits from the first layer on. Words that a tile never wrote must neither fail the job nor
+// count as corrected, so every job must end DONE with no fault and no correction.
+task automatic check_no_acc_errors(int inst, string what);
+  logic [31:0] faults;
+  logic [31:0] corrected;
+
+  reg_read(inst, REG_FAULT_STATUS, faults);
+  reg_read(inst, REG_ACC_CE_COUNT, corrected);
+  check_value({what, ": FAULT_STATUS"}, faults, 0);
+  check_value({what, ": fault output"}, fault[inst], 0);
+  check_value({what, ": ACC_CE_COUNT"}, corrected, 0);
+
+  // each layer is judged on its own
+  if (faults != 0) reg_write(inst, REG_FAULT_STATUS, faults);
+  reg_write(inst, REG_IRQ_STATUS, IRQ_FAULT);
+endtask
+
+task automatic test_modes_w_partial_group();
+  layer_t layer;
+  mode_counts_t counts;
+  int out_channels[3] = '{39, 50, 63};
+
+  port(0).random_mode();
+
+  layer = layout::conv_layer(8, 8, 10, 12, 3, 1, 1);
+  run_mode_placed(0, with_modes(layer, SKIP_MODE_W, ORDER_MERGED), place_default(),
+                  "conv 8x8x10 to 12 mode W", counts);
+  check_no_acc_errors(0, "conv 8x8x10 to 12 mode W");
+
+  layer = layout::conv_layer(2, 6, 16, 2, 1, 1, 0);
+  layer.layer_type = TYPE_MATMUL;
+  run_mode_placed(0, with_modes(layer, SKIP_MODE_W, ORDER_MERGED), place_default(),
+                  "matmul M 12 K 16 N 2 mode W", counts);
+  check_no_acc_errors(0, "matmul M 12 K 16 N 2 mode W");
+
+  foreach (out_channels[i]) begin
+    string what = $sformatf("conv 8x8x16 to %0d mode W", out_channels[i]);
+
+    layer = layout::conv_layer(8, 8, 16, out_channels[i], 3, 1, 1);
+    run_mode_placed(0, with_modes(layer, SKIP_MODE_W, ORDER_MERGED), place_default(), what, counts);
+    check_no_acc_errors(0, what);
+  end
+endtask
