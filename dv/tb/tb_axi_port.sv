@@ -206,7 +206,7 @@ module tb_axi_port #(
         addr: araddr,
         len: arlen,
         beat: 0,
-        ready: cycle + latency(),
+        ready: cycle + latency() + (st.delayed(araddr) ? st.read_delay : 0),
         resp: 2'b00
     };
     reads.push_back(burst);
@@ -327,7 +327,7 @@ module tb_axi_port #(
     burst.beat++;
     if (burst.beat > burst.len) begin
       void'(writes.pop_front());
-      burst.ready = cycle + latency() + st.b_delay;
+      burst.ready = cycle + (st.b_latency > 0 ? st.b_latency : latency()) + st.b_delay;
       responses.push_back(burst);
     end else begin
       writes[0] = burst;

@@ -100,6 +100,10 @@ package tb_mem_pkg;
     int r_gap = 0;  // cycles from one R beat to the next, 0 or 1 for back to back
     bit r_newest_first = 1'b0;  // without interleaving, start the youngest ready burst first
     int b_delay = 0;  // cycles added to the latency of every B response
+    int b_latency = 0;  // nonzero gives every B response this latency in place of the read latency
+    int read_delay = 0;  // cycles added to the latency of every read burst that starts in the delay window
+    longint unsigned delay_low = 0;
+    longint unsigned delay_high = 0;
     bit commit_at_b = 1'b0;  // written bytes reach memory only when their B response is taken
 
     int protocol_errors = 0;
@@ -135,6 +139,10 @@ package tb_mem_pkg;
       return hold && addr >= hold_low && addr <= hold_high;
     endfunction
 
+    function bit delayed(longint unsigned addr);
+      return read_delay > 0 && addr >= delay_low && addr <= delay_high;
+    endfunction
+
     function void clear_job_state();
       failed = 1'b0;
       first_error_cycle = -1;
@@ -158,6 +166,10 @@ package tb_mem_pkg;
       r_gap = 0;
       r_newest_first = 1'b0;
       b_delay = 0;
+      b_latency = 0;
+      read_delay = 0;
+      delay_low = 0;
+      delay_high = 0;
       commit_at_b = 1'b0;
     endfunction
 

@@ -213,9 +213,98 @@ task automatic test_axi_late_b_fence();
     $display("first such load at cycle %0d", st.first_read_over_open_write);
 endtask
 
+// FETCHES PAST THE LAST ENTRY ANSWERED LATE
+// A job of one add layer at entry h has RING_TAIL h + 3, so entries h + 1 and h + 2 are fetched ahead of the
+// LAST entry, and the memory answers those two fetches 1,500 cycles late. Once the layer's last B response
+// has returned, the job only waits for them, and an abort or a watchdog expiry in that wait must give the
+// address of entry h + 1 in ERR_ADDR.
+localparam int LATE_FETCH_DELAY = 1500;
+localparam int LATE_FETCH_RING = 16;
+localparam int LATE_FETCH_LATENCY = 20;
+localparam int LATE_FETCH_WATCHDOG = 700;
+localparam int ABORT_AFTER_B = 50;
+
+task automatic late_fetch_job(layer_t layer, int code, string what);
+  port_state st = port(0);
+  int entry = ring_head[0];
+  int next = (entry + 1) % ring_size[0];
+  int tail = (entry + 3) % ring_size[0];
+  expect_t expected = expect_order(code, entry_addr(0, next), 1'b1);
+  outcome_t outcome;
+  longint start;
+  longint stop = -1;
+
+  st.fixed_mode(LATE_FETCH_LATENCY);
+  st.read_delay = LATE_FETCH_DELAY;
+  st.delay_low = entry_addr(0, next);
+  st.delay_high = entry_addr(0, (entry + 2) % ring_size[0]) + 255;
+  layer.last = 1'b1;
+  put_layer(0, entry, layer);
+  put_layer(0, next, layer);
+  put_layer(0, (entry + 2) % ring_size[0], layer);
+  if (code == ERR_WATCHDOG) reg_write(0, REG_WATCHDOG, LATE_FETCH_WATCHDOG);
+  start_job(0, tail);
+  start = cycle;
+
+  // the layer's last B response, then the wait for the late fetches
+  while ((st.last_b_cycle < 0 || cycle < st.last_b_cycle + ABORT_AFTER_B) &&
+         irq_rise_cycle[0] <= doorbell_cycle[0] && cycle - start < ORDER_TIMEOUT)
+    @(posedge clk);
+  $display("ORDER %s: last B at cycle %0d, %0d reads open %0d cycles later", what, st.last_b_cycle,
+           st.reads_outstanding, cycle - st.last_b_cycle);
+  if (irq_rise_cycle[0] > doorbell_cycle[0])
+    fail($sformatf("%s: the job ended before the fetches past LAST returned", what));
+  else if (st.reads_outstanding != 2)
+    fail($sformatf(
+         "%s: %0d reads open after the last B response, expected the 2 late fetches",
+         what,
+         st.reads_outstanding
+         ));
+  if (code == ERR_ABORTED) begin
+    reg_write(0, REG_ABORT, 1);
+    stop = last_write_cycle(0) + 1;
+  end
+  wait_job(0, expected, outcome, what);
+  if (code == ERR_WATCHDOG) begin
+    stop = st.last_b_cycle + LATE_FETCH_WATCHDOG;
+    reg_write(0, REG_WATCHDOG, 0);
+  end
+  $display("ORDER %s: ERR_ADDR 0x%0h, entry %0d at 0x%0h, FAILED %0d cycles after the last B",
+           what, outcome.err_addr, next, entry_addr(0, next), outcome.end_cycle - st.last_b_cycle);
+  if (outcome.end_cycle - stop > LATE_FETCH_LATENCY + LATE_FETCH_DELAY + 786)
+    fail($sformatf(
+         "%s: FAILED %0d cycles after the abort or expiry, above L + 786",
+         what,
+         outcome.end_cycle - stop
+         ));
+  st.fixed_mode(LATE_FETCH_LATENCY);
+endtask
+
+task automatic test_err_addr_after_last();
+  layer_t   layer = layout::conv_layer(2, 4, 16, 16, 1, 1, 0);
+  layer_t   loader = carrier_layer();
+  outcome_t outcome;
+
+  setup_ring(0, region_base(0), LATE_FETCH_RING);
+  port(0).fixed_mode(LATE_FETCH_LATENCY);
+  layer.layer_type = TYPE_ADD;
+  place_layer(0, layer, place_default());
+
+  // operands made resident by a job of their own, the output stored by the layer
+  loader.xfer = layer.xfer;
+  loader.xfer[3] = '0;
+  run_layer(0, loader, "operand load", outcome);
+  for (int slot = 0; slot < 3; slot++) layer.xfer[slot] = '0;
+
+  late_fetch_job(layer, ERR_ABORTED, "abort while fetches past LAST are late");
+  late_fetch_job(layer, ERR_WATCHDOG, "watchdog while fetches past LAST are late");
+endtask
+
 function automatic bit axi_order_test(string name);
   case (name)
-    "top_axi_aw_after_w", "top_axi_slow_responses", "top_axi_drain_youngest_first": return 1'b1;
+    "top_axi_aw_after_w", "top_axi_slow_responses", "top_axi_drain_youngest_first",
+        "top_err_addr_after_last":
+    return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -229,6 +318,7 @@ task automatic run_axi_order_test(string name);
       test_axi_slow_read_error();
       test_axi_late_b_fence();
     end
+    "top_err_addr_after_last": test_err_addr_after_last();
     default: test_axi_drain_youngest_first();
   endcase
 endtask
