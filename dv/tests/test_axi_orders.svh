@@ -300,10 +300,63 @@ task automatic test_err_addr_after_last();
   late_fetch_job(layer, ERR_WATCHDOG, "watchdog while fetches past LAST are late");
 endtask
 
+// ABORT BEHIND A MEMORY OF LONG LATENCY
+// Any latency is legal AXI, so the drain must take no more than L + 786 cycles at a read latency L of 2,500.
+localparam int LONG_READ_LATENCY = 2500;
+localparam int LONG_LOAD_BYTES = 4096;
+
+task automatic test_axi_long_latency_abort();
+  port_state st = port(0);
+  layer_t layer = carrier_layer();
+  longint unsigned source = ext_alloc(0, LONG_LOAD_BYTES, 1'b0);
+  expect_t expected;
+  outcome_t outcome;
+  longint start;
+  longint abort_cycle;
+  longint reads_before = st.reads_done;
+  int accepted = 0;
+
+  put_random(source, LONG_LOAD_BYTES);
+  layer.xfer[0] = layout::contiguous_xfer(1'b0, source, 0, LONG_LOAD_BYTES);
+  st.fixed_mode(LONG_READ_LATENCY);
+  st.b_latency = 20;
+  layer.last   = 1'b1;
+  put_layer(0, ring_head[0], layer);
+  expected = expect_order(ERR_ABORTED, entry_addr(0, ring_head[0]), 1'b1);
+  expected.timeout = 4 * LONG_READ_LATENCY + ORDER_TIMEOUT;
+  start_job(0, (ring_head[0] + 1) % ring_size[0]);
+  start = cycle;
+
+  // three load bursts accepted
+  while (accepted < 3 && cycle - start < 4 * LONG_READ_LATENCY) begin
+    @(posedge clk);
+    accepted = 0;
+    foreach (st.ar_log[i])
+    if (st.ar_log[i] >= source && st.ar_log[i] < source + LONG_LOAD_BYTES) accepted++;
+  end
+  if (accepted < 3) fail($sformatf("only %0d load bursts accepted before the abort", accepted));
+  reg_write(0, REG_ABORT, 1);
+  abort_cycle = last_write_cycle(0) + 1;
+  $display("ORDER abort behind a %0d-cycle memory: ABORT written at cycle %0d, %0d reads open",
+           LONG_READ_LATENCY, abort_cycle - 1, st.reads_outstanding);
+  wait_job(0, expected, outcome, "abort behind a long read latency");
+
+  $display("ORDER abort behind a %0d-cycle memory: FAILED %0d cycles after the write, limit %0d",
+           LONG_READ_LATENCY, outcome.end_cycle - abort_cycle, LONG_READ_LATENCY + 786);
+  if (outcome.end_cycle - abort_cycle > LONG_READ_LATENCY + 786)
+    fail($sformatf(
+         "abort behind a long read latency: FAILED %0d cycles after the write, above L + 786",
+         outcome.end_cycle - abort_cycle
+         ));
+  check_value("abort behind a long read latency: read bursts completed against accepted",
+              st.reads_done - reads_before, st.ar_log.size());
+  st.fixed_mode(300);
+endtask
+
 function automatic bit axi_order_test(string name);
   case (name)
     "top_axi_aw_after_w", "top_axi_slow_responses", "top_axi_drain_youngest_first",
-        "top_err_addr_after_last":
+        "top_err_addr_after_last", "top_axi_long_latency_abort":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -319,6 +372,7 @@ task automatic run_axi_order_test(string name);
       test_axi_late_b_fence();
     end
     "top_err_addr_after_last": test_err_addr_after_last();
+    "top_axi_long_latency_abort": test_axi_long_latency_abort();
     default: test_axi_drain_youngest_first();
   endcase
 endtask
