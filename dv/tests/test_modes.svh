@@ -682,3 +682,53 @@ task automatic test_modes_w_partial_group();
     check_no_acc_errors(0, what);
   end
 endtask
+
+// HIGH-FIRST BOUND ON 1X1 LAYERS OF RESIDENT DATA
+// INT16 activations against INT8 weights, 64 pixels, loaded once and then computed in merged and in
+// high-first order. The bound of 4.0 times merged order covers every such layer in either skip mode.
+task automatic high_first_bound_run(int layer_type, int in_c, int skip_mode);
+  layer_t layer = layout::conv_layer(8, 8, in_c, 64, 1, 1, 0);
+  string what = $sformatf(
+      "%s K %0d int16 x int8 mode %s",
+      layer_type == TYPE_MATMUL ? "matmul" : "conv 1x1",
+      in_c,
+      skip_mode == SKIP_MODE_W ? "W" : "A"
+  );
+  mode_counts_t merged;
+  mode_counts_t high_first;
+  longint allowed;
+
+  layer.layer_type = layer_type;
+  layer.act_prec   = PREC_INT16;
+  layer.wgt_prec   = PREC_INT8;
+  layer.out_prec   = PREC_INT8;
+  port(0).random_mode();
+  load_operands(0, layer, place_default());
+  port(0).fixed_mode(20);
+  compute_mode_layer(0, with_modes(layer, skip_mode, ORDER_MERGED), {what, " merged"}, merged);
+  compute_mode_layer(0, with_modes(layer, skip_mode, ORDER_HIGH_FIRST), {what, " high-first"},
+                     high_first);
+  check_value({what, " high-first: TILES_HIGH_FIRST"}, high_first.high_first,
+              high_first.mode_a + high_first.mode_w);
+  allowed = 4 * merged.cycles;
+  $display("PERF %s: %0d cycles high-first against %0d merged, %0.2f times, allowed %0d", what,
+           high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles),
+           allowed);
+  if (high_first.cycles > allowed)
+    fail($sformatf(
+         "%s: high-first order %0d cycles, above 4.0 times merged %0d",
+         what,
+         high_first.cycles,
+         merged.cycles
+         ));
+endtask
+
+task automatic test_modes_high_first_bound();
+  cycle_limit = 2_000_000;
+  high_first_bound_run(TYPE_MATMUL, 64, SKIP_MODE_A);
+  high_first_bound_run(TYPE_CONV, 64, SKIP_MODE_A);
+  high_first_bound_run(TYPE_MATMUL, 16, SKIP_MODE_A);
+  high_first_bound_run(TYPE_MATMUL, 256, SKIP_MODE_A);
+  high_first_bound_run(TYPE_MATMUL, 64, SKIP_MODE_W);
+  high_first_bound_run(TYPE_CONV, 64, SKIP_MODE_W);
+endtask
