@@ -450,20 +450,50 @@ function automatic longint case_lower_cycles(layer_t layer, int tiles);
   return longint'(tiles) * dense * (positions - 1) / positions;
 endfunction
 
+// Input rows 0 to 8 are zero, so every output of the upper block has P = 0. Channels 0 to 31 have the bias
+// -2^29 and drop in every tile, channels 32 to 47 have the bias -R = -8 * S and tie in the upper block, and
+// channels 48 to 63 have the bias +1. So exactly 10 of the 16 tiles drop whole, 640 groups.
+function automatic void case_upper_zero_operands(layer_t layer);
+  int taps = int'(layer.kernel_h) * int'(layer.kernel_w);
+
+  hand_clear();
+  for (int y = 0; y < int'(layer.in_h); y++)
+  for (int x = 0; x < int'(layer.in_w); x++)
+  for (int c = 0; c < int'(layer.in_c); c++)
+  hand_act.push_back(y <= 8 ? 0 : int'($urandom_range(255)) - 128);
+  for (int o = 0; o < int'(layer.out_c); o++) begin
+    longint sum = 0;
+
+    for (int e = 0; e < taps * int'(layer.in_c); e++) begin
+      int w = int'($urandom_range(255)) - 128;
+
+      hand_wgt.push_back(w);
+      sum += hand_abs(w);
+    end
+    hand_quant(o < 32 ? -(1 << 29) : (o < 48 ? -int'(8 * sum) : 1), 1, 12);
+  end
+endfunction
+
 // Runs the layer with SPEC_EN 1 and 0 on the same operands and gives the cycles saved.
 task automatic case_cycle_run(int in_h, int in_w, int in_c, bit large_bias, int dropped_tiles,
                               string what, output longint saved);
-  layer_t   layer = case_cycle_layer(in_h, in_w, in_c, 64);
+  layer_t layer = case_cycle_layer(in_h, in_w, in_c, 64);
+
+  case_dense_operands(layer, large_bias, 9, 9);
+  case_cycle_compare(layer, dropped_tiles, -1, what, saved);
+endtask
+
+task automatic case_cycle_compare(layer_t layer, int dropped_tiles, longint hand_dropped,
+                                  string what, output longint saved);
   layer_t   off;
   outcome_t with_spec;
   outcome_t without_spec;
 
-  case_dense_operands(layer, large_bias, 9, 9);
   port(0).random_mode();
   case_load(0, layer);
   port(0).fixed_mode(20);
   case_compute(0, layer, {what, ", SPEC_EN 1"}, with_spec);
-  check_case_dropped(0, layer, -1, 1'b0, 3, {what, ", SPEC_EN 1"});
+  check_case_dropped(0, layer, hand_dropped, 1'b0, 3, {what, ", SPEC_EN 1"});
   if (jnp_dpi_spec_groups_dropped(0, layout::desc_pack(layer), 1'b0, 3) < 64 * dropped_tiles)
     fail($sformatf(
          "%s: the model drops fewer groups than the %0d tiles that must drop whole",
@@ -506,12 +536,23 @@ task automatic test_spec_cycles();
          ));
 endtask
 
-// Passes of two input-channel blocks, whose tiles are too short to wait for their decisions.
+// Passes of two input-channel blocks, whose tiles are too short to wait for their decisions. The first
+// operands drop the upper left block of channels 0 to 31 and every block of channels 32 to 63, the
+// others every block of channels 0 to 31 and the upper block of channels 32 to 47.
+localparam int CASE_UPPER_ZERO_SETS = 3;
+
 task automatic test_spec_cycles_two_blocks();
   longint saved;
 
   cycle_limit = 2_000_000;
   case_cycle_run(16, 16, 32, 1'b1, 10, "spec_relu_two_blocks", saved);
+  for (int data_set = 0; data_set < CASE_UPPER_ZERO_SETS; data_set++) begin
+    layer_t layer = case_cycle_layer(16, 16, 32, 64);
+
+    case_upper_zero_operands(layer);
+    case_cycle_compare(layer, 10, 640, $sformatf(
+                       "spec_relu_two_blocks_upper_zero, data set %0d", data_set), saved);
+  end
 endtask
 
 // ERRORS INSIDE A SPECULATIVE TILE
