@@ -20,7 +20,8 @@ arrives after the instance's job was reported failed. A cycle watchdog ends ever
 A test can also give a port orders that AXI4 allows a subordinate and the random mode never takes. The
 port can raise AWREADY only after it has taken the first W beat of the burst, or all of its W beats. It can
 return read beats at most one every N cycles, start the youngest ready read burst first, add a fixed delay
-to every B response, and make written bytes reach memory only when their B response is taken, so that a
+to every B response, give B responses a latency of their own, delay the read bursts that start in a window
+of addresses, and make written bytes reach memory only when their B response is taken, so that a
 load issued before that reads the old bytes. It counts the W beats taken ahead of their AW and the loads
 that overlap a write whose B response is still open. Every order is off unless a test sets it, and the
 random streams of the other tests are unchanged.
@@ -93,19 +94,23 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - jobs of one to four random layers on both instances at once, with random memory latency, reordering
        and backpressure, each checked against the model
    * - errors and recovery
-     - ``top_err_residue``, ``top_err_watchdog_acc``, ``top_err_later``
+     - ``top_err_residue``, ``top_err_watchdog_acc``, ``top_err_later``, ``top_err_addr_after_last``
      - a residue mismatch from a product forced wrong for one cycle in PE 0, on one instance while the other
        runs, a watchdog expiry followed one cycle later by an accumulator double-bit error, and two scrubber
-       findings in one job (ERR_CODE.LATER of 1). The accumulator error tests force the ready of the output
-       beats low on every other cycle of a window, so tiles wait in the accumulator SRAM while its bits are
-       flipped.
+       findings in one job (ERR_CODE.LATER of 1). An abort and a watchdog expiry of limit 700 after the LAST
+       layer has finished, while the job waits for the fetches of the two entries after it, which the memory
+       answers 1,500 cycles late, must name the entry after the LAST one in ERR_ADDR. The accumulator error
+       tests force the ready of the output beats low on every other cycle of a window, so tiles wait in the
+       accumulator SRAM while its bits are flipped.
    * - AXI orders
      - ``top_axi_aw_after_w``, ``top_axi_slow_responses``, ``top_axi_drain_youngest_first``
      - jobs behind a memory that raises AWREADY only after the first or the last W beat of a burst, a store
        SLVERR whose drain sends the W beats of addresses still held, a load SLVERR and a clean job behind read
        beats every fourth cycle, two layers ordered by FENCE_LOAD_AFTER_STORE behind B responses 1,500 cycles
-       late whose bytes reach memory only with the B response, and an abort with 24 reads open behind read
-       beats every fourth cycle returned youngest first
+       late whose bytes reach memory only with the B response, an abort with 24 reads open behind read
+       beats every fourth cycle returned youngest first, and an abort of a 4,096-byte load behind a read
+       latency of 2,500 cycles (``top_axi_long_latency_abort``), which must end within ``L + 786`` cycles
+       with no assertion
    * - register races
      - ``top_csr_end_race``, ``top_csr_busy_writes``, ``top_csr_count_race``
      - A doorbell, an abort and a clear of IRQ_STATUS.DONE are landed on chosen cycles around the end of a
@@ -124,10 +129,15 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        mode W on a weight-sparse layer and on a matrix multiply with K = 16 and N = 64, cycle counts of sparse
        INT4 and of high-first INT16 x INT8 layers (in mode W also with speculation), an INT4 x INT4 layer of
        three input-channel blocks whose patch is not held, an abort and a double-bit error in a high-first tile, and
-       the MONITOR registers against a model of the monitor
+       the MONITOR registers against a model of the monitor. ``top_modes_w_partial_group`` runs mode W layers
+       whose OUT_C is not a multiple of 8 (12, 39, 50 and 63, and a matrix multiply to 2 channels) from a
+       random start state, and each must end DONE with FAULT_STATUS and ACC_CE_COUNT 0.
+       ``top_modes_high_first_bound`` holds high-first order to 4.0 times merged order on INT16 x INT8 1x1
+       layers of 64 pixels on resident data (matrix multiply and convolution, K 16, 64 and 256, both skip
+       modes)
    * - speculation cases
      - ``top_spec_review``, ``top_spec_bias_wrap``, ``top_spec_pool_tie``, ``top_spec_cycles``,
-       ``top_spec_errors``
+       ``top_spec_cycles_two_blocks``, ``top_spec_errors``
      - the design-review case and its tie, a bias that wraps, max-pooling bounds that tie in mode W and the
        same data in mode A, the cycles saved by dropped groups, and an abort, a watchdog expiry and an
        accumulator double-bit error inside a speculative tile (see Speculation cases below)
@@ -166,6 +176,12 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        first
      - ``make test T=top_err_abort`` and the other ``top_err_*`` tests, ``make test
        T=top_axi_slow_responses``, ``make test T=top_axi_drain_youngest_first``
+
+``top_perf_vpu_add`` measures the INT8 add as the 3,072 activation words that a 32x32x64 add has beyond an
+8x32x64 add, over the difference of their JOB_CYCLES. Both run on the same resident operands behind a memory
+of latency 20, for six data sets, and the test fails a rate below 0.9995, the lowest that rounds to the
+1.000 of the target. The differences are 3,071 to 3,079 cycles (0.998 to 1.000 beats a cycle), and four data
+sets miss. With the scrubber off every data set gives exactly 3,072 cycles.
 
 Random ring test
 ~~~~~~~~~~~~~~~~
@@ -320,14 +336,18 @@ end before its lower passes are complete, so the test asks for no figure beyond 
 pass holds two blocks, with the biases of the second layer, so 10 of its 16 tiles drop whole. Its tiles are
 too short to wait for their decisions (288 lower-pass cycles a tile, below the 512 at which the sequencer
 holds a tile), so it shows what speculation saves where every decision comes after the sequencer has left
-the tile. It is checked like the others.
+the tile. Three more data sets of the same layer drop another 10 tiles. Their input rows 0 to 8 are zero,
+channels 0 to 31 have the bias -2^29, channels 32 to 47 the bias -R, which ties in the upper output block,
+and channels 48 to 63 the bias +1, so GROUPS_DROPPED is 640 by hand and in the model. Every data set is
+checked like the others.
 
 With ``make test T="top_spec_cycles top_spec_cycles_two_blocks"`` the first layer of ``top_spec_cycles``
 takes 16,909 cycles with SPEC_EN 1 against 20,170 (16.2% fewer, 4,608 lower-pass cycles in its 4 dropped
 tiles), and the second 15,688 against 20,173 (22.2% fewer, 6,912 lower-pass cycles in 6 tiles). The layer of
-``top_spec_cycles_two_blocks`` takes 10,436 against 10,440, although the lower passes of its 10 dropped
+``top_spec_cycles_two_blocks`` takes 10,428 against 10,430, although the lower passes of its 10 dropped
 tiles take 2,880 cycles on dense operands, because its tiles do not wait and every decision comes after the
-sequencer has left the tile.
+sequencer has left the tile. Its three data sets with zero upper rows take 3 to 8 cycles more with SPEC_EN 1
+(10,429 against 10,421, 10,432 against 10,425 and 10,427 against 10,424), so the test fails there.
 
 Speculation is always built. The unit benches ``tb_acc`` and ``tb_pe_array`` run every test with it,
 so the tests that only repeated a scenario on a bench with speculation built were folded into the tests of
