@@ -189,13 +189,16 @@ module jnp_acc_sva
 
 endmodule
 
-module jnp_acc_sram_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic wr_valid,
-    input logic wr_grant,
-    input logic rd_valid,
-    input logic rd_grant
+module jnp_acc_sram_sva
+  import jnp_acc_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  wr_valid,
+    input logic                  wr_grant,
+    input logic                  rd_valid,
+    input logic                  rd_grant,
+    input logic [HALF_LANES-1:0] rd_lanes
 );
 
   default clocking cb @(posedge clk);
@@ -222,6 +225,14 @@ module jnp_acc_sram_sva (
   else begin
     jnp_sva_pkg::failures++;
     $error("both ports waiting and neither granted");
+  end
+
+  // A read of a half beat without a used lane would skip the check of every word it returns.
+  a_read_checked :
+  assert property (rd_grant |-> rd_lanes != '0)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("SRAM read granted without a lane that carries an output");
   end
 
 endmodule
@@ -491,5 +502,6 @@ bind jnp_acc_sram jnp_acc_sram_sva u_sram_sva (
     .wr_valid(wr_valid),
     .wr_grant(wr_grant),
     .rd_valid(rd_valid),
-    .rd_grant(rd_grant)
+    .rd_grant(rd_grant),
+    .rd_lanes(rd_lanes)
 );
