@@ -636,3 +636,99 @@ task automatic test_modes_monitor();
   run_mode_placed(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), place_default(),
                   "monitor conv 8x8 output", counts);
 endtask
+
+// MODE W LAYERS WITH A PARTIAL CHANNEL GROUP
+// The test line starts the block from random flop and memory values, so the accumulator SRAM holds random
+// words and check bits from the first layer on. Words that a tile never wrote must neither fail the job nor
+// count as corrected, so every job must end DONE with no fault and no correction.
+task automatic check_no_acc_errors(int inst, string what);
+  logic [31:0] faults;
+  logic [31:0] corrected;
+
+  reg_read(inst, REG_FAULT_STATUS, faults);
+  reg_read(inst, REG_ACC_CE_COUNT, corrected);
+  check_value({what, ": FAULT_STATUS"}, faults, 0);
+  check_value({what, ": fault output"}, fault[inst], 0);
+  check_value({what, ": ACC_CE_COUNT"}, corrected, 0);
+
+  // each layer is judged on its own
+  if (faults != 0) reg_write(inst, REG_FAULT_STATUS, faults);
+  reg_write(inst, REG_IRQ_STATUS, IRQ_FAULT);
+endtask
+
+task automatic test_modes_w_partial_group();
+  layer_t layer;
+  mode_counts_t counts;
+  int out_channels[3] = '{39, 50, 63};
+
+  port(0).random_mode();
+
+  layer = layout::conv_layer(8, 8, 10, 12, 3, 1, 1);
+  run_mode_placed(0, with_modes(layer, SKIP_MODE_W, ORDER_MERGED), place_default(),
+                  "conv 8x8x10 to 12 mode W", counts);
+  check_no_acc_errors(0, "conv 8x8x10 to 12 mode W");
+
+  layer = layout::conv_layer(2, 6, 16, 2, 1, 1, 0);
+  layer.layer_type = TYPE_MATMUL;
+  run_mode_placed(0, with_modes(layer, SKIP_MODE_W, ORDER_MERGED), place_default(),
+                  "matmul M 12 K 16 N 2 mode W", counts);
+  check_no_acc_errors(0, "matmul M 12 K 16 N 2 mode W");
+
+  foreach (out_channels[i]) begin
+    string what = $sformatf("conv 8x8x16 to %0d mode W", out_channels[i]);
+
+    layer = layout::conv_layer(8, 8, 16, out_channels[i], 3, 1, 1);
+    run_mode_placed(0, with_modes(layer, SKIP_MODE_W, ORDER_MERGED), place_default(), what, counts);
+    check_no_acc_errors(0, what);
+  end
+endtask
+
+// HIGH-FIRST BOUND ON 1X1 LAYERS OF RESIDENT DATA
+// INT16 activations against INT8 weights, 64 pixels, loaded once and then computed in merged and in
+// high-first order. The bound of 4.0 times merged order covers every such layer in either skip mode.
+task automatic high_first_bound_run(int layer_type, int in_c, int skip_mode);
+  layer_t layer = layout::conv_layer(8, 8, in_c, 64, 1, 1, 0);
+  string what = $sformatf(
+      "%s K %0d int16 x int8 mode %s",
+      layer_type == TYPE_MATMUL ? "matmul" : "conv 1x1",
+      in_c,
+      skip_mode == SKIP_MODE_W ? "W" : "A"
+  );
+  mode_counts_t merged;
+  mode_counts_t high_first;
+  longint allowed;
+
+  layer.layer_type = layer_type;
+  layer.act_prec   = PREC_INT16;
+  layer.wgt_prec   = PREC_INT8;
+  layer.out_prec   = PREC_INT8;
+  port(0).random_mode();
+  load_operands(0, layer, place_default());
+  port(0).fixed_mode(20);
+  compute_mode_layer(0, with_modes(layer, skip_mode, ORDER_MERGED), {what, " merged"}, merged);
+  compute_mode_layer(0, with_modes(layer, skip_mode, ORDER_HIGH_FIRST), {what, " high-first"},
+                     high_first);
+  check_value({what, " high-first: TILES_HIGH_FIRST"}, high_first.high_first,
+              high_first.mode_a + high_first.mode_w);
+  allowed = 4 * merged.cycles;
+  $display("PERF %s: %0d cycles high-first against %0d merged, %0.2f times, allowed %0d", what,
+           high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles),
+           allowed);
+  if (high_first.cycles > allowed)
+    fail($sformatf(
+         "%s: high-first order %0d cycles, above 4.0 times merged %0d",
+         what,
+         high_first.cycles,
+         merged.cycles
+         ));
+endtask
+
+task automatic test_modes_high_first_bound();
+  cycle_limit = 2_000_000;
+  high_first_bound_run(TYPE_MATMUL, 64, SKIP_MODE_A);
+  high_first_bound_run(TYPE_CONV, 64, SKIP_MODE_A);
+  high_first_bound_run(TYPE_MATMUL, 16, SKIP_MODE_A);
+  high_first_bound_run(TYPE_MATMUL, 256, SKIP_MODE_A);
+  high_first_bound_run(TYPE_MATMUL, 64, SKIP_MODE_W);
+  high_first_bound_run(TYPE_CONV, 64, SKIP_MODE_W);
+endtask
