@@ -227,23 +227,41 @@ mode A and merged order whatever is offered. In ``make test T=feed_perf`` a choi
 of the previous super-tile costs 0.5% on the dense 3x3 layer (41,837 against 41,618 cycles).
 
 In high-first order the sequencer walks a tile once per slice position of its streamed operand, highest
-first, and both operands are fetched again for every pass, except held mode W weights (below). The patch buffer and the direct path repack each
-streamed word for the pass at position ``p``: slice ``i`` holds digit ``p`` of element ``i``, and the slices
-past the last element are marked zero, so the word spans the same rows as in merged order. The last row of
-every pass carries ``pass_last``, and the last row of the last pass also ``group_last``. Magnitude sums are
-taken on the first pass only. An INT4 streamed operand has one position, so its super-tile runs merged.
+first. The broadcast operand is fetched again for every pass, and so is the streamed operand unless it is
+held: mode W weights that fit the weight buffer (below), and in mode A the activations of a layer that
+holds its patch (below). There the top pass of every tile fills one half of the patch buffer with the
+patches of all blocks, and for every later unit of its walk (one pass and one block) the activation walker
+sends a marker, a single word without a fetch that carries the position and ``TAG_TILE_END``. The patch
+buffer queues up to 32 markers, issues the block of each again from the half, and releases the half after
+the marker that ends the tile. A tile sends at most 24 markers (three lower passes of eight blocks), so the
+next tile's top pass is fetched while the lower passes of the current one are issued. The patch buffer and
+the direct path repack each streamed word for the pass at position ``p``: slice ``i`` holds digit ``p`` of
+element ``i``, and the slices past the last element are marked zero, so the word spans the same rows as in
+merged order. The last row of every pass carries ``pass_last``, and the last row of the last pass also
+``group_last``. Magnitude sums are taken on the first pass only, and the monitor counts only the top pass,
+so a held top pass gives the counts of a fetched one. An INT4 streamed operand has one position, so its
+super-tile runs merged.
+
+A wait for the decision stops the activation walker after the top pass, before any marker, and a dropped
+waiting tile sends only the marker of the last block of pass 0. The late cut needs both walkers on the
+tile, and the activation walker passes the markers of a held tile in a few cycles, so a decision that
+does not find its tile waiting practically never cuts a held tile.
+
 Because the broadcast words are fetched once per pass, the row port carries ``k`` times the merged traffic
 for a streamed operand of ``k`` slices. A tile whose weights already take more than ``1/k`` of the port's
 cycles in merged order, for example INT16 activations against INT8 weights, is bound by the port in
-high-first order. Each pass fetches no more than the merged tile and does no more slices of work, so
-high-first order costs at most ``k`` times the merged cycles. The specification states this margin for
-INT16 activations against INT8 weights. The sparser the activations, the closer a port-bound layer comes to
-it, because merged order speeds up and the passes do not. In mode W a layer that holds its weights fetches
-them once per super-tile in merged order but once per tile in high-first order, which is ``2c`` cycles a
-super-tile at one word a cycle. For INT16 activations the row port keeps merged order at ``c/2`` or more, so
-the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measures a 3x3 convolution of
-8x8x32 to 32 channels, INT16 activations and INT8 weights, as the ratio of high-first to merged cycles
-(4 passes in mode A, 2 in mode W):
+high-first order. On the word port a layer that holds its patch fetches it once per tile in high-first
+order against once per super-tile of ``T = 64/E_w`` tiles in merged order, and any other layer fetches it
+once per pass against once per tile. For INT16 activations against INT8 weights ``T`` is 4, which equals
+``k``, so neither port carries more than ``k`` times its merged words. Each pass also does no more slices of work
+than the merged tile, so high-first order costs at most ``k`` times the merged cycles, the margin that the
+specification states for these operands. The sparser the activations, the closer a port-bound layer comes
+to it, because merged order speeds up and the passes do not. In mode W a layer that holds its weights
+fetches them once per super-tile in merged order but once per tile in high-first order, which is ``2c``
+cycles a super-tile at one word a cycle. For INT16 activations the row port keeps merged order at ``c/2`` or
+more, so the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measures the ratio of
+high-first to merged cycles for INT16 activations and INT8 weights (4 passes in mode A, 2 in mode W). The
+3x3 convolution of 8x8x32 to 32 channels gives:
 
 .. list-table::
    :header-rows: 1
@@ -254,25 +272,57 @@ the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measure
      - Mode A ratio
      - Mode W ratio
    * - none (dense)
-     - 2,448
-     - 5,129
-     - 2.10
+     - 2,450
+     - 5,072
+     - 2.07
      - 1.94
    * - 50%
-     - 1,380
-     - 5,142
-     - 3.73
+     - 1,383
+     - 5,084
+     - 3.68
      - 2.29
    * - 80%
-     - 1,330
-     - 5,116
-     - 3.85
-     - 2.64
+     - 1,324
+     - 5,053
+     - 3.82
+     - 2.65
    * - 100%
      - 1,327
-     - 5,136
-     - 3.87
-     - 2.64
+     - 5,070
+     - 3.82
+     - 2.65
+
+The 1x1 layers of 8x8 pixels and 64 output channels give the ratios below. All but the one of 256 input
+channels hold their patch, and that one is bound by the word port in both orders.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - Mode A, dense
+     - Mode A, 100% zero activations
+     - Mode W, dense
+     - Mode W, 100% zero activations
+   * - Matrix multiply, K 64
+     - 2.02
+     - 3.04
+     - 1.97
+     - 2.52
+   * - 1x1 convolution, 64 input channels
+     - 2.01
+     - 3.04
+     - 1.98
+     - 2.57
+   * - 1x1 convolution, 16 input channels
+     - 2.13
+     - 2.56
+     - 2.29
+     - 2.42
+   * - 1x1 convolution, 256 input channels
+     - 3.98
+     - 3.96
+     - 1.95
+     - 2.67
 
 We have not brought high-first order closer to merged order, which would need the broadcast words of a
 tile kept across its passes instead of fetched again. The monitor's MONITOR_MARGIN rule compares slice

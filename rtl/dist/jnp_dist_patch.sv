@@ -185,6 +185,8 @@ module jnp_dist_patch
   // each queue keeps tile order.
   logic                word_mode_w;
   logic                word_held;
+  logic                word_marker;
+  logic                marker_ready;
   logic                direct_ok;
   logic                direct_take;
   logic                fill_ok;
@@ -195,8 +197,9 @@ module jnp_dist_patch
   assign word_mode_w = word_in.meta.operand;
   assign word_held = word_in.meta.tag[TAG_HOLD_WEIGHTS];
   assign word_in.ready = live && (flush || (plan_ready && (word_mode_w ? (word_held ? fill_ok
-      : direct_ok) : !half_full[write_half] && !word_written[write_half])));
-  assign take = word_in.valid && word_in.ready && !flush && !word_mode_w;
+      : direct_ok) : word_marker ? marker_ready
+      : !half_full[write_half] && !word_written[write_half])));
+  assign take = word_in.valid && word_in.ready && !flush && !word_mode_w && !word_marker;
   assign mode_w_take = word_in.valid && word_in.ready && !flush && word_mode_w;
   assign direct_take = mode_w_take && !word_held;
 
@@ -204,6 +207,48 @@ module jnp_dist_patch
     if (!rst_n || flush) write_half <= 1'b0;
     else if (take && word_in.meta.last) write_half <= !write_half;
   end
+
+  // PASS MARKERS
+  // A high-first tile of a layer that holds its patch fills a half with its top pass and
+  // then sends one marker for each pass and block it walks after that. The half issues the
+  // block of each marker again, repacked to the marker's position, and is released after the
+  // marker that ends the tile. The queue takes every marker of a tile, so the next tile's top
+  // pass is fetched while the lower passes of this one are issued.
+  localparam int MARKER_DEPTH = 32;
+
+  typedef struct packed {
+    logic [1:0] position;
+    logic       tile_end;
+  } marker_t;
+
+  logic    marker_valid;
+  logic    marker_pop;
+  marker_t marker_in;
+  marker_t marker;
+
+  logic    [1:0] top_pass;
+
+  assign top_pass = top_position(plan.act_elems_log2);
+  assign word_marker = !word_mode_w && word_in.meta.high_first && word_in.meta.tag[TAG_HOLD]
+      && word_in.meta.position != top_pass;
+  assign marker_in.position = word_in.meta.position;
+  assign marker_in.tile_end = word_in.meta.tag[TAG_TILE_END];
+
+  jnp_fifo #(
+      .WIDTH($bits(marker_t)),
+      .DEPTH(MARKER_DEPTH)
+  ) u_markers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (word_in.valid && word_marker && plan_ready && live && !flush),
+      .in_ready (marker_ready),
+      .in_data  (marker_in),
+      .out_valid(marker_valid),
+      .out_ready(marker_pop),
+      .out_data (marker),
+      .count    ()
+  );
 
   jnp_dist_walker #(
       .ODD_ROWS(1'b0)
@@ -315,17 +360,23 @@ module jnp_dist_patch
   logic [NUM_PE-1:0] active;
   logic              block_step;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     READ_IDLE,
     READ_BLOCK,
     READ_MASK,
-    READ_ISSUE
+    READ_ISSUE,
+    READ_UNIT
   } read_state_e;
 
-  read_state_e state;
-  logic        issue;
-  logic        last_issue;
-  logic        chain;  // the last issue of a half goes straight on to the next one
+  read_state_e       state;
+  logic              issue;
+  logic              last_issue;
+  logic              chain;  // the last issue of a half goes straight on to the next one
+  logic              half_end;  // the last issue of a half, after every pass it serves
+  logic              pass_held;  // the half holds the top pass of a high-first tile
+  logic              replaying;  // a lower-pass block of such a half is being issued
+  logic              unit_end;  // and its marker ends the tile
+  logic        [1:0] unit_position;
 
   // A full half that is not held follows the last issue of the half before without the two
   // setup states, which would cost 3 of the 72 cycles of an 8x8 depthwise 3x3 tile. The
@@ -344,7 +395,11 @@ module jnp_dist_patch
         end
         READ_BLOCK: state <= READ_MASK;
         READ_MASK:  state <= READ_ISSUE;
-        READ_ISSUE: if (issue && last_issue && !chain) state <= READ_IDLE;
+        READ_ISSUE: begin
+          if (issue && last_issue && !half_end) state <= READ_UNIT;
+          else if (issue && half_end && !chain) state <= READ_IDLE;
+        end
+        READ_UNIT:  if (marker_valid) state <= READ_ISSUE;
         default:    state <= READ_IDLE;
       endcase
     end
@@ -352,11 +407,11 @@ module jnp_dist_patch
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) read_half <= 1'b0;
-    else if (issue && last_issue) read_half <= !read_half;
+    else if (issue && half_end) read_half <= !read_half;
   end
 
   assign block_step = state == READ_BLOCK && half_info[read_half].new_block
-      || issue && last_issue && chain && half_info[!read_half].new_block
+      || issue && half_end && chain && half_info[!read_half].new_block
       || mode_w_take && word_in.meta.first && word_in.meta.tag[TAG_NEW_BLOCK];
 
   jnp_dist_pixels u_pixels (
@@ -367,7 +422,7 @@ module jnp_dist_patch
       .cfg       (cfg),
       .step      (block_step),
       .load      (state == READ_MASK),
-      .chain     (issue && last_issue && chain),
+      .chain     (issue && half_end && chain),
       .chain_step(half_info[!read_half].new_block),
       .active    (active)
   );
@@ -388,14 +443,20 @@ module jnp_dist_patch
   logic [             3:0] replays;
   logic                    held;
   logic                    last_read_block;
+  logic                    block_at_end;
+  logic [PATCH_ADDR_W-1:0] final_base;  // first word of the last block
   logic                    last_replay;
   logic                    block_ready;  // the block to read is in the RAM
 
   assign held = half_info[read_half].hold;
+  assign pass_held = held && half_info[read_half].high_first;
   assign last_tap = tap == plan.taps - 1'b1;
-  assign last_read_block = !held || read_block == PATCH_ADDR_W'(plan.blocks - 1'b1);
+  assign block_at_end = read_block == PATCH_ADDR_W'(plan.blocks - 1'b1);
+  assign last_read_block = !held || replaying || block_at_end;
   assign last_replay = !held || replay == replays;
   assign last_issue = last_tap && group == 3'(GROUPS - 1) && last_read_block && last_replay;
+  assign half_end = last_issue && (!pass_held || replaying && unit_end);
+  assign marker_pop = state == READ_UNIT && marker_valid;
 
   assign block_ready = half_full[read_half] || blocks_written > read_block;
   assign issue = state == READ_ISSUE && block_ready
@@ -409,10 +470,10 @@ module jnp_dist_patch
       + tap_row + PATCH_ADDR_W'(kernel_x >> plan.stride2);
 
   // A held half is issued once for every tile of the super-tile, the last channel range
-  // having fewer of them.
+  // having fewer of them, and a held top pass once for its own tile.
   always_ff @(posedge clk) begin
     if (state == READ_MASK) begin
-      replays <= half_info[read_half].last_chunk ?
+      replays <= half_info[read_half].high_first ? '0 : half_info[read_half].last_chunk ?
           4'(((plan.channels - 1'b1) & DIM_W'(NUM_PE - 1)) >> plan.wgt_elems_log2)
           : 4'((NUM_PE >> plan.wgt_elems_log2) - 1);
     end
@@ -428,6 +489,12 @@ module jnp_dist_patch
       read_block <= '0;
       read_base <= '0;
       replay <= '0;
+    end else if (marker_pop) begin
+      // a tile cut by its decision skips to the last block of pass 0
+      if (marker.tile_end) begin
+        read_block <= PATCH_ADDR_W'(plan.blocks - 1'b1);
+        read_base  <= final_base;
+      end
     end else if (issue) begin
       group <= group + 1'b1;
       if (group == 3'(GROUPS - 1) && last_tap) begin
@@ -435,13 +502,15 @@ module jnp_dist_patch
         kernel_x <= '0;
         tap <= '0;
         tap_row <= '0;
-        if (!last_read_block) begin
+        if (held && !block_at_end) begin
           read_block <= read_block + 1'b1;
           read_base  <= read_base + plan.block_words;
         end else begin
           read_block <= '0;
-          read_base <= '0;
-          replay <= last_issue && chain ? '0 : replay + 1'b1;
+          read_base  <= '0;
+        end
+        if (last_read_block && !replaying) begin
+          replay <= half_end && chain || pass_held ? '0 : replay + 1'b1;
         end
       end else if (group == 3'(GROUPS - 1)) begin
         tap <= tap + 1'b1;
@@ -454,6 +523,20 @@ module jnp_dist_patch
         end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && block_at_end) final_base <= read_base;
+    if (marker_pop) begin
+      unit_position <= marker.position;
+      unit_end <= marker.tile_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) replaying <= 1'b0;
+    else if (marker_pop) replaying <= 1'b1;
+    else if (state == READ_MASK || issue && half_end) replaying <= 1'b0;
   end
 
   // CREDITS
@@ -510,11 +593,12 @@ module jnp_dist_patch
       for (int k = 0; k < PATCH_BANKS; k++) begin
         bank_offset[k] <= plan.lane_offset[PATCH_BANK_W'(k)-group_word[PATCH_BANK_W-1:0]];
       end
-      issue_last <= half_info[read_half].tile_end && last_tap && last_read_block;
+      issue_last <= (replaying ? unit_end : half_info[read_half].tile_end) && last_tap
+          && last_read_block;
       issue_high_first <= half_info[read_half].high_first;
-      issue_position <= half_info[read_half].position;
+      issue_position <= replaying ? unit_position : half_info[read_half].position;
       issue_half <= read_half;
-      read_last <= last_issue;
+      read_last <= half_end;
     end
   end
 
@@ -577,7 +661,7 @@ module jnp_dist_patch
   assign patch_empty_next = state == READ_IDLE && half_full == '0 && !write_done
       && pipe_valid == '0 && !(streaming && write_half == read_half && weights_idle)
       && !(take && word_in.meta.last) && word_written == '0 && odd_written == '0 && odd_idle
-      && !(odd_take && odd_last);
+      && !(odd_take && odd_last) && !marker_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) patch_empty <= 1'b1;
@@ -726,6 +810,6 @@ module jnp_dist_patch
 
   assign idle = half_full == '0 && state == READ_IDLE && pipe_valid == '0 && !data_valid
       && !direct_valid && q_valid == '0 && block_start && weights_idle
-      && word_written == '0 && odd_written == '0 && odd_idle;
+      && word_written == '0 && odd_written == '0 && odd_idle && !marker_valid;
 
 endmodule

@@ -121,6 +121,22 @@ module jnp_seq_act
     cols_end <= POS_W'(cfg.in_w) + POS_W'(plan.stride2);
   end
 
+  // HELD PATCH
+  // When the patches of all blocks fit one half of the patch buffer, the first tile of a
+  // mode A super-tile in merged order sends them once and the other tiles send nothing.
+  // A high-first tile of such a layer sends its top pass, and then a marker for every unit
+  // of its lower passes, a single word without a fetch from which the patch buffer issues
+  // that block of the held top pass again at the marker's position.
+  logic hold;
+  logic reuse;
+  logic passes_held;
+  logic marker;
+
+  assign hold = plan.hold && !tile.mode_w && !tile.high_first;
+  assign reuse = hold && tile.c0[5:0] != '0;
+  assign passes_held = plan.hold && !tile.mode_w && tile.high_first;
+  assign marker = passes_held && pass != first_pass;
+
   // PLANE AND BLOCK
   logic                   y_odd;
   logic                   x_odd;
@@ -139,7 +155,9 @@ module jnp_seq_act
       : y_odd ? plan.rows_odd : plan.rows_even;
   assign plane_cols = tile.mode_w ? PATCH_DIM_W'(1) << plan.pixel_cols_log2
       : x_odd ? plan.cols_odd : plan.cols_even;
-  assign next_plane = following_plane(plan.stride2, plan.rows_odd, plan.cols_odd, plane);
+  assign next_plane = marker ? 2'd0 : following_plane(
+      plan.stride2, plan.rows_odd, plan.cols_odd, plane
+  );
   assign last_plane = next_plane == 2'd0;
   assign last_block = plan.depthwise || block == plan.blocks - 1'b1;
 
@@ -171,15 +189,6 @@ module jnp_seq_act
   assign unit = unit_key(pass, block);
   assign final_block = (tile.mode_w ? plan.wgt_words : plan.blocks) - 1'b1;
   assign jump = cut && unit >= cut_target && !(pass == '0 && block == final_block);
-
-  // HELD PATCH
-  // When the patches of all blocks fit one half of the patch buffer, the first tile of a
-  // mode A super-tile in merged order sends them once and the other tiles send nothing.
-  logic hold;
-  logic reuse;
-
-  assign hold = plan.hold && !tile.mode_w && !tile.high_first;
-  assign reuse = hold && tile.c0[5:0] != '0;
 
   // A depthwise tile reads the one block of its channel group, possibly half or a quarter
   // of a stored word when the activations are widened.
@@ -218,8 +227,8 @@ module jnp_seq_act
 
   assign split = split_patch(plan.depthwise, plan.rows_even) && !tile.mode_w;
   assign row_step = split ? (PATCH_DIM_W + 1)'(2) : (PATCH_DIM_W + 1)'(1);
-  assign last_col = col == plane_cols - 1'b1;
-  assign last_row = {1'b0, row} + row_step >= {1'b0, plane_rows};
+  assign last_col = marker || col == plane_cols - 1'b1;
+  assign last_row = marker || {1'b0, row} + row_step >= {1'b0, plane_rows};
   assign odd_last_col = odd_col == plane_cols - 1'b1;
   assign odd_last_row = {1'b0, odd_row} + row_step >= {1'b0, plane_rows};
 
@@ -412,7 +421,7 @@ module jnp_seq_act
   always_comb begin
     item = '0;
     item.fetch = row >= row_first && row < row_stop && col >= col_first && col < col_stop
-        && word_ok && state == ACT_WORDS;
+        && word_ok && state == ACT_WORDS && !marker;
     item.addr = SPAD_WADDR_W'(addr);
     item.prec = cfg.act_prec;
     item.widen = plan.act_widen;
@@ -435,6 +444,13 @@ module jnp_seq_act
       item.meta.tag[TAG_TILE_END] = 1'b1;
       item.meta.tag[TAG_HOLD] = 1'b1;
       item.meta.tag[TAG_LAST_CHUNK] = tile.c0 + DIM_W'(NUM_PE) >= plan.channels;
+    end
+    if (passes_held) begin
+      item.meta.tag[TAG_HOLD] = 1'b1;
+      if (!marker) begin
+        item.meta.first = first_word && block == '0;
+        item.meta.last  = last_word && last_block;
+      end
     end
     if (tile.mode_w) begin
       item.meta.first = row == '0 && col == '0;

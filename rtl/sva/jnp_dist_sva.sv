@@ -83,7 +83,10 @@ module jnp_dist_patch_sva
     input logic                   odd_take,
     input logic                   odd_full,
     input logic [            7:0] word_banks,
-    input logic [            7:0] odd_banks
+    input logic [            7:0] odd_banks,
+    input logic                   marker_pop,
+    input logic                   pass_held,
+    input logic                   read_full
 );
 
   default clocking cb @(posedge clk);
@@ -170,6 +173,15 @@ module jnp_dist_patch_sva
   else begin
     jnp_sva_pkg::failures++;
     $error("patch word order differs from the plan: first %b last %b", first, last);
+  end
+
+  // PASS MARKERS
+  // A marker names a block of a held top pass, so that pass must be whole in the half it reads.
+  marker_on_held_a :
+  assert property (marker_pop |-> pass_held && read_full)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("pass marker taken while the read half holds no whole high-first top pass");
   end
 
   // ODD ROW WRITE PATH
@@ -416,7 +428,10 @@ bind jnp_dist_patch jnp_dist_patch_sva u_patch_sva (
     .odd_take(odd_take),
     .odd_full(half_full[odd_half] || odd_written[odd_half]),
     .word_banks(bank_we),
-    .odd_banks(bank_odd)
+    .odd_banks(bank_odd),
+    .marker_pop(marker_pop),
+    .pass_held(pass_held),
+    .read_full(half_full[read_half])
 );
 
 // The odd rows end in the last plane that has two rows or more.

@@ -1557,6 +1557,20 @@ module tb_feed;
   int margin_zero_percent[4] = '{0, 50, 80, 100};
   policy_e margin_policy[2] = '{POLICY_MODE_A, POLICY_MODE_W};
 
+  // 1x1 layers whose merged order holds the patch, and one too deep to hold it
+  typedef struct {
+    string       name;
+    layer_type_e kind;
+    int          in_c;
+  } margin_shape_t;
+
+  margin_shape_t margin_shapes[4] = '{
+      '{"matmul_k64", LAYER_MATMUL, 64},
+      '{"conv1x1_c64", LAYER_CONV, 64},
+      '{"conv1x1_c16", LAYER_CONV, 16},
+      '{"conv1x1_c256", LAYER_CONV, 256}
+  };
+
   task automatic flush_layer(input int after);
     /*verilator no_inline_task*/
     int cycles;
@@ -1847,6 +1861,47 @@ module tb_feed;
             if (ratio > HIGH_FIRST_MARGIN) begin
               errors++;
               $error("high-first order above %0.1f times merged order", HIGH_FIRST_MARGIN);
+            end
+          end
+        end
+
+        foreach (margin_shapes[s]) begin
+          cfg = make_layer(
+              margin_shapes[s].kind,
+              PREC_INT16,
+              PREC_INT8,
+              8,
+              8,
+              margin_shapes[s].in_c,
+              64,
+              1,
+              1,
+              0,
+              0,
+              0,
+              0
+          );
+          foreach (margin_policy[m]) begin
+            policy = margin_policy[m];
+            foreach (margin_zero_percent[i]) begin
+              run_layer($sformatf(
+                        "%s 8x8 to 64 INT16 x INT8, %0d%% zero activations, mode %s",
+                        margin_shapes[s].name,
+                        margin_zero_percent[i],
+                        m == 0 ? "A" : "W"
+                        ), margin_zero_percent[i], i == 0, merged);
+              order_policy = ORDER_POLICY_HIGH_FIRST;
+              run_layer("same layer in high-first order", margin_zero_percent[i], i == 0,
+                        high_first);
+              order_policy = ORDER_POLICY_MERGED;
+              ratio = real'(high_first) / real'(merged);
+              $display("PERF high_first_%s_%s_zero%0d: %0d cycles against %0d, %0.2f times",
+                       margin_shapes[s].name, m == 0 ? "a" : "w", margin_zero_percent[i],
+                       high_first, merged, ratio);
+              if (ratio > HIGH_FIRST_MARGIN) begin
+                errors++;
+                $error("high-first order above %0.1f times merged order", HIGH_FIRST_MARGIN);
+              end
             end
           end
         end
