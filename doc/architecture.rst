@@ -253,10 +253,14 @@ cycles in merged order, for example INT16 activations against INT8 weights, is b
 high-first order. On the word port a layer that holds its patch fetches it once per tile in high-first
 order against once per super-tile of ``T = 64/E_w`` tiles in merged order, and any other layer fetches it
 once per pass against once per tile. For INT16 activations against INT8 weights ``T`` is 4, which equals
-``k``, so neither port carries more than ``k`` times its merged words. Each pass also does no more slices of work
-than the merged tile, so high-first order costs at most ``k`` times the merged cycles, the margin that the
-specification states for these operands. The sparser the activations, the closer a port-bound layer comes
-to it, because merged order speeds up and the passes do not. In mode W a layer that holds its weights
+``k``, so neither port carries more than ``k`` times its merged words. Each pass also does no more slices
+of work than the merged tile, so the feed paths keep high-first order within ``k`` times the merged cycles,
+the margin that the specification states for these operands. The sparser the activations, the closer a
+port-bound layer comes to it, because merged order speeds up and the passes do not. The drain is not
+covered by this argument. A high-first tile drains two rounds through the accumulator SRAM, which took a
+beat every four cycles in ``top_modes_high_first_bound``, where a merged tile of the same layer drained a
+beat a cycle. A layer bound by its drain can therefore exceed the margin, and the 1x1 layer of 16 input
+channels in that test takes 4.18 times merged order (see the known issues). In mode W a layer that holds its weights
 fetches them once per super-tile in merged order but once per tile in high-first order, which is ``2c``
 cycles a super-tile at one word a cycle. For INT16 activations the row port keeps merged order at ``c/2`` or
 more, so the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measures the ratio of
