@@ -35,7 +35,7 @@ module jnp_cmd_fetch
     // HANDOFF
     output logic ready,  // validated descriptor waiting
     input logic take,
-    output logic [AXI_ADDR_W-1:0] entry_addr,  // descriptor in validation, or the next one
+    output logic [AXI_ADDR_W-1:0] entry_addr,  // entry after the last one taken
     output logic [AXI_ADDR_W-1:0] head_addr,  // head entry of a job starting now
     output logic [15:0] next_index,  // entry after the last one taken
     output logic fetch_error,  // one cycle, the entry at entry_addr read with an error
@@ -259,14 +259,17 @@ module jnp_cmd_fetch
             if (check_done) state_q <= check_fail ? FETCH_STOP : FETCH_READY;
           end
 
+          // After a LAST descriptor entry_q and next_index both stay on the entry that follows
+          // it, which an abort or a watchdog reports once the LAST layer has finished.
           FETCH_READY: begin
-            // After a LAST descriptor next_index stays on the entry that follows it.
-            if (take && desc_q[0][LAST_BIT]) begin
-              state_q <= FETCH_STOP;
-            end else if (take) begin
-              next_index_q <= (next_index_q == last_index_q) ? 16'd0 : next_index_q + 16'd1;
+            if (take) begin
               entry_q <= (next_index_q == 16'd0) ? base_q : entry_q + 1'b1;
-              state_q <= FETCH_WAIT;
+              if (desc_q[0][LAST_BIT]) begin
+                state_q <= FETCH_STOP;
+              end else begin
+                next_index_q <= (next_index_q == last_index_q) ? 16'd0 : next_index_q + 16'd1;
+                state_q <= FETCH_WAIT;
+              end
             end
           end
 

@@ -227,9 +227,11 @@ module jnp_cmd_phase
   assign layer_finished = store_finished;
   assign job_finished = store_finished && store_last_q;
 
+  // A layer counts as finished in the cycle its store stage empties, so that an error in that
+  // cycle names the next layer or entry and not the finished one.
   always_comb begin
     oldest_valid = 1'b1;
-    if (store_valid_q) oldest_addr = store_addr_q;
+    if (store_valid_q && !store_finished) oldest_addr = store_addr_q;
     else if (comp_valid_q) oldest_addr = comp_layer_q.desc_addr;
     else if (load_valid_q) oldest_addr = load_layer_q.desc_addr;
     else begin

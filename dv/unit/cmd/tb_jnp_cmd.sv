@@ -673,6 +673,7 @@ module tb_jnp_cmd;
   // STIMULUS KNOBS
   int desc_ready_percent = 70;
   int xfer_ready_percent = 70;
+  int desc_latency_min = 1;
   int desc_latency_max = 20;
   int xfer_latency_max = 30;
   int compute_latency_max = 40;
@@ -861,6 +862,13 @@ module tb_jnp_cmd;
   transfer_t store_queue[$];
   int beat_index = 0;
   longint flush_drop = -1;
+  int past_last_latency = 0;  // fixed latency of fetches past the walk, 0 for random
+  int landed;  // fetches of the job whose last beat was driven
+  longint walk_landed_at;  // cycle the last beat of the walk's final entry reached the port
+  int fetch_after_walk_max = -1;  // handshakes
+  longint last_first_beat_at;  // cycle the first beat of a LAST entry reached the port
+  int offer_after_beat_max = -1;  // new offers after it
+  bit desc_valid_seen = 1'b0;
   logic [39:0] error_fetch_addr = '1;
   int error_fetch_beat = 0;
 
@@ -891,11 +899,21 @@ module tb_jnp_cmd;
       if (dma.desc_valid && dma.desc_ready) begin
         fetch_t f;
         f.addr = dma.desc_addr;
-        f.due = cycle + pick(1, desc_latency_max);
+        f.due  = cycle + pick(desc_latency_min, desc_latency_max);
+        if (fetched >= walk_length && past_last_latency > 0) f.due = cycle + past_last_latency;
+        if (walk_landed_at >= 0 && cycle - walk_landed_at > fetch_after_walk_max) begin
+          fetch_after_walk_max = int'(cycle - walk_landed_at);
+        end
         f.error_beat = dma.desc_addr == error_fetch_addr ? error_fetch_beat : -1;
         fetch_queue.push_back(f);
         on_fetch(dma.desc_addr);
       end
+      if (dma.desc_valid && !desc_valid_seen && last_first_beat_at >= 0) begin
+        if (cycle - last_first_beat_at > offer_after_beat_max) begin
+          offer_after_beat_max = int'(cycle - last_first_beat_at);
+        end
+      end
+      desc_valid_seen = dma.desc_valid && !dma.desc_ready;
       dma.desc_ready <= chance(desc_ready_percent);
       dma.desc_beat_valid <= 1'b0;
       dma.desc_beat_error <= 1'b0;
@@ -903,6 +921,10 @@ module tb_jnp_cmd;
       if (fetch_queue.size() > 0 && fetch_queue[0].due <= cycle && chance(80)) begin
         desc_t d;
         d = ring_mem.exists(fetch_queue[0].addr) ? ring_mem[fetch_queue[0].addr] : '1;
+        if (beat_index == 0 && landed == walk_length - 1 && walk_desc[walk_length-1][0][4] &&
+            error_fetch_addr != walk_addr[walk_length-1]) begin
+          last_first_beat_at = cycle + 1;
+        end
         dma.desc_beat_valid <= 1'b1;
         dma.desc_beat <= d[beat_index*8+:8];
         dma.desc_beat_last <= beat_index == DESC_BEATS - 1;
@@ -912,6 +934,11 @@ module tb_jnp_cmd;
         if (beat_index == DESC_BEATS - 1) begin
           beat_index = 0;
           void'(fetch_queue.pop_front());
+          landed++;
+          if (landed == walk_length && walk_desc[walk_length-1][0][4] &&
+              error_fetch_addr != walk_addr[walk_length-1]) begin
+            walk_landed_at = cycle + 1;
+          end
         end else begin
           beat_index++;
         end
@@ -1006,6 +1033,32 @@ module tb_jnp_cmd;
     end
   end
 
+  // WATCHDOG RESTART
+  // cycles from the last store's done at the port to the first cycle the count reads 0
+  longint store_done_at = -1;
+  bit restart_due = 1'b0;
+  int restart_after_max = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n || job.start) begin
+      store_done_at = -1;
+      restart_due   = 1'b0;
+    end else begin
+      if (restart_due) begin
+        check(u_dut.watchdog_count_q == '0, "watchdog count not restarted after a layer finished");
+        restart_due = 1'b0;
+      end
+      if (dma.xfer_done && dma.xfer_done_tag[2]) store_done_at = cycle;
+      if (u_dut.layer_finished && store_done_at >= 0) begin
+        if (int'(cycle + 1 - store_done_at) > restart_after_max) begin
+          restart_after_max = int'(cycle + 1 - store_done_at);
+        end
+        store_done_at = -1;
+        restart_due   = 1'b1;
+      end
+    end
+  end
+
   // ERROR INJECTION
   typedef enum {
     INJECT_DMA,
@@ -1036,13 +1089,15 @@ module tb_jnp_cmd;
   injected_t injected[$];
   longint last_set_at[4];
 
-  // oldest unfinished descriptor, allowing for a layer that finished in the last few cycles
+  // oldest unfinished descriptor, allowing for a layer that finished in the last few cycles, or
+  // the entry after the walk once every layer has finished
   function automatic addr_queue_t oldest_candidates();
     addr_queue_t candidates;
     for (int n = 0; n < walk_length; n++) begin
       if (!finished(n) || cycle - finish_cycle[n] <= 3) candidates.push_back(walk_addr[n]);
-      if (!finished(n)) break;
+      if (!finished(n)) return candidates;
     end
+    candidates.push_back(entry_addr((walk_head + walk_length) % ring_size));
     return candidates;
   endfunction
 
@@ -1161,6 +1216,9 @@ module tb_jnp_cmd;
     end
 
     fetched = 0;
+    landed = 0;
+    walk_landed_at = -1;
+    last_first_beat_at = -1;
     load_layer = 0;
     load_index = 0;
     store_layer = 0;
@@ -1272,7 +1330,6 @@ module tb_jnp_cmd;
       if (injected[first].source == INJECT_ABORT) begin
         check(got.code == ERR_ABORTED, $sformatf("%s: code %0d after abort", name, got.code));
         foreach (injected[first].oldest[k]) if (got.addr == injected[first].oldest[k]) matched = 1;
-        if (injected[first].oldest.size() == 0) matched = got.addr == walk_addr[walk_length-1];
         check(matched, $sformatf("%s: abort address 0x%0h", name, got.addr));
       end else begin
         check(matched, $sformatf("%s: first error %0d at 0x%0h", name, got.code, got.addr));
@@ -1831,6 +1888,75 @@ module tb_jnp_cmd;
     xfer_latency_max = 30;
   endtask
 
+  // ABORT OR WATCHDOG AFTER THE LAST LAYER
+  // The fetches past the LAST entry are answered late, so the job still runs after its layers
+  // have finished. ERR_ADDR names the entry after LAST, at the end of the ring as well.
+  task automatic test_after_last();
+    int heads[] = '{5, 15, 14};
+    outcome_t got;
+    logic [39:0] next_addr;
+    new_ring(16);
+    compute_latency_max = 20;
+    xfer_latency_max = 20;
+    desc_ready_percent = 100;
+    desc_latency_min = 15;
+    past_last_latency = 1500;
+    foreach (heads[i]) begin
+      for (int watchdog = 0; watchdog < 2; watchdog++) begin
+        int head;
+        int count;
+        int tail;
+        head = heads[i];
+        count = i == 2 ? 2 : 1;
+        tail = (head + count + 2) % ring_size;
+        next_addr = entry_addr((head + count) % ring_size);
+        place_job(head, count);
+        for (int k = 0; k < count; k++) begin
+          ring_mem[entry_addr((head+k)%ring_size)][XFER_WORD0+XFER_WORDS][1:0] = 2'b11;
+          put(ring_mem[entry_addr((head+k)%ring_size)], XFER_WORD0 + XFER_WORDS + 3, 0, 19, 0);
+          put(ring_mem[entry_addr((head+k)%ring_size)], XFER_WORD0 + XFER_WORDS + 4, 0, 32,
+              32'h0001_0010);
+          put(ring_mem[entry_addr((head+k)%ring_size)], XFER_WORD0 + XFER_WORDS + 5, 0, 32,
+              32'h0001_0001);
+        end
+        csr.watchdog_limit <= watchdog ? 700 : 0;
+        fork
+          run_job(head, tail, none, got);
+          if (!watchdog) begin
+            @(posedge clk);
+            wait (walk_length == count && finish_cycle[count-1] >= 0);
+            repeat (50) @(posedge clk);
+            check(job.busy && fetched == count + 2, "after LAST: job not waiting for its fetches");
+            job.abort <= 1'b1;
+            @(posedge clk);
+            job.abort <= 1'b0;
+          end
+        join
+        check(got.failed && got.code == (watchdog ? ERR_WATCHDOG : ERR_ABORTED), $sformatf(
+              "after LAST at %0d, watchdog %0d: failed %0d code %0d",
+              head,
+              watchdog,
+              got.failed,
+              got.code
+              ));
+        check(got.addr == next_addr, $sformatf(
+              "after LAST at %0d, watchdog %0d: ERR_ADDR 0x%0h, expected 0x%0h",
+              head,
+              watchdog,
+              got.addr,
+              next_addr
+              ));
+        check(got.new_head == tail, "after LAST: head after failure");
+      end
+    end
+    csr.watchdog_limit <= 0;
+    desc_ready_percent = 70;
+    desc_latency_min = 1;
+    past_last_latency = 0;
+    compute_latency_max = 40;
+    xfer_latency_max = 30;
+  endtask
+
   // POOL BUFFER PRODUCT
   // 3x3 windows at stride 1 take 10 slots, and 245 pooled columns of 107 channel groups need
   // 10 * 26,215 = 262,150 entries, which lies 6 past 2^18. Every other rule holds.
@@ -1894,8 +2020,11 @@ module tb_jnp_cmd;
         "watchdog_late": test_watchdog_late();
         "fetch_error_later": test_fetch_error_later();
         "pool_area": test_pool_area();
+        "after_last": test_after_last();
         default: check(1'b0, $sformatf("unknown case %s", case_name));
       endcase
+      $display("fetch %0d cycles after LAST landed, offer %0d after its first beat, restart %0d",
+               fetch_after_walk_max, offer_after_beat_max, restart_after_max);
       if (errors == 0 && jnp_sva_pkg::failures == 0) begin
         $display("TEST PASSED %s", pass_name);
       end else begin
@@ -1933,6 +2062,8 @@ module tb_jnp_cmd;
     check(overlap_store_compute > 0, "no store overlapped a later compute");
     $display("%0d jobs, %0d checks, overlaps %0d and %0d", job_count, checks, overlap_load_compute,
              overlap_store_compute);
+    $display("fetch %0d cycles after LAST landed, offer %0d after its first beat, restart %0d",
+             fetch_after_walk_max, offer_after_beat_max, restart_after_max);
     if (errors == 0 && jnp_sva_pkg::failures == 0) begin
       $display("TEST PASSED cmd");
     end else begin
