@@ -34,6 +34,7 @@ module jnp_cmd_formal
     input logic                                        desc_beat_last,
     input logic                                        desc_beat_error,
     input logic                                        dma_idle,
+    input logic                                        dma_port_quiet,   // no burst open or offered
     // compute units
     input logic                                        compute_done,
     input logic                                        seq_idle,
@@ -58,6 +59,10 @@ module jnp_cmd_formal
   localparam int RUN_W = 11;
   localparam int UNIT_LIMIT = max_of(
       '{DMA_LIMIT, SEQ_LIMIT, MONITOR_LIMIT, DIST_LIMIT, PE_LIMIT, ACC_LIMIT, VPU_LIMIT, FLUSH_HOLD}
+  );
+  // the units whose limit counts from the rise of flush
+  localparam int DRAIN_LIMIT = max_of(
+      '{0, SEQ_LIMIT, MONITOR_LIMIT, DIST_LIMIT, PE_LIMIT, ACC_LIMIT, VPU_LIMIT, FLUSH_HOLD}
   );
   localparam int FAIL_LIMIT = UNIT_LIMIT + 2;
   localparam int STATE_LIMIT = FAIL_LIMIT + 2;  // an ABORT write and the STATE register
@@ -159,6 +164,8 @@ module jnp_cmd_formal
   logic             all_idle;
   logic             reported;
   logic [RUN_W-1:0] flush_run;  // cycles since flush rose, saturating
+  logic [RUN_W-1:0] quiet_run;  // cycles of flush with the DMA's port quiet, saturating
+  logic             port_wait;  // a flush cycle with the DMA's port busy
   logic             reported_q;
   logic             end_due_q;
   logic             waiting_q;  // a report of this job has not ended it yet
@@ -168,6 +175,7 @@ module jnp_cmd_formal
   assign all_idle = seq_idle && monitor_idle && dist_idle && pe_idle && acc_idle && vpu_idle &&
       dma_idle;
   assign reported = u_cmd.error_now && u_cmd.active;
+  assign port_wait = flush && !dma_port_quiet;
 
   // STATE TRACKING
   logic             regs_busy;
@@ -187,7 +195,9 @@ module jnp_cmd_formal
     end else begin
       if (reported || host_abort) state_wait_q <= 1'b1;
       if (reported) failing_q <= 1'b1;
-      if (state_wait_q || reported || host_abort) begin
+      if (port_wait) begin
+        state_run <= '0;
+      end else if (state_wait_q || reported || host_abort) begin
         if (state_run != '1) state_run <= state_run + 1'b1;
       end
     end
@@ -196,6 +206,11 @@ module jnp_cmd_formal
   always_ff @(posedge clk) begin
     if (!rst_n || !flush) flush_run <= '0;
     else if (flush_run != '1) flush_run <= flush_run + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !flush || !dma_port_quiet) quiet_run <= '0;
+    else if (quiet_run != '1) quiet_run <= quiet_run + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -209,7 +224,7 @@ module jnp_cmd_formal
       end_due_q  <= flush && flush_run >= RUN_W'(FLUSH_HOLD) && all_idle;
       if (job.done) waiting_q <= 1'b0;
       else if (reported) waiting_q <= 1'b1;
-      if (job.done || !(waiting_q || reported)) wait_run <= '0;
+      if (job.done || !(waiting_q || reported) || port_wait) wait_run <= '0;
       else if (wait_run != '1) wait_run <= wait_run + 1'b1;
     end
   end
@@ -235,12 +250,14 @@ module jnp_cmd_formal
   end
 
   // BOUND
-  // Each unit reports idle after its own limit of flush cycles, as stated for it. The job then
-  // fails at most FAIL_LIMIT cycles after the first report, and STATE leaves BUSY at most
+  // Each unit reports idle after its own limit of flush cycles, as stated for it, and the DMA
+  // after its limit of flush cycles with its port quiet. Until the port is quiet the drain waits
+  // on the memory, so both bounds below restart in every flush cycle with the port busy. The job
+  // then fails at most FAIL_LIMIT cycles after the first report, and STATE leaves BUSY at most
   // STATE_LIMIT cycles after the first report or ABORT write.
   if (CHECK == "bound") begin : g_bound
     m_dma_drain :
-    assume property (@(posedge clk) !flush || flush_run < RUN_W'(DMA_LIMIT) || dma_idle);
+    assume property (@(posedge clk) !flush || quiet_run < RUN_W'(DMA_LIMIT) || dma_idle);
     m_seq_drain :
     assume property (@(posedge clk) !flush || flush_run < RUN_W'(SEQ_LIMIT) || seq_idle);
     m_monitor_drain :
@@ -256,6 +273,9 @@ module jnp_cmd_formal
 
     a_fail_bound :
     assert property (@(posedge clk) !rst_n || wait_run <= RUN_W'(FAIL_LIMIT));
+    a_fail_limit :
+    assert property (@(posedge clk) !rst_n || !flush || flush_run <= RUN_W'(DRAIN_LIMIT) ||
+                     quiet_run <= RUN_W'(DMA_LIMIT));
     a_fail_at_end :
     assert property (@(posedge clk) !rst_n || !job.done || !waiting_q || job.failed);
     a_state_bound :

@@ -7,7 +7,7 @@ module jnp_drain_sva #(
     parameter int ACC_LIMIT = 3,
     parameter int VPU_LIMIT = 34,
     parameter int DMA_QUIET_LIMIT = 396,  // counted from the cycle the AXI port went quiet
-    parameter int FAIL_LIMIT = 1994  // last flush cycle of a failed job
+    parameter int FLUSH_HOLD = 3  // flush cycles before the command processor trusts idle
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,8 +34,16 @@ module jnp_drain_sva #(
     input logic bready
 );
 
+  function automatic int max_of(input int values[7]);
+    max_of = 0;
+    for (int i = 0; i < 7; i++) if (values[i] > max_of) max_of = values[i];
+  endfunction
+
   localparam int RUN_W = 12;
   localparam int OPEN_W = 6;
+  localparam int DRAIN_LIMIT = max_of(
+      '{SEQ_LIMIT, MONITOR_LIMIT, DIST_LIMIT, PE_LIMIT, ACC_LIMIT, VPU_LIMIT, FLUSH_HOLD}
+  );
 
   default clocking cb @(posedge clk);
   endclocking
@@ -116,8 +124,9 @@ module jnp_drain_sva #(
   end
 
   // FAILURE
-  // STATE reads FAILED at most six cycles more than the flush after the detection (report,
-  // flush, last flush cycle and register), so 1,994 cycles of flush stay within 2,000.
+  // Flush falls in the cycle after every unit is idle. The DMA's part of the drain is counted
+  // from the cycle its port went quiet, because until then it waits on the memory, whose
+  // latency the design does not bound.
   a_state_after_fail :
   assert property (job_done && job_failed |=> state_failed)
   else begin
@@ -125,10 +134,12 @@ module jnp_drain_sva #(
     $error("STATE not FAILED in the cycle after the job failed");
   end
   a_fail_limit :
-  assert property (flush |-> flush_run <= RUN_W'(FAIL_LIMIT))
+  assert property (flush |-> flush_run <= RUN_W'(DRAIN_LIMIT) ||
+                   quiet_run <= RUN_W'(DMA_QUIET_LIMIT))
   else begin
     jnp_sva_pkg::failures++;
-    $error("flush held past %0d cycles", FAIL_LIMIT);
+    $error("flush held %0d cycles, %0d after its port went quiet", $sampled(flush_run),
+           $sampled(quiet_run));
   end
 
 endmodule
