@@ -243,11 +243,13 @@ layer. The review showed these faults, none of them a data corruption or a hang.
        the beats of a read burst one a cycle. A slower memory is a known issue.
      - None. The tests' memory returns beats back to back in a drain.
    * - The bound checker allowed a flush of 1,997 cycles, which puts STATE FAILED at 2,003 cycles after the
-       detection.
+       detection. Its later limit of 1,994 cycles stopped every simulation behind a memory slower than about
+       1,200 cycles, although the drain was legal (a read latency of 2,500 cycles ended ABORTED 2,565 cycles
+       after the write, within ``L + 786``).
      - low
-     - The checker's limit is 1,994 cycles, the 2,000 of the specification less the six cycles of the bound
-       that are not flush.
-     - Every ``top_err_*`` test with ``jnp_drain_sva`` bound
+     - The checker bounds only what the design controls: every flush ends within the largest unit limit or
+       within 396 cycles of the AXI port going quiet.
+     - Every ``top_err_*`` test with ``jnp_drain_sva`` bound, ``top_axi_long_latency_abort``
    * - A depthwise 3x3 layer with stride 2. An 8x8 tile reads a 17x17 patch of 289 words, 153 on the word
        port and 145 with the weights on the row port, against 72 cycles of queue fill, so the layer runs at
        about 12% of the INT8 MAC rate and not the quarter the notes give.
@@ -404,3 +406,20 @@ failed before its fix.
        job would fetch next, which the command processor records when the job succeeds.
      - ``top_csr_end_race`` (abort at three, two and one cycles before the last BUSY cycle and in it),
        ``regs``
+   * - A mode W 3x3 INT8 convolution, 8x8x10 to 12 channels, SKIP_MODE 2, started after reset. The PEs of
+       channels 12 to 15 emit nothing, so their rows of the tile's SRAM region are never written, but the
+       readout reads eight channels a half beat and the SRAM checked every bank of it. The random check bits
+       of the unwritten words ended the job with ACC_DED, raised ``fault`` and counted corrections, for
+       every OUT_C that is not a multiple of 8.
+     - high
+     - Every SRAM read carries the mask of the lanes that hold outputs through the read pipeline, and only
+       those lanes are checked and counted. A checker asserts that every granted read checks a lane.
+     - ``top_modes_w_partial_group`` (from random flop and memory contents), ``acc_random_sram``,
+       ``top_err_acc_ded``
+   * - A job of one elementwise add at ring entry h, LAST set, with RING_TAIL at h + 3 and the fetches of
+       entries h + 1 and h + 2 answered 1,500 cycles late. An abort 50 cycles after the layer's last B
+       response, or a watchdog expiry in the same wait, gave ERR_ADDR of entry h, which had finished.
+     - low
+     - Taking the LAST descriptor moves the fetch unit's entry to the one after it, and a layer leaves the
+       set of unfinished layers in the cycle its store stage empties.
+     - ``top_err_addr_after_last``, ``cmd_after_last``, ``top_csr_end_race``

@@ -1019,9 +1019,11 @@ counts as a known failure in the same way as a test in ``dv/xfail.list``.
        a job starts only while the command processor is idle; after a report STATE ends as FAILED
      - abc pdr, unbounded
    * - ``jnp_cmd.bound``
-     - as above, with each unit idle after its drain limit (below)
+     - as above, with each unit idle after its drain limit (below), the DMA's counted from a free input
+       that says its port is quiet
      - the job fails at most 41 cycles after the first report, and STATE leaves BUSY at most 43 cycles
-       after the first report or a write to ABORT
+       after the first report or a write to ABORT, both counted from the last flush cycle with the port
+       busy; flush ends within the largest unit limit or within the DMA's limit of a quiet port
      - abc pdr, unbounded
    * - ``jnp_drain.seq``
      - ``jnp_seq`` with stand-ins for the plan and the three walkers, a scratchpad that takes a waiting
@@ -1210,8 +1212,10 @@ DMA, any memory               Q + 396 the RTL: after the last response (Q cycles
 after the first cycle with flush held three cycles and every unit idle. A report is an error of a unit, a
 failed validation, a descriptor read error, a watchdog expiry or an abort from the register file, which
 passes a write to ABORT on one cycle later. ``jnp_cmd.bound`` assumes the limits of the table, with 12 for
-the DMA, and proves that the job fails at most 41 cycles after the first report of the job and that STATE
-leaves BUSY at most 43 cycles after the first report or ABORT write. Both are unbounded proofs by abc pdr
+the DMA counted from a free input that says the DMA's port is quiet, and proves that the job fails at most
+41 cycles after the first report of the job and that STATE leaves BUSY at most 43 cycles after the first
+report or ABORT write, both counted again from every flush cycle with the port busy, because until then
+the drain waits on the memory. That input's link to the real AXI port is not proved. Both are unbounded proofs by abc pdr
 and hold for every ring, descriptor outcome and register access. STATE is set one cycle after the command
 processor ends the job. An error reaches the command processor 3 cycles after an AXI error response
 arrives, 2 cycles after a residue failure found together with a double-bit error, and 1 cycle after a
@@ -1226,8 +1230,11 @@ cycles, 1,086 at the specification's 300 cycles, within its 2,000. This part of 
 the RTL and the memory, not a proof.
 
 ``jnp_drain_sva`` states each limit as an assertion on the top level, the DMA's as 396 cycles after the
-port has had no burst open or offered, and asserts that no flush lasts more than 1,994 cycles (the
-specification's 2,000 less the six cycles of the bound ``U + 6`` that are not flush). ``make test`` with the checker bound ran every
+port has had no burst open or offered, and asserts that every flush ends within the largest limit of the
+other units or within 396 cycles of the port going quiet. The memory's share of a drain (at most
+``L + 384`` cycles by the reasoning above) is not checked, because the design does not bound the memory's
+latency, and ``top_axi_long_latency_abort`` drains behind a read latency of 2,500 cycles without an
+assertion. ``make test`` with the checker bound ran every
 ``top_err_*`` test, ``cmd``, ``top_modes_high_first_errors``, ``top_spec_errors``,
 ``top_reset_mid_traffic`` and ``top_regs_reset`` (22 tests), and none of the assertions fired. ``cmd`` also
 passed under Verilator. With the distribution network's limit set to 15 in a copy of the checker,
