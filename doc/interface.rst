@@ -661,8 +661,9 @@ irrelevant, by the rule given under Speculation below.
 The sparsity monitor chooses the skip mode and the slice order of every super-tile by the rule given
 below, and follows the fields wherever they force a value.
 
-High-first order fetches both operands again for every slice position of the streamed operand, so it can
-be bound by the fetch ports where merged order is not. The block guarantees that a layer of INT16
+High-first order fetches the operands again for every slice position of the streamed operand, except an
+activation patch or weights that a super-tile holds, so it can be bound by the fetch ports where merged
+order is not. The block guarantees that a layer of INT16
 activations and INT8 weights takes at most 4.0 times the cycles of the same layer in merged order, in
 either skip mode (the passes of a streamed operand of ``k`` slices cost at most ``k`` times merged order).
 
@@ -966,7 +967,9 @@ is the OR of FAULT_STATUS and stays high until software clears the flags. Every 
 IRQ_STATUS.FAULT, even when its flag is already set.
 
 Single-bit errors in the scratchpad or the accumulator SRAM are corrected on every read and counted in
-SPAD_CE_COUNT and ACC_CE_COUNT. They never end a job.
+SPAD_CE_COUNT and ACC_CE_COUNT. They never end a job. An accumulator SRAM read checks only the words that
+hold outputs of its tile, so a word that no tile wrote, such as that of a channel at or above OUT_C in mode
+W, is neither reported nor counted.
 
 Bank wait. A request on any of the ten scratchpad client ports is accepted at most 32 cycles after it was
 issued, however busy the other ports and the scrubber keep its bank. The order in which requests that meet
