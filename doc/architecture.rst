@@ -256,11 +256,12 @@ once per pass against once per tile. For INT16 activations against INT8 weights 
 ``k``, so neither port carries more than ``k`` times its merged words. Each pass also does no more slices
 of work than the merged tile, so the feed paths keep high-first order within ``k`` times the merged cycles,
 the margin that the specification states for these operands. The sparser the activations, the closer a
-port-bound layer comes to it, because merged order speeds up and the passes do not. The drain is not
-covered by this argument. A high-first tile drains two rounds through the accumulator SRAM, which took a
-beat every four cycles in ``top_modes_high_first_bound``, where a merged tile of the same layer drained a
-beat a cycle. A layer bound by its drain can therefore exceed the margin, and the 1x1 layer of 16 input
-channels in that test takes 4.18 times merged order (see the known issues). In mode W a layer that holds its weights
+port-bound layer comes to it, because merged order speeds up and the passes do not. The drain is covered
+only by measurement. A mode A high-first tile takes four half-beat accesses of the accumulator SRAM for
+each output beat (two writes of the top round and two combine reads), where a merged tile bypasses the
+SRAM at a beat a cycle, so a layer whose merged order ran at that bypass rate would sit at the margin
+itself. The drain-bound 1x1 layer of 16 input channels in ``top_modes_high_first_bound`` takes 2.41 times
+merged order. In mode W a layer that holds its weights
 fetches them once per super-tile in merged order but once per tile in high-first order, which is ``2c``
 cycles a super-tile at one word a cycle. For INT16 activations the row port keeps merged order at ``c/2`` or
 more, so the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measures the ratio of
@@ -746,15 +747,26 @@ go through the SRAM as well, which keeps the output order. The residue check wor
 is the same in both modes.
 
 A high-first tile also goes through the SRAM. Its top round is written like any SRAM tile but is not
-committed. Each beat of the lower round is read back, added and written again by a read-modify-write
-(``jnp_acc_combine``) that keeps up to four half beats in flight. Readout of older tiles comes before combine
-reads, and plain writes wait while a combine is in flight, so tiles are committed in order and the tiles
-behind a high-first tile wait in the write buffer and the SRAM. The residue check of a high-first tile sums
-the values, wrap counts and residue lanes of both rounds and compares them at the end of the lower round.
-Every combining add is also checked on its own. The residues of its two operands must equal the residue of
-the stored sum plus its wrap count, and a mismatch is reported as RESIDUE with the tile's address. A
-double-bit error in a stored top-pass word is found by the combine read and reported as ACC_DED, and the
-flush that follows drops the tile together with every combine in flight.
+committed. For each beat of the lower round the combine (``jnp_acc_combine``) reads the stored top-pass
+words and adds them, with up to four half beats in flight.
+
+* In mode A the tile is direct. Its sums go to the output queue in drain order, as the beats of a bypassed
+  tile do, and the tile is never read out. A direct tile combines only when its region record is at the head
+  of the queue, so every older tile has been read, and each beat reserves its place in the output queue
+  before its first read. The record leaves with the last sum.
+* In mode W the sums are written back, and the tile is committed and read out by pixel like any other.
+
+Readout of older tiles comes before combine reads, and plain writes wait while a combine is in flight, so
+tiles leave in order and the tiles behind a high-first tile wait in the write buffer and the SRAM. A direct
+tile thus takes four half-beat accesses for each output beat and drains each round at a beat every two cycles,
+and a mode W high-first tile takes eight accesses a beat. The residue check of a high-first tile sums the
+values, wrap counts and residue lanes of both rounds and compares them at the end of the lower round. Every
+combining add is also checked on its own. The residues of its two operands must equal the residue of the
+stored sum plus its wrap count, and a mismatch is reported as RESIDUE with the tile's address. A double-bit
+error in a stored top-pass word is found by the combine read and reported as ACC_DED, and the flush that
+follows drops the tile together with every combine in flight. From an ACC_DED report until that flush no
+direct sum leaves and the direct tile keeps its record, so the sum of a damaged word never reaches the
+post-processor.
 
 When several banks find an uncorrectable word in one read, the lowest bank's address is reported and the
 other banks are counted in ``err.extra``.

@@ -34,6 +34,8 @@ module jnp_acc
     logic [ROTATE_W-1:0]               rotate;
     logic                              tile_end;
     logic                              combine;   // lower passes added to the stored top pass
+    logic                              direct;    // combined sums go to the output queue
+    beat_flags_t                       flags;
     logic [ERR_ADDR_W-1:0]             err_addr;
   } write_entry_t;
 
@@ -83,6 +85,7 @@ module jnp_acc
   logic         [          DRAIN_LANES-1:0]                p1_used;
   logic         [             ROTATE_W-1:0]                p1_rotate;
   logic                                                    p1_combine;
+  logic                                                    p1_direct;
   logic         [           ERR_ADDR_W-1:0]                p1_err_addr;
   logic         [               SLOT_W-1:0]                p1_slot;
   out_beat_t                                               p1_beat;
@@ -178,6 +181,20 @@ module jnp_acc
   logic                                                    combine_fail;
   logic         [           ERR_ADDR_W-1:0]                combine_fail_addr;
   logic                                                    combine_busy;
+  logic                                                    combine_direct_end;
+  logic                                                    direct_go;
+  logic                                                    sum_valid;
+  logic                                                    sum_high;
+  logic                                                    sum_last;
+  logic         [             PE_IDX_W-1:0]                sum_pe;
+  logic                                                    sum_upper;
+  logic         [           HALF_LANES-1:0][    ACC_W-1:0] sum_data;
+  beat_flags_t                                             sum_flags;
+  logic         [                      2:0]                sums_owed;
+  logic         [           HALF_LANES-1:0][    ACC_W-1:0] sum_low;
+  logic                                                    direct_push;
+  logic                                                    direct_hold;
+  out_beat_t                                               direct_beat;
 
   // RESIDUE AND ERRORS
   logic                                                    fail_valid;
@@ -233,7 +250,8 @@ module jnp_acc
   // SRAM or the output queue is full when its first beat arrives. Then the whole tile goes
   // through the SRAM. A mode W tile drains by channel and leaves by pixel, so it is always
   // transposed in the SRAM. A high-first tile drains twice, its top pass and then its lower
-  // passes, and the second round is added to the first in the SRAM.
+  // passes, and the second round is added to the first in the SRAM. A mode A high-first tile is
+  // direct, so the combined sums of its second round leave for the post-processor at once.
   logic [DRAIN_LANES-1:0] beat_pixels;  // mode W pixels of the beat inside the output
   logic [DRAIN_LANES-1:0] beat_used;
 
@@ -258,7 +276,9 @@ module jnp_acc
       !out_credit || rec.tile.mode_w || rec.tile.high_first;
   assign route_sram = tile_started ? tile_sram : start_sram;
 
-  assign out_reserved = CREDIT_W'(out_count) + CREDIT_W'(meta_count) +
+  // A direct tile reads only while no readout tag is queued, and readout starts only after the
+  // tile's last sum, so the two counts share one term of the credit.
+  assign out_reserved = CREDIT_W'(out_count) + CREDIT_W'(meta_count | sums_owed) +
       CREDIT_W'(p1_valid && !p1_sram && p1_emit);
   assign out_credit = out_reserved < CREDIT_W'(OUT_DEPTH);
 
@@ -306,6 +326,7 @@ module jnp_acc
       p1_emit <= emits;
       p1_tile_end <= beat.tile_last && !beat.top_pass;
       p1_combine <= rec.tile.high_first && !beat.top_pass;
+      p1_direct <= rec.tile.high_first && !rec.tile.mode_w;
       p1_err_addr <= rec.err_addr;
       p1_half1 <= beat_used[DRAIN_LANES-1:HALF_LANES] != '0;
       p1_used <= beat_used;
@@ -354,16 +375,20 @@ module jnp_acc
   assign write_push = p1_valid && p1_sram && (p1_emit || p1_tile_end);
 
   always_comb begin
-    write_in          = '0;
-    write_in.slot     = p1_slot;
-    write_in.values   = p1_beat.values;
-    write_in.write    = p1_emit;
-    write_in.half1    = p1_half1;
-    write_in.used     = p1_used;
-    write_in.rotate   = p1_rotate;
-    write_in.tile_end = p1_tile_end;
-    write_in.combine  = p1_combine;
-    write_in.err_addr = p1_err_addr;
+    write_in                  = '0;
+    write_in.slot             = p1_slot;
+    write_in.values           = p1_beat.values;
+    write_in.write            = p1_emit;
+    write_in.half1            = p1_half1;
+    write_in.used             = p1_used;
+    write_in.rotate           = p1_rotate;
+    write_in.tile_end         = p1_tile_end;
+    write_in.combine          = p1_combine;
+    write_in.direct           = p1_direct;
+    write_in.flags.tile_first = p1_beat.tile_first;
+    write_in.flags.tile_last  = p1_beat.tile_last;
+    write_in.flags.layer_last = p1_beat.layer_last;
+    write_in.err_addr         = p1_err_addr;
   end
 
   jnp_fifo #(
@@ -382,8 +407,12 @@ module jnp_acc
       .count    (write_count)
   );
 
-  // Plain writes wait while a combine is in flight, so that tiles are committed in order.
-  assign combine_in = write_valid && write_head.combine;
+  // Plain writes wait while a combine is in flight, so that tiles are committed in order. A direct
+  // tile combines only at the head of the region queue once every older beat has returned, and
+  // against output credit.
+  assign direct_go = region_valid && meta_count == '0 && out_credit &&
+      region_head.region == write_head.slot[SLOT_W-1-:REGION_W];
+  assign combine_in = write_valid && write_head.combine && (!write_head.direct || direct_go);
   assign buffer_wr_valid = write_valid && !write_head.combine && write_head.write && !combine_busy;
   assign write_pop = combine_in ? combine_pop : write_valid && !combine_busy &&
       (!write_head.write || (buffer_wr_grant && (write_half || !write_head.half1)));
@@ -411,6 +440,8 @@ module jnp_acc
       .in_rotate  (write_head.rotate),
       .in_tile_end(write_head.tile_end),
       .in_addr    (write_head.err_addr),
+      .in_direct  (write_head.direct),
+      .in_flags   (write_head.flags),
       .in_pop     (combine_pop),
       .rd_valid   (combine_rd_valid),
       .rd_grant   (combine_rd_grant),
@@ -424,7 +455,16 @@ module jnp_acc
       .wb_row     (combine_wb_row),
       .wb_rotate  (combine_wb_rotate),
       .wb_data    (combine_wb_data),
+      .sum_valid  (sum_valid),
+      .sum_high   (sum_high),
+      .sum_last   (sum_last),
+      .sum_pe     (sum_pe),
+      .sum_upper  (sum_upper),
+      .sum_data   (sum_data),
+      .sum_flags  (sum_flags),
+      .sums_owed  (sums_owed),
       .commit     (combine_commit),
+      .direct_end (combine_direct_end),
       .fail       (combine_fail),
       .fail_addr  (combine_fail_addr),
       .busy       (combine_busy)
@@ -432,8 +472,13 @@ module jnp_acc
 
   // READOUT
   // Tiles leave the SRAM in order, and a tile is read only after its last write. A mode A tile
-  // is read by PE and a mode W tile by pixel, each with up to four beats of 16 channels.
-  assign rd_mode_w = region_head.rec.tile.mode_w;
+  // is read by PE and a mode W tile by pixel, each with up to four beats of 16 channels. A direct
+  // tile is never read out, and its record leaves with its last sum.
+  logic rd_pop;
+  logic head_direct;
+
+  assign rd_mode_w   = region_head.rec.tile.mode_w;
+  assign head_direct = region_head.rec.tile.high_first && !rd_mode_w;
 
   always_comb begin
     rd_pe = '0;
@@ -465,12 +510,13 @@ module jnp_acc
   assign rd_start_mask = rd_mode_w ? NUM_PE'(region_head.rec.pixel_mask) :
       region_head.rec.tile.pe_active;
   assign rd_empty_last = rd_start_mask == '0 && region_head.rec.tile.layer_last;
-  assign rd_start = !rd_active && region_valid && committed != '0 && !(p1_valid && !p1_sram) &&
-      (!rd_empty_last || meta_count == '0 && out_credit);
+  assign rd_start = !rd_active && region_valid && !head_direct && committed != '0 &&
+      !(p1_valid && !p1_sram) && (!rd_empty_last || meta_count == '0 && out_credit);
   assign empty_push = rd_start && rd_empty_last;
   assign rd_valid = rd_active && (rd_half || out_credit);
   assign rd_beat_done = rd_grant && (rd_half || !rd_half1);
-  assign region_pop = rd_beat_done && rd_beat_last || rd_start && rd_start_mask == '0;
+  assign rd_pop = rd_beat_done && rd_beat_last || rd_start && rd_start_mask == '0;
+  assign region_pop = rd_pop || combine_direct_end && !direct_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -478,7 +524,7 @@ module jnp_acc
       rd_half   <= 1'b0;
       committed <= '0;
     end else begin
-      committed <= committed + (REGION_W + 1)'(commit) - (REGION_W + 1)'(region_pop);
+      committed <= committed + (REGION_W + 1)'(commit) - (REGION_W + 1)'(rd_pop);
       if (rd_start) begin
         rd_active <= rd_start_mask != '0;
         rd_mask   <= rd_start_mask;
@@ -608,6 +654,39 @@ module jnp_acc
     if (out_ret_valid && !ret_high) ret_low <= ret_data;
   end
 
+  // DIRECT BEATS
+  // A double-bit error holds every later direct sum and the direct tile's record until the flush,
+  // because the sum of a damaged top-pass word would otherwise reach the post-processor. The
+  // report and the sum of the same read come out of the SRAM together, so the hold is in time.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) direct_hold <= 1'b0;
+    else if (ded_valid) direct_hold <= 1'b1;
+  end
+
+  assign direct_push = sum_valid && sum_last && !direct_hold;
+
+  always_ff @(posedge clk) begin
+    if (sum_valid && !sum_high) sum_low <= sum_data;
+  end
+
+  always_comb begin
+    direct_beat = beat_meta(
+      region_head.rec.tile.y0,
+      region_head.rec.tile.x0,
+      region_head.rec.tile.width_log2,
+      region_head.rec.tile.c0,
+      region_head.rec.lanes,
+      sum_pe,
+      {
+        1'b0, sum_upper
+      }
+    );
+    direct_beat.values = sum_high ? {sum_data, sum_low} : {(HALF_LANES * ACC_W)'(0), sum_data};
+    direct_beat.tile_first = sum_flags.tile_first;
+    direct_beat.tile_last = sum_flags.tile_last;
+    direct_beat.layer_last = sum_flags.layer_last;
+  end
+
   // OUTPUT QUEUE
   always_comb begin
     out_push = 1'b0;
@@ -624,6 +703,9 @@ module jnp_acc
       out_in.tile_first = 1'b1;
       out_in.tile_last  = 1'b1;
       out_in.layer_last = 1'b1;
+    end else if (direct_push) begin
+      out_push = 1'b1;
+      out_in   = direct_beat;
     end else if (p1_valid && !p1_sram && p1_emit) begin
       out_push = 1'b1;
     end

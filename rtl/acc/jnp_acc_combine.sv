@@ -1,4 +1,4 @@
-// Read-modify-write that adds the lower passes of a high-first tile to its stored top pass.
+// Adds the lower passes of a high-first tile to its stored top pass for write-back or output.
 module jnp_acc_combine
   import jnp_pkg::*;
   import jnp_acc_pkg::*;
@@ -21,6 +21,10 @@ module jnp_acc_combine
     input  logic [ ERR_ADDR_W-1:0]            in_addr,
     output logic                              in_pop,
 
+    // DIRECT TILE, sums leave as output beats
+    input logic        in_direct,
+    input beat_flags_t in_flags,
+
     // SRAM READ, returns in order
     output logic                             rd_valid,
     input  logic                             rd_grant,
@@ -37,13 +41,24 @@ module jnp_acc_combine
     output logic [  ROTATE_W-1:0]            wb_rotate,
     output logic [HALF_LANES-1:0][ACC_W-1:0] wb_data,
 
-    output logic                  commit,     // the last write of a tile has landed
-    output logic                  fail,       // residue mismatch of a combining add
+    // SUMS OF A DIRECT TILE
+    output logic                                    sum_valid,
+    output logic                                    sum_high,   // lanes 8 to 15 of the beat
+    output logic                                    sum_last,   // last half of the beat
+    output logic        [  PE_IDX_W-1:0]            sum_pe,
+    output logic                                    sum_upper,
+    output logic        [HALF_LANES-1:0][ACC_W-1:0] sum_data,
+    output beat_flags_t                             sum_flags,
+    output logic        [           2:0]            sums_owed,  // beats read and not yet sent
+
+    output logic                  commit,      // the last write of a tile has landed
+    output logic                  direct_end,  // the last sum of a direct tile has left
+    output logic                  fail,        // residue mismatch of a combining add
     output logic [ERR_ADDR_W-1:0] fail_addr,
     output logic                  busy
 );
 
-  localparam int PENDING_DEPTH = 2;
+  localparam int PENDING_DEPTH = 4;
   localparam int WB_DEPTH = 4;
   localparam int HALF_COUNT_W = $clog2(WB_DEPTH + 1);
 
@@ -53,6 +68,8 @@ module jnp_acc_combine
     logic [ROTATE_W-1:0]   rotate;
     logic                  tile_end;
     logic [ERR_ADDR_W-1:0] addr;
+    logic                  direct;
+    beat_flags_t           flags;
   } pending_t;
 
   typedef struct packed {
@@ -87,7 +104,8 @@ module jnp_acc_combine
 
   // An entry without a write only closes its tile, once every earlier write has landed.
   assign in_pop = in_valid && (in_write ? rd_grant && (issue_half || !in_half1) : !busy);
-  assign commit = in_valid && !in_write && in_tile_end && !busy || wb_grant && wb_head.tile_end;
+  assign commit = in_valid && !in_write && in_tile_end && !in_direct && !busy ||
+      wb_grant && wb_head.tile_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) issue_half <= 1'b0;
@@ -102,6 +120,8 @@ module jnp_acc_combine
     pending_in.rotate   = in_rotate;
     pending_in.tile_end = in_tile_end;
     pending_in.addr     = in_addr;
+    pending_in.direct   = in_direct;
+    pending_in.flags    = in_flags;
   end
 
   jnp_fifo #(
@@ -155,6 +175,9 @@ module jnp_acc_combine
   logic        [HALF_LANES-1:0][      1:0] added_wrap;
   logic        [           1:0]            added_res;
   logic        [ERR_ADDR_W-1:0]            added_addr;
+  logic                                    added_direct;
+  logic                                    added_last;
+  beat_flags_t                             added_flags;
 
   assign pending_pop = ret_valid && pending_valid && (ret_half || !pending_head.half1);
 
@@ -191,6 +214,9 @@ module jnp_acc_combine
       added_wrap           <= wrap;
       added_res            <= mod3_sum8(operand_res);
       added_addr           <= pending_head.addr;
+      added_direct         <= pending_head.direct;
+      added_last           <= ret_half || !pending_head.half1;
+      added_flags          <= pending_head.flags;
     end
   end
 
@@ -218,7 +244,7 @@ module jnp_acc_combine
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (added),
+      .in_valid (added && !added_direct),
       .in_ready (),
       .in_data  (added_entry),
       .out_valid(wb_valid),
@@ -231,9 +257,30 @@ module jnp_acc_combine
   assign wb_rotate = wb_head.rotate;
   assign wb_data   = wb_head.data;
 
+  // DIRECT SUMS
+  // The sums of a direct tile leave from the add register, so their reads are freed on return.
+  logic free_direct;
+
+  assign sum_valid = added && added_direct;
+  assign sum_high = added_entry.row[0];
+  assign sum_last = added_last;
+  assign sum_pe = added_entry.row[PE_IDX_W+1:2];
+  assign sum_upper = added_entry.row[1];
+  assign sum_data = added_entry.data;
+  assign sum_flags = added_flags;
+  assign free_direct = ret_valid && pending_head.direct;
+  assign direct_end = in_valid && !in_write && in_tile_end && in_direct && !busy ||
+      sum_valid && added_entry.tile_end;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) halves_out <= '0;
-    else halves_out <= halves_out + HALF_COUNT_W'(rd_grant) - HALF_COUNT_W'(wb_grant);
+    if (!rst_n || flush) begin
+      halves_out <= '0;
+      sums_owed  <= '0;
+    end else begin
+      halves_out <= halves_out + HALF_COUNT_W'(rd_grant) - HALF_COUNT_W'(wb_grant) -
+          HALF_COUNT_W'(free_direct);
+      sums_owed <= sums_owed + 3'(pending_push && in_direct) - 3'(sum_valid && sum_last);
+    end
   end
 
   assign busy = halves_out != '0 || pending_count != '0 || added || fail;

@@ -72,4 +72,11 @@ package jnp_acc_pkg;
     return level[0];
   endfunction
 
+  // flags of an output beat that its position does not give
+  typedef struct packed {
+    logic tile_first;
+    logic tile_last;
+    logic layer_last;
+  } beat_flags_t;
+
 endpackage

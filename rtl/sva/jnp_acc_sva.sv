@@ -22,6 +22,9 @@ module jnp_acc_sva
     input logic                   ded_valid,
     input logic                   bypass_push,
     input logic                   sram_push,
+    input logic                   direct_push,
+    input logic                   meta_pending,    // readout beats in flight
+    input logic                   sums_pending,    // direct sums in flight
     input logic                   out_push,
     input logic                   out_space,
     input logic                   write_push,
@@ -118,10 +121,18 @@ module jnp_acc_sva
   end
 
   a_one_source :
-  assert property (!(bypass_push && sram_push))
+  assert property ($onehot0({bypass_push, sram_push, direct_push}))
   else begin
     jnp_sva_pkg::failures++;
-    $error("bypass and SRAM beats pushed in the same cycle");
+    $error("bypass, SRAM and direct beats pushed in the same cycle");
+  end
+
+  // The output credit counts readout beats and direct sums in one term.
+  a_credit_shared :
+  assert property (!(meta_pending && sums_pending))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("readout beats and direct sums in flight together");
   end
 
   // QUEUES WITHOUT BACKPRESSURE
@@ -469,6 +480,9 @@ bind jnp_acc jnp_acc_sva u_acc_sva (
     .ded_valid     (ded_valid),
     .bypass_push   (p1_valid && !p1_sram && p1_emit),
     .sram_push     (meta_pop),
+    .direct_push   (direct_push),
+    .meta_pending  (meta_count != '0),
+    .sums_pending  (sums_owed != '0),
     .out_push      (out_push),
     .out_space     (u_out.in_ready),
     .write_push    (write_push),
