@@ -423,3 +423,17 @@ failed before its fix.
      - Taking the LAST descriptor moves the fetch unit's entry to the one after it, and a layer leaves the
        set of unfinished layers in the cycle its store stage empties.
      - ``top_err_addr_after_last``, ``cmd_after_last``, ``top_csr_end_race``
+   * - A matrix multiply of 8x8 pixels, 64 to 64 channels, INT16 activations and INT8 weights, on resident
+       data, SKIP_MODE 1. Merged order holds the patch of a super-tile, so its first tile fetches the 512
+       activation words once and the other three fetch none, but in high-first order every tile fetched
+       them again for each of its four passes. The layer took 9,234 cycles against 1,490, 6.2 times, above
+       the 4.0 that the specification guarantees. With the fetch fixed, the same layer with 16 input
+       channels still took 4.18 times, because each beat of a high-first tile took eight half-beat
+       accesses of the accumulator SRAM (top round written, lower round read and written, then read out).
+     - medium
+     - A high-first tile of a layer that holds its patch sends its top pass once and a marker for every
+       unit of its lower passes, and the patch buffer repacks the held words for each marker. A mode A
+       high-first tile sends its combined sums straight to the output queue in drain order, which halves
+       its SRAM accesses. The layer takes 2.05 times, and 2.41 with 16 input channels.
+     - ``top_modes_high_first_bound``, ``feed_high_first_perf``, ``top_modes_high_first``,
+       ``acc_high_first``, ``acc_ded_hf``
