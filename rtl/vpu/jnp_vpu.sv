@@ -278,9 +278,10 @@ module jnp_vpu
   );
 
   // ELEMENTWISE OPERANDS
-  logic      elt_beat_valid;
-  out_beat_t elt_beat;
-  logic      elt_busy;
+  logic                       elt_beat_valid;
+  out_beat_t                  elt_beat;
+  logic                       elt_busy;
+  logic      [SPAD_BANKS-1:0] read_soon_banks;
 
   jnp_vpu_eltwise u_eltwise (
       .clk                 (clk),
@@ -311,6 +312,7 @@ module jnp_vpu
       .second_rsp_valid    (second_rsp_valid),
       .rsp_slot            (rsp_slot),
       .rsp_data            (rsp_data),
+      .soon_banks          (read_soon_banks),
       .beat_valid          (elt_beat_valid),
       .beat                (elt_beat),
       .beat_ready          (take),
@@ -444,6 +446,7 @@ module jnp_vpu
       .advance      (advance),
       .read_valid   ({spad_rd1.req_valid, spad_rd.req_valid}),
       .read_bank    (read_bank),
+      .read_soon    (read_soon_banks),
       .req_valid    (write_valid),
       .req_addr     (write_addr),
       .req_wdata    (write_data),

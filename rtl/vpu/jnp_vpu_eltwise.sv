@@ -35,6 +35,7 @@ module jnp_vpu_eltwise
     input  logic [READ_PORTS-1:0]                   second_rsp_valid,
     input  logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] rsp_slot,
     input  logic [READ_PORTS-1:0][ SPAD_WORD_W-1:0] rsp_data,
+    output logic [SPAD_BANKS-1:0]                   soon_banks,        // read three cycles on
 
     // BEATS OUT
     output logic      beat_valid,
@@ -44,14 +45,16 @@ module jnp_vpu_eltwise
 );
 
   // OPERANDS
-  logic                                  act_chunk_ready;
-  logic [LANES_OUT-1:0][OUT_VALUE_W-1:0] act_elements;
-  logic                                  second_chunk_ready;
-  logic [LANES_OUT-1:0][OUT_VALUE_W-1:0] second_elements;
-  logic [          1:0]                  chunk;
-  logic                                  chunk_last;
-  logic                                  last_window;
-  logic                                  take;
+  logic                                   act_chunk_ready;
+  logic [ LANES_OUT-1:0][OUT_VALUE_W-1:0] act_elements;
+  logic                                   second_chunk_ready;
+  logic [ LANES_OUT-1:0][OUT_VALUE_W-1:0] second_elements;
+  logic [           1:0]                  chunk;
+  logic                                   chunk_last;
+  logic                                   last_window;
+  logic                                   take;
+  logic [SPAD_BANKS-1:0]                  act_soon_banks;
+  logic [SPAD_BANKS-1:0]                  second_soon_banks;
 
   jnp_vpu_operand u_act (
       .clk                 (clk),
@@ -70,6 +73,7 @@ module jnp_vpu_eltwise
       .req_bank            (act_req_bank),
       .req_slot            (act_req_slot),
       .req_take            (act_req_take),
+      .soon_banks          (act_soon_banks),
       .rsp_valid           (act_rsp_valid),
       .rsp_slot            (rsp_slot),
       .rsp_data            (rsp_data),
@@ -98,6 +102,7 @@ module jnp_vpu_eltwise
       .req_bank            (second_req_bank),
       .req_slot            (second_req_slot),
       .req_take            (second_req_take),
+      .soon_banks          (second_soon_banks),
       .rsp_valid           (second_rsp_valid),
       .rsp_slot            (rsp_slot),
       .rsp_data            (rsp_data),
@@ -108,6 +113,8 @@ module jnp_vpu_eltwise
       .chunk_take          (take),
       .elements            (second_elements)
   );
+
+  assign soon_banks = act_soon_banks | second_soon_banks;
 
   // CHUNK WALK
   // Same order as the reads: windows, pixels, chunks of 16 channels.

@@ -23,6 +23,7 @@ module jnp_vpu_operand
     output logic [READ_PORTS-1:0][ SPAD_BANK_W-1:0] req_bank,
     output logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] req_slot,
     input  logic [READ_PORTS-1:0]                   req_take,   // the second only with the first
+    output logic [SPAD_BANKS-1:0]                   soon_banks, // read three cycles on
 
     // RESPONSES, ONE A READ PORT
     input logic [READ_PORTS-1:0]                  rsp_valid,
@@ -118,6 +119,28 @@ module jnp_vpu_operand
           segment_addr <= next_window_addr;
           walk_addr    <= next_window_addr;
         end
+      end
+    end
+  end
+
+  // BANKS READ SOON
+  // A write accepted now takes its bank's RAM cycle three cycles later, and an operand read
+  // offered then has lost its port cycle for good. That read is nearly always the second or
+  // third word past the queue head of the cycle before, so the writes are steered off both
+  // banks. The offsets are small, which leaves one add of the walk address in the stage.
+  logic signed [QUEUE_COUNT_W:0] soon_step[SOON_WORDS];
+
+  always_comb begin
+    for (int k = 0; k < SOON_WORDS; k++) begin
+      soon_step[k] = (QUEUE_COUNT_W + 1)'(SOON_FIRST + k) - (QUEUE_COUNT_W + 1)'(queue_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    soon_banks <= '0;
+    if (rst_n && !clear && walking) begin
+      for (int k = 0; k < SOON_WORDS; k++) begin
+        soon_banks[spad_bank(walk_addr+SPAD_WADDR_W'(soon_step[k]))] <= 1'b1;
       end
     end
   end

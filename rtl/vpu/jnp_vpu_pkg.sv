@@ -34,6 +34,8 @@ package jnp_vpu_pkg;
   localparam int OPERAND_SLOTS = 16;  // words in flight or buffered, per operand
   localparam int SLOT_IDX_W = $clog2(OPERAND_SLOTS);
   localparam int ADDR_QUEUE_DEPTH = 4;
+  localparam int SOON_FIRST = 2;  // first word past the queue head kept clear of writes
+  localparam int SOON_WORDS = 2;
 
   // POOLING
   localparam int POOL_ENTRIES = 640;  // partial windows of 16 channels

@@ -18,6 +18,7 @@ module jnp_vpu_write
     // READS OFFERED THIS CYCLE
     input logic [READ_PORTS-1:0]                  read_valid,
     input logic [READ_PORTS-1:0][SPAD_BANK_W-1:0] read_bank,
+    input logic [SPAD_BANKS-1:0]                  read_soon,   // read three cycles on
 
     // SCRATCHPAD WRITES
     output logic [WRITE_PORTS-1:0]                      req_valid,
@@ -354,12 +355,14 @@ module jnp_vpu_write
   logic [WRITE_PORTS-1:0] yield;
   logic [WRITE_PORTS-1:0] last_load;
   logic slack;
+  logic spare_port;  // one word a beat or less
 
   word_t slot_word[WRITE_PORTS][SLOTS];
   word_t port_word[WRITE_PORTS];
 
+  assign spare_port = out_prec != PREC_INT16;
   assign slack = count + COUNT_W'(spare_valid[0]) + COUNT_W'(spare_valid[1]) <
-      COUNT_W'(WORD_QUEUE_DEPTH / 2);
+      COUNT_W'(WORD_QUEUE_DEPTH * 3 / 4);
 
   // Whenever a slot holds a word, the offered one does.
   always_comb begin
@@ -369,7 +372,7 @@ module jnp_vpu_write
       port_word[p]   = slot_word[p][offer_slot[p]];
       port_bank[p]   = slot_bank[p][offer_slot[p]];
       fill_slot[p]   = port_valid[p] ? !offer_slot[p] : offer_slot[p];
-      yield[p]       = 1'b0;
+      yield[p]       = slack && !held[p] && spare_port && read_soon[port_bank[p]];
       for (int r = 0; r < READ_PORTS; r++) begin
         if (read_valid[r] && read_bank[r] == port_bank[p]) yield[p] = slack && !held[p];
       end
