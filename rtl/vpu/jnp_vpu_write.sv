@@ -327,17 +327,19 @@ module jnp_vpu_write
   end
 
   // PORT SLOTS
-  // Each port holds two words and offers the one that its pointer selects. A slot is loaded
-  // from the queue only if it was empty at the start of the cycle, so the queue pops follow
-  // from flops, and a ready moves only the pointer, the slot valids and the flags registered
-  // below. The readies come late from the bank arbiters, where the requests of other clients
-  // in the same cycle decide them. The spare slot is loaded only while the offered word goes
-  // out for the first time, so that a word stays in the queue for either port while the port
-  // waits. A new word whose bank is read in the same cycle waits while the queue has room to
-  // spare, because the reads of an elementwise add have no spare port to make up a lost cycle
-  // and the writes do. The spare words count as queued there. The valid carries no reset term,
-  // to keep the late rst_n out of the scratchpad arbiters. The scratchpad masks its readies in
-  // reset, and the slots clear at the first reset edge.
+  // Each port holds two words and offers the one that its pointer selects. A slot is loaded from
+  // the queue only if it was empty at the start of the cycle, so the queue pops follow from flops,
+  // and a ready moves only the pointer, the slot valids and the flags registered below. The
+  // readies come late from the bank arbiters, where the requests of other clients in the same
+  // cycle decide them. The spare slot is loaded only while the offered word goes out for the first
+  // time, so that a word stays in the queue for either port while the port waits. A new word whose
+  // bank is read in the same cycle waits while the queue has room to spare, because the reads of
+  // an elementwise add have no spare port to make up a lost cycle and the writes do. The spare
+  // words count as queued there. While a beat makes at most one word, a new word also waits when
+  // its bank is among the operand reads expected three cycles later, where its write-back would
+  // fall, and the queue may then fill further. The valid carries no reset term, to keep the late
+  // rst_n out of the scratchpad arbiters. The scratchpad masks its readies in reset, and the slots
+  // clear at the first reset edge.
   localparam int SLOTS = 2;
 
   logic [WRITE_PORTS-1:0][SLOTS-1:0] slot_valid;
@@ -356,13 +358,15 @@ module jnp_vpu_write
   logic [WRITE_PORTS-1:0] last_load;
   logic slack;
   logic spare_port;  // one word a beat or less
+  logic [COUNT_W-1:0] slack_limit;
 
   word_t slot_word[WRITE_PORTS][SLOTS];
   word_t port_word[WRITE_PORTS];
 
   assign spare_port = out_prec != PREC_INT16;
-  assign slack = count + COUNT_W'(spare_valid[0]) + COUNT_W'(spare_valid[1]) <
+  assign slack_limit = spare_port ? COUNT_W'(WORD_QUEUE_DEPTH * 7 / 8) :
       COUNT_W'(WORD_QUEUE_DEPTH * 3 / 4);
+  assign slack = count + COUNT_W'(spare_valid[0]) + COUNT_W'(spare_valid[1]) < slack_limit;
 
   // Whenever a slot holds a word, the offered one does.
   always_comb begin
