@@ -60,10 +60,6 @@ module jnp_vpu_sva
     input logic [ 1:0]      second_response,
     input logic [ 1:0][3:0] second_response_slot,
     input logic [15:0]      second_slot_full,
-    input logic [ 1:0]      act_queued,
-    input logic [ 1:0]      act_take,
-    input logic [ 1:0]      second_queued,
-    input logic [ 1:0]      second_take,
     input logic             chunk_take,
     input logic             act_chunk_ready,
     input logic             second_chunk_ready,
@@ -340,13 +336,6 @@ module jnp_vpu_sva
   a_second_slots_apart :
   assert property (second_response == 2'b11 |-> second_response_slot[0] != second_response_slot[1])
   else fail("two second operand words into one slot");
-  // The next word of an operand may leave before its oldest, but only a queued word leaves.
-  a_act_take_queued :
-  assert property ((act_take & ~act_queued) == '0)
-  else fail("activation read taken from an empty queue entry");
-  a_second_take_queued :
-  assert property ((second_take & ~second_queued) == '0)
-  else fail("second operand read taken from an empty queue entry");
   a_chunk_ready :
   assert property (chunk_take |-> act_chunk_ready && second_chunk_ready)
   else fail("chunk taken before its words arrived");
@@ -448,10 +437,6 @@ bind jnp_vpu jnp_vpu_sva u_vpu_sva (
     .second_response     (u_eltwise.u_second.rsp_valid),
     .second_response_slot(u_eltwise.u_second.rsp_slot),
     .second_slot_full    (u_eltwise.u_second.slot_full),
-    .act_queued          (u_eltwise.u_act.req_valid),
-    .act_take            (u_eltwise.u_act.req_take),
-    .second_queued       (u_eltwise.u_second.req_valid),
-    .second_take         (u_eltwise.u_second.req_take),
     .chunk_take          (u_eltwise.take),
     .act_chunk_ready     (u_eltwise.act_chunk_ready),
     .second_chunk_ready  (u_eltwise.second_chunk_ready),

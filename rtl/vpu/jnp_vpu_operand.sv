@@ -22,7 +22,7 @@ module jnp_vpu_operand
     output logic [READ_PORTS-1:0][SPAD_WADDR_W-1:0] req_addr,
     output logic [READ_PORTS-1:0][ SPAD_BANK_W-1:0] req_bank,
     output logic [READ_PORTS-1:0][  SLOT_IDX_W-1:0] req_slot,
-    input  logic [READ_PORTS-1:0]                   req_take,
+    input  logic [READ_PORTS-1:0]                   req_take,   // the second only with the first
     output logic [SPAD_BANKS-1:0]                   soon_banks, // read three cycles on
 
     // RESPONSES, ONE A READ PORT
@@ -204,18 +204,12 @@ module jnp_vpu_operand
   end
 
   // The bank of every queued address is stored with it, which keeps the bank hash off the
-  // read picks. When the next word leaves without the oldest, the oldest moves into its entry
-  // and becomes the head, so the queue stays in order behind it.
+  // read picks.
   always_ff @(posedge clk) begin
     if (granted) begin
       queue_addr[queue_tail] <= walk_addr;
       queue_bank[queue_tail] <= spad_bank(walk_addr);
       queue_slot[queue_tail] <= alloc_slot;
-    end
-    if (req_take == 2'b10) begin
-      queue_addr[head_after[1]] <= req_addr[0];
-      queue_bank[head_after[1]] <= req_bank[0];
-      queue_slot[head_after[1]] <= req_slot[0];
     end
   end
 

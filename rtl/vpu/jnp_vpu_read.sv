@@ -131,9 +131,8 @@ module jnp_vpu_read
   // Port 0 goes to a bias read when one waits, then to a parameter read, else to the first
   // candidate. Bias reads come first because they never wait for output beats. Port 1
   // goes to the next candidate in another bank than the first, because two reads in one
-  // bank cost a cycle that a port saturated by the operands never gets back. Port 1 may take
-  // the next word of an operand without its oldest, which lets the port work while the oldest
-  // waits for a bank that a write-back holds.
+  // bank cost a cycle that a port saturated by the operands never gets back. The next word
+  // of an operand can be picked only together with its oldest.
   typedef struct packed {
     logic [READ_PORTS-1:0]                 valid;
     logic [READ_PORTS-1:0][CAND_IDX_W-1:0] cand;
@@ -232,7 +231,8 @@ module jnp_vpu_read
 
       always_comb begin
         for (int c = 0; c < CANDIDATES; c++) begin
-          cand_next_ok[c] = cand_valid[c] && !(busy_valid && cand_bank[c] == busy_bank);
+          cand_next_ok[c] = cand_valid[c] && !(busy_valid && cand_bank[c] == busy_bank) &&
+              (cand_index[c] == 1'b0 || (cand_second[c] == cand_second[f] && port0_pick));
         end
         if (port0_pick) cand_next_ok[f] = 1'b0;
         option_next[f]  = '0;

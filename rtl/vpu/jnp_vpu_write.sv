@@ -333,13 +333,13 @@ module jnp_vpu_write
   // readies come late from the bank arbiters, where the requests of other clients in the same
   // cycle decide them. The spare slot is loaded only while the offered word goes out for the first
   // time, so that a word stays in the queue for either port while the port waits. A new word whose
-  // bank is read in the same cycle waits while the queue has room to spare, because the reads of
-  // an elementwise add have no spare port to make up a lost cycle and the writes do. The spare
-  // words count as queued there. While a beat makes at most one word, a new word also waits when
-  // its bank is among the operand reads expected three cycles later, where its write-back would
-  // fall, and the queue may then fill further. The valid carries no reset term, to keep the late
-  // rst_n out of the scratchpad arbiters. The scratchpad masks its readies in reset, and the slots
-  // clear at the first reset edge.
+  // bank is read in the same cycle waits while the queue is less than three quarters full, because
+  // the reads of an elementwise add have no spare port to make up a lost cycle and the writes do.
+  // The spare words count as queued there. While a beat makes at most one word, a new word also
+  // waits when its bank is among the operand reads expected three cycles later, where its
+  // write-back would fall. The valid carries no reset term, to keep the late rst_n out of the
+  // scratchpad arbiters. The scratchpad masks its readies in reset, and the slots clear at the
+  // first reset edge.
   localparam int SLOTS = 2;
 
   logic [WRITE_PORTS-1:0][SLOTS-1:0] slot_valid;
@@ -358,15 +358,22 @@ module jnp_vpu_write
   logic [WRITE_PORTS-1:0] last_load;
   logic slack;
   logic spare_port;  // one word a beat or less
-  logic [COUNT_W-1:0] slack_limit;
 
   word_t slot_word[WRITE_PORTS][SLOTS];
   word_t port_word[WRITE_PORTS];
 
   assign spare_port = out_prec != PREC_INT16;
-  assign slack_limit = spare_port ? COUNT_W'(WORD_QUEUE_DEPTH * 7 / 8) :
+  assign slack = count + COUNT_W'(spare_valid[0]) + COUNT_W'(spare_valid[1]) <
       COUNT_W'(WORD_QUEUE_DEPTH * 3 / 4);
-  assign slack = count + COUNT_W'(spare_valid[0]) + COUNT_W'(spare_valid[1]) < slack_limit;
+
+  // The soon banks are looked up for both slots ahead, so the pointer only picks one.
+  logic [WRITE_PORTS-1:0][SLOTS-1:0] slot_soon;
+
+  always_comb begin
+    for (int p = 0; p < WRITE_PORTS; p++) begin
+      for (int k = 0; k < SLOTS; k++) slot_soon[p][k] = read_soon[slot_bank[p][k]];
+    end
+  end
 
   // Whenever a slot holds a word, the offered one does.
   always_comb begin
@@ -376,7 +383,7 @@ module jnp_vpu_write
       port_word[p]   = slot_word[p][offer_slot[p]];
       port_bank[p]   = slot_bank[p][offer_slot[p]];
       fill_slot[p]   = port_valid[p] ? !offer_slot[p] : offer_slot[p];
-      yield[p]       = slack && !held[p] && spare_port && read_soon[port_bank[p]];
+      yield[p]       = slack && !held[p] && spare_port && slot_soon[p][offer_slot[p]];
       for (int r = 0; r < READ_PORTS; r++) begin
         if (read_valid[r] && read_bank[r] == port_bank[p]) yield[p] = slack && !held[p];
       end
