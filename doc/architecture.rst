@@ -829,7 +829,10 @@ then, where the candidates allow, the banks of the writes it may offer in the sa
 held and the two queue words behind them). The write unit forms that mask a cycle ahead for each case of
 free write ports and registers it. Each of the two oldest operand words is tried on port 0 with the best
 word port 1 can take beside it, and the pair with more reads clear of the writes is taken. A new write
-waits a cycle when its bank is read in the same cycle and the write queue is less than half full. Output
+waits a cycle when its bank is read in the same cycle and the write queue is less than three quarters
+full. While a beat makes at most one output word, a new write also waits when its bank is among those of
+the second and third words past the head of each operand queue, because a write accepted by a bank takes
+that bank's RAM cycle three cycles later, where those reads are offered in nearly every cycle. Output
 writes of an INT8 add have a spare port and make up such a cycle.
 
 The scratchpad readies leave the bank arbiters late in the cycle, and rst_n arrives late too, with a 40%
@@ -843,10 +846,9 @@ input delay. We keep both off long paths:
 * the operand queues store the bank of every address and form their next head and count for zero, one
   and two takes ahead, so that only a mux follows the takes.
 
-Synthesized alone (``make synth TOP=jnp_vpu``), the post-processor meets timing with a worst slack of
-+69.6 ps before buffering and +47 ps with the layout estimate (289,095 cells, 58,210 registers,
-49,842 um2). The worst paths were in the divide by nine of average pooling, which has since been rebuilt
-from shifted adds and not synthesized alone again. The pooled output shape is
+Synthesized alone (``make synth TOP=jnp_vpu``), with every port at the interface budget of 40%, the
+post-processor misses by 15.1 ps before buffering on the path from the scratchpad read ready to the bias
+read address, and meets the clock by 1.0 ps with the layout estimate. The pooled output shape is
 formed from registered copies of the layer fields over two stages, because the layer fields arrive late
 from the command processor.
 With products of 16 by 8 bits the lanes had missed by up to 87 ps (266,449 cells, 46,660 um2), so the
@@ -855,7 +857,10 @@ arrive late from the scratchpad arbiters, so the write ports form their next wor
 the count ahead for every number of words taken, and the read ports form the request of every
 free-or-held case ahead, and the readies only pick among them.
 
-An add of two 32x32x64 INT8 tensors runs at 0.99 beats a cycle in ``make test T=top_perf_vpu_add``. With
+An add of two 32x32x64 INT8 tensors takes 3,071 to 3,075 cycles more than an add of 8x32x64 on six data
+sets in ``make test T=top_perf_vpu_add``, 0.999 to 1.000 beats a cycle. The cycles still lost are operand
+reads that meet a write-back of the scrubber, which the post-processor cannot see, or of its own outputs
+when no other word could be written. With
 INT16 outputs the same add uses all four ports every cycle, and ``make test T=top_perf_vpu_int16`` measures
 0.958 beats a cycle against the 0.95 it asks for, where it was 0.929 before the reads steered clear of the
 writes offered in the same cycle. Reads and writes both use their ports every cycle at one beat a cycle, so
