@@ -846,7 +846,7 @@ input delay. We keep both off long paths:
 * the operand queues store the bank of every address and form their next head and count for zero, one
   and two takes ahead, so that only a mux follows the takes.
 
-Synthesized alone (``make synth TOP=jnp_vpu``), with every port at the interface budget of 40%, the
+Synthesized alone (``make synth TOP=jnp_vpu``) with the port budgets of the constraints, the
 post-processor misses by 15.1 ps before buffering on the path from the scratchpad read ready to the bias
 read address, and meets the clock by 1.0 ps with the layout estimate. The pooled output shape is
 formed from registered copies of the layer fields over two stages, because the layer fields arrive late
