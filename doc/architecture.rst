@@ -724,10 +724,10 @@ sixteen consecutive channels, so the post-processor writes HWC words directly.
 The intake stores with every tile the number of its channels below OUT_C, so the lane validity of a beat
 needs no layer field and the decision to take a beat stays short. The region record of a tile that goes
 through the SRAM enters its queue one cycle after the tile's first beat, and the pending record counts as
-taken. Synthesized alone by ``make synth TOP=jnp_acc``, with layer fields and drained beats as inputs that
-arrive at 40% of the period, the unit has a worst slack of +2.9 ps at 2,500 ps, where 910 endpoints were
-at up to -186 ps before these two changes. The report step of that target stops on a run without
-violating paths, so the figure is taken from its log.
+taken. Synthesized alone by ``make synth TOP=jnp_acc`` with the port budgets of the constraints, the unit
+misses by 250.8 ps before buffering on the intake's pixel-word multiply, which already missed by 205.8 to
+259.5 ps before the lane masks were added and moves by about 100 ps with the seed of synthesis. Its layout
+closes that path (section Layout in the verification notes).
 
 A mode W tile drains by channel (PE ``p`` holds channel ``c0+p``, lane ``j`` pixel ``j``) but must leave by
 pixel, so it always goes through the SRAM, which serves as the transpose buffer. We use the SRAM rather than a
