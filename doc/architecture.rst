@@ -727,7 +727,7 @@ through the SRAM enters its queue one cycle after the tile's first beat, and the
 taken. Synthesized alone by ``make synth TOP=jnp_acc`` with the port budgets of the constraints, the unit
 misses by 250.8 ps before buffering on the intake's pixel-word multiply, which already missed by 205.8 to
 259.5 ps before the lane masks were added and moves by about 100 ps with the seed of synthesis. Its layout
-closes that path (section Layout in the verification notes).
+closes that path (verification notes, section Layout and gate level).
 
 A mode W tile drains by channel (PE ``p`` holds channel ``c0+p``, lane ``j`` pixel ``j``) but must leave by
 pixel, so it always goes through the SRAM, which serves as the transpose buffer. We use the SRAM rather than a
