@@ -241,14 +241,17 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   sequence and bound of the command processor and the drains of the sequencer, the recoders, the
   distribution network, the monitor and one PE are proven, while the drains of the accumulators (3 cycles),
   the post-processor (34 cycles) and the DMA behind a slow memory come from the RTL and are checked in
-  simulation only (`jnp_drain_sva`). The tests with read beats one a cycle saw at most 439 cycles.
+  simulation only (`jnp_drain_sva`). That checker bounds the design's share of a drain, from the cycle the
+  AXI port goes quiet, and not the memory's share, so a DMA that kept its port busy longer than needed would
+  pass it. The tests with read beats one a cycle saw at most 439 cycles, and behind a read latency of 2,500
+  cycles an abort ended 2,608 cycles after the write (`top_axi_long_latency_abort`).
 - A detection that reaches the command processor in the cycle in which it ends the job (STATE still BUSY)
   neither fails the job nor counts in ERR_CODE.LATER. The specification's tie rule covers only the cycle in
   which the last store finishes.
 - The specification does not say when MONITOR_MARGIN and MONITOR_THRESHOLD written while a job runs take
   effect, and no test writes them then.
-- No test checks ERR_ADDR of an abort that takes effect after the LAST layer has finished, which is the
-  address of the entry after the LAST entry.
+- The window of delayed reads in `top_err_addr_after_last` assumes that entries h + 1 and h + 2 lie next to
+  each other, which holds for the entries it uses but not where the ring wraps between them.
 - If RING_SIZE is lowered below RING_HEAD, the next doorbell walks the entries past RING_SIZE - 1 up to index
   65535 before it wraps to 0. The specification defines no wrap for such a head.
 - The top-level port model raises AWREADY after the first or after every W beat of a burst only in
@@ -338,8 +341,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   and the mutant table gives about as much back by judging its baseline from the logs of `make test`. A
   run needs about 3 GB of free disk, and one that found too little failed in the coverage builds of the
   three largest unit benches.
-- The proof `jnp_cmd.bound` of `make formal` took 63 to 112 s in most runs but 478 s in one and ran past its
-  600 s limit in another, both on a machine running many other jobs, where it fails as a time-out.
+- The proof `jnp_cmd.bound` of `make formal` took 34 to 151 s in recent runs and 478 s in an earlier one,
+  against its 600 s limit, on machines running many other jobs, where it fails as a time-out. Its input
+  that says the DMA's port is quiet is free, and its link to the real AXI port is not proved.
 - The bound checkers take about a quarter of the simulator's CPU time. On a machine loaded far beyond its
   cores the simulator often restarts a long test from its first cycle after an internal fault, which loses
   the CPU time spent and can exceed the 900 s `TEST_TIMEOUT`.
