@@ -252,6 +252,18 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   effect, and no test writes them then.
 - The window of delayed reads in `top_err_addr_after_last` assumes that entries h + 1 and h + 2 lie next to
   each other, which holds for the entries it uses but not where the ring wraps between them.
+- No top-level test checks the fetch-ahead rule (at most two fetches after the LAST entry and every entry
+  before it have arrived, none later than four cycles) or the watchdog restart at most 11 cycles after a
+  layer's last B response. The command processor's bench checks both at its own ports. A fetch offered past
+  the LAST entry is never withdrawn, so a DMA engine that held it off would make the job wait longer.
+- The specification's drain rules say when an AXI error is detected. When a scratchpad, accumulator or
+  residue error counts as detected, relative to the AXI port, has not been traced, and the DMA engine stops
+  issuing one cycle after the command processor records the error.
+- The accumulator part of `top_ecc_correct` reads ACC_CE_COUNT as 0 and does not check it, so no top-level
+  test makes the accumulator SRAM correct a word. The accumulator bench does (`acc_ecc`).
+- Unit benches start their RAMs from unknown values in the simulator and from zeros under Verilator, so
+  stale SRAM contents reach only the top-level tests with random initial state and the accumulator bench,
+  which fills its SRAM with random words (`acc_random_sram`).
 - If RING_SIZE is lowered below RING_HEAD, the next doorbell walks the entries past RING_SIZE - 1 up to index
   65535 before it wraps to 0. The specification defines no wrap for such a head.
 - The top-level port model raises AWREADY after the first or after every W beat of a burst only in
