@@ -410,8 +410,16 @@ module jnp_acc
   // Plain writes wait while a combine is in flight, so that tiles are committed in order. A direct
   // tile combines only at the head of the region queue once every older beat has returned, and
   // against output credit.
+  //
+  // The beat that ends the layer is read only after the tile's last drained beat, because the
+  // post-processor then ends the layer and the next start frees the bias banks. Later beats of
+  // PEs outside the output would otherwise wait for a bank that is never loaded.
+  logic direct_draining;  // the write head's tile still has beats to take
+
+  assign direct_draining = tile_started && tile_region == write_head.slot[SLOT_W-1-:REGION_W];
   assign direct_go = region_valid && meta_count == '0 && out_credit &&
-      region_head.region == write_head.slot[SLOT_W-1-:REGION_W];
+      region_head.region == write_head.slot[SLOT_W-1-:REGION_W] &&
+      !(write_head.flags.layer_last && direct_draining);
   assign combine_in = write_valid && write_head.combine && (!write_head.direct || direct_go);
   assign buffer_wr_valid = write_valid && !write_head.combine && write_head.write && !combine_busy;
   assign write_pop = combine_in ? combine_pop : write_valid && !combine_busy &&

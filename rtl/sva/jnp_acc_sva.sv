@@ -25,6 +25,8 @@ module jnp_acc_sva
     input logic                   direct_push,
     input logic                   meta_pending,    // readout beats in flight
     input logic                   sums_pending,    // direct sums in flight
+    input logic                   direct_last,     // direct sum that ends the layer
+    input logic                   head_draining,   // the head region's tile has beats to take
     input logic                   out_push,
     input logic                   out_space,
     input logic                   write_push,
@@ -133,6 +135,15 @@ module jnp_acc_sva
   else begin
     jnp_sva_pkg::failures++;
     $error("readout beats and direct sums in flight together");
+  end
+
+  // The post-processor ends the layer on layer_last, and the next start frees the bias banks
+  // that a held beat of a high-first tile may still wait for.
+  a_direct_last :
+  assert property (direct_last |-> !head_draining)
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("a direct tile sent layer_last before its last drained beat");
   end
 
   // QUEUES WITHOUT BACKPRESSURE
@@ -483,6 +494,8 @@ bind jnp_acc jnp_acc_sva u_acc_sva (
     .direct_push   (direct_push),
     .meta_pending  (meta_count != '0),
     .sums_pending  (sums_owed != '0),
+    .direct_last   (direct_push && sum_flags.layer_last),
+    .head_draining (tile_started && tile_region == region_head.region),
     .out_push      (out_push),
     .out_space     (u_out.in_ready),
     .write_push    (write_push),

@@ -36,8 +36,9 @@ module tb_acc;
   );
 
   typedef struct {
-    int                first;   // index of the tile's first expected beat
+    int                first;     // index of the tile's first expected beat
     int                count;
+    int                beat_end;  // drained beats up to the tile's last
     logic [NUM_PE-1:0] active;
   } tile_info_t;
 
@@ -244,6 +245,7 @@ module tb_acc;
             ti.count = beat_count;
             info.push_back(ti);
             if (t.high_first) split_high_first(first_beat, tiles.size() == lane_fail_tile);
+            info[info.size()-1].beat_end = beats.size();
             tiles.push_back(t);
           end
         end
@@ -357,6 +359,7 @@ module tb_acc;
     ti.count = beat_count;
     info.push_back(ti);
     if (t.high_first) split_high_first(first_beat, tiles.size() == lane_fail_tile);
+    info[info.size()-1].beat_end = beats.size();
     tiles.push_back(t);
   endtask
 
@@ -458,6 +461,14 @@ module tb_acc;
     end
     if (o.layer_last != (o.tile_last && tiles[out_tile].layer_last)) begin
       $error("tile %0d: layer_last %0b", out_tile, o.layer_last);
+      errors++;
+    end
+
+    // The post-processor may start the next layer on layer_last, so a high-first tile must have
+    // taken every drained beat by then.
+    if (o.layer_last && tiles[out_tile].high_first && beat_sent < info[out_tile].beat_end) begin
+      $error("tile %0d: layer_last after %0d of %0d drained beats", out_tile, beat_sent,
+             info[out_tile].beat_end);
       errors++;
     end
     if (out_in_tile == info[out_tile].count) begin
@@ -673,6 +684,14 @@ module tb_acc;
         add_layer(16, 20, 39, 0, 1, 1'b0, 1'b1, -1, -1, 1, 60, 40);
         out_ready_pct = 60;
         drain_pct = 80;
+      end
+      // A 2x2 output of 43 channels leaves 4 active PEs in each 8x8 tile and 3 lanes in the last
+      // channel group. Every tile is high-first, and the layer follows a plain one.
+      "sparse_hf": begin
+        add_layer(5, 6, 24, 1, 1, 1'b0, 1'b1, -1, -1, 1, 0, 0);
+        add_layer(2, 2, 43, 2, 0, 1'b0, 1'b1, -1, -1, 1, 0, 100);
+        out_ready_pct = 60;
+        drain_pct = 90;
       end
       default:  $fatal(1, "unknown scenario %s", scenario);
     endcase
