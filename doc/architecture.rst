@@ -753,7 +753,9 @@ words and adds them, with up to four half beats in flight.
 * In mode A the tile is direct. Its sums go to the output queue in drain order, as the beats of a bypassed
   tile do, and the tile is never read out. A direct tile combines only when its region record is at the head
   of the queue, so every older tile has been read, and each beat reserves its place in the output queue
-  before its first read. The record leaves with the last sum.
+  before its first read. The record leaves with the last sum. The sum that ends the layer waits until every
+  beat of its tile has been drained, also those of PEs outside the output, because the next layer's start
+  frees the bias banks that a waiting lower round may still need.
 * In mode W the sums are written back, and the tile is committed and read out by pixel like any other.
 
 Readout of older tiles comes before combine reads, and plain writes wait while a combine is in flight, so
