@@ -78,29 +78,30 @@ architecture's budget where that is said.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | MAC utilization, dense INT8 3x3 conv 56x56x64 to 64, stride 1, padding 1, data in the scratchpad, SKIP_MODE and SLICE_ORDER auto | at least 85% of 512 a cycle | 99.9% (226,088 cycles) | `make test T=top_perf_conv` |
-| Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 55.7% (125,803 cycles) of the MAC-bound minimum (225,792 cycles), which is stricter | `make test T=top_perf_conv_half_zero` |
+| Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 55.7% (125,788 cycles) of the MAC-bound minimum (225,792 cycles), which is stricter | `make test T=top_perf_conv_half_zero` |
 | Same layer, forced mode W | at least 85% of 512 a cycle, as in mode A | 99.3% (227,424 cycles) | `make test T=top_perf_conv_mode_w` |
 | 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 90.8% | `make test T=top_perf_feed` |
 | Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 91.3% | `make test T=top_perf_feed` |
 | Depthwise 3x3 56x56x64, INT8 | at least 25% (architecture budget) | 24.5% (14,383 cycles) | `make test T=top_perf_feed` |
-| Depthwise 3x3 48x48x64 INT8, stride 2 | reported only | 9.9% (6,536 cycles) | `make test T=top_review_depthwise_stride2` |
+| Depthwise 3x3 48x48x64 INT8, stride 2 | reported only | 9.9% (6,529 cycles) | `make test T=top_review_depthwise_stride2` |
 | INT4 x INT4 3x3 conv 16x8x64 to 64, mode A, activations with 50% zero slices | below the dense cycle count | 2,105 against 2,749 dense cycles (76.6%) | `make test T=top_modes_int4_sparse` |
 | Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 4,783 against 4,905 dense cycles | `make test T=top_modes_wgt_sparse` |
 | Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles (95.4% in auto mode) | `make test T=feed_mode_w_perf` |
-| High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.22 times | `make test T=top_modes_high_first` |
-| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | at most 4.0 times | 2.58 times (10,010 against 3,885 cycles) | `make test T=top_modes_high_first_spec_w` |
-| Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,913 against 20,179 cycles (16.2% fewer) | `make test T=top_spec_cycles` |
-| Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 15,688 against 20,174 cycles (22.2% fewer) | `make test T=top_spec_cycles` |
-| Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles) | fewer cycles than without | 10,428 against 10,430 cycles | `make test T=top_spec_cycles_two_blocks` |
+| High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.12 times | `make test T=top_modes_high_first` |
+| High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | at most 4.0 times | matrix multiply and 1x1 conv of 64 channels 2.05 times, 16 channels 2.41, 256 channels 3.96; 1.77 times in mode W | `make test T=top_modes_high_first_bound` |
+| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | at most 4.0 times | 2.58 times (10,007 against 3,885 cycles) | `make test T=top_modes_high_first_spec_w` |
+| Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,666 against 19,927 cycles (16.4% fewer) | `make test T=top_spec_cycles` |
+| Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 15,445 against 19,931 cycles (22.5% fewer) | `make test T=top_spec_cycles` |
+| Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 10,172 against 10,175 cycles, and 10,175 to 10,184 against 10,180 to 10,190 on the three data sets whose upper input rows are zero (3 to 7 fewer) | `make test T=top_spec_cycles_two_blocks` |
 | DMA read, contiguous, 300-cycle memory | at least 10 GB/s | 12.5 GB/s | `make test T=top_perf_dma_read` |
-| DMA store, contiguous, 300-cycle memory | reported only | 10.2 GB/s | `make test T=top_perf_dma_store` |
+| DMA store, contiguous, 300-cycle memory | reported only | 10.3 GB/s | `make test T=top_perf_dma_store` |
 | DMA read, 256-byte rows at a 1 KiB pitch | reported only | 7.56 GB/s | `make test T=dma_bandwidth` |
 | Descriptor fetch gap, ring of 24 small 1x1 layers, 300-cycle memory | no gap | 0 cycles | `make test T=top_ring_gap` |
-| Elementwise add, INT8, 32x32x64 | one beat a cycle | 1.000 beats a cycle | `make test T=top_perf_vpu_add` |
-| Same add with INT16 outputs | at least 0.95 beats a cycle | 0.957 beats a cycle | `make test T=top_perf_vpu_int16` |
+| Elementwise add, INT8, 32x32x64, from the cycles of the 8x32x64 add, six data sets | one beat a cycle | missed: 0.999 to 1.000 beats a cycle (3,071 to 3,075 cycles for 3,072 beats), below 0.9995 on one data set (known issues) | `make test T=top_perf_vpu_add` |
+| Same add with INT16 outputs | at least 0.95 beats a cycle | 0.959 beats a cycle | `make test T=top_perf_vpu_int16` |
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
-| Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,809 cycles with the youngest burst returned first | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first"` |
+| Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,809 cycles with the youngest burst returned first. Behind a read latency of 2,500 cycles an abort took 2,608 cycles, within `L + 786` | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first top_axi_long_latency_abort"` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -20.3 ps before buffering on 3 endpoints of the post-processor (46.5 ps in all), so the target fails its own check, the same in two runs; +16.0 ps with the layout estimate; 2,789,081 cells, 530,025 registers, 750,328 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
 | Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | all 11 units pass on the RTL of the `make synth` run above, with at least 42.1 ps of setup slack (`jnp_cmd`, WC) and 5.4 ps of hold slack (`jnp_seq`, BC); figures by unit below and in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
 | Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 19.9 s of CPU, 158 cycles per CPU second). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on that netlist and on the netlist of the release RTL (3,735 to 4,185 cycles) | `make gates` |
