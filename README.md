@@ -171,16 +171,37 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - A depthwise super-tile starts at most every 64 cycles, because the monitor's estimator takes about 52
   cycles a super-tile and its report queues overflowed on a 1x1 INT16 depthwise layer of one tile a
   super-tile. Small split depthwise layers gain little or nothing from the second port.
+- `top_perf_vpu_add` fails. The INT8 add of 32x32x64 takes 3,071 to 3,075 cycles more than the add of
+  8x32x64 on six data sets, against one beat a cycle for the 3,072 extra beats (the test allows 0.9995).
+  Both read ports of the post-processor are busy every cycle in such an add, so a read that meets a bank's
+  write-back is lost for good. The post-processor steers its own writes off the banks that its operand
+  reads need three cycles later, but the scrubber's write-backs cannot be seen from it, and once its write
+  queue is three quarters full it writes wherever the words go. A longer add loses more.
 - Speculation saves cycles only in layers whose tiles have long lower passes. A tile predicted to drop waits
   for its decision only when its lower passes take at least 512 dense cycles, because the wait idles the
   array for about 300 cycles. The 16x16x32 to 64 layer of `top_spec_cycles_two_blocks` drops 10 of its 16
-  tiles whole (2,880 lower-pass cycles) but saves 2 cycles (10,428 against 10,430), because its decisions
-  arrive after the sequencer has left each tile, and holding its tiles made it 18.4% slower. Running the
+  tiles whole (2,880 lower-pass cycles) but saves only 3 to 7 cycles on four data sets, because its
+  decisions arrive after the sequencer has left each tile, and holding its tiles made it 18.4% slower. Running the
   next tile's top pass while a tile waits for its decision has not been built.
 - The PE holds a closed accumulator bank for one cycle after its last add only to keep the drain latency of
-  the earlier PE pipeline. With the drain a cycle earlier, `top_spec_cycles_two_blocks` took 10,439 cycles
-  with speculation against 10,425 without, so the gain of that layer depends on the drain latency to the
-  cycle.
+  the earlier PE pipeline. With the drain a cycle earlier, an earlier design took 14 cycles more on the
+  layer of `top_spec_cycles_two_blocks` with speculation than without, so the gain of that layer depends
+  on the drain latency to the cycle.
+- In a layer that holds its patch, a mode A high-first tile sends the markers of its lower passes at once,
+  so a decision that arrives later no longer cuts them short, and only a tile that waits for its decision
+  saves its lower passes. `feed_drop` now cuts one tile late where it cut seven, and no test cuts a held
+  mode A tile late.
+- A mode A high-first tile takes four half-beat accesses of the accumulator SRAM for every output beat,
+  which equals the four passes of an INT16 streamed operand. A layer whose merged order drained at a beat
+  a cycle would therefore sit at the 4.0 times bound of high-first order with no margin. Every layer
+  measured drained at a beat every two cycles or slower in merged order, and the largest ratio measured is
+  3.96 (`top_modes_high_first_bound`, 256 input channels, bound by the word port).
+- A bypassed mode A tile sends the end of its layer before the beats of PEs outside the output have
+  drained, so the next layer's start and configuration reach the accumulator unit under those beats. This
+  is harmless only because bypassed tiles are never high-first or waiting for a speculation decision. The
+  bias unit frees its banks at a layer's start even while a tile still uses one. A direct tile whose beats
+  all lie outside the output would send no layer end, which cannot happen because pixel 0 of every block
+  and channel c0 of every tile are inside the output.
 - No test is known to reach a tile that waits for its speculation decision behind an earlier tile that is
   still undecided, because tiles with short lower passes no longer wait. `top_spec_hold` runs the wait.
 - INT4 x INT4 tiles in mode A fetch the upper half of every weight group on the word port, but only the
