@@ -200,8 +200,8 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   drained, so the next layer's start and configuration reach the accumulator unit under those beats. This
   is harmless only because bypassed tiles are never high-first or waiting for a speculation decision. The
   bias unit frees its banks at a layer's start even while a tile still uses one. A direct tile whose beats
-  all lie outside the output would send no layer end, which cannot happen because pixel 0 of every block
-  and channel c0 of every tile are inside the output.
+  all lie outside the output would send no layer end. That should not occur, because pixel 0 of every block
+  and channel c0 of every tile lie inside the output, but no assertion checks it.
 - No test is known to reach a tile that waits for its speculation decision behind an earlier tile that is
   still undecided, because tiles with short lower passes no longer wait. `top_spec_hold` runs the wait.
 - INT4 x INT4 tiles in mode A fetch the upper half of every weight group on the word port, but only the
