@@ -102,9 +102,9 @@ architecture's budget where that is said.
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,809 cycles with the youngest burst returned first. Behind a read latency of 2,500 cycles an abort took 2,608 cycles, within `L + 786` | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first top_axi_long_latency_abort"` |
-| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -20.3 ps before buffering on 3 endpoints of the post-processor (46.5 ps in all), so the target fails its own check, the same in two runs; +16.0 ps with the layout estimate; 2,789,081 cells, 530,025 registers, 750,328 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
+| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -117.7 ps before buffering on 176 endpoints (8,096.6 ps in all), so the target fails its own check; +1.0 ps with the layout estimate; 2,801,622 cells, 530,703 registers, 751,988 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
 | Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | all 11 units pass on the RTL of the `make synth` run above, with at least 42.1 ps of setup slack (`jnp_cmd`, WC) and 5.4 ps of hold slack (`jnp_seq`, BC); figures by unit below and in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
-| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed on the whole netlist with every stored byte and job register equal to the reference model, on the netlist of the `make synth` run above (3,149 cycles, 19.9 s of CPU, 158 cycles per CPU second). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on that netlist and on the netlist of the release RTL (3,735 to 4,185 cycles) | `make gates` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; on the netlist of the `make synth` run above `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed with every stored byte and job register equal to the reference model (3,149 cycles, 33.8 s of CPU). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on the same netlist (3,735 and 4,185 cycles) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 69 rows: 66 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -113,15 +113,15 @@ Area by unit, from the same `make synth` run:
 
 | Instance | Cells | Registers | Macros | Area (um2) | Share |
 |---|---|---|---|---|---|
-| `u_pe_array` | 1,902,650 | 338,408 | 640 | 312,590 | 41.7% |
-| `u_spad` | 100,226 | 20,575 | 64 | 228,932 | 30.5% |
-| `u_dist` | 149,325 | 32,170 | 198 | 75,456 | 10.1% |
-| `u_acc` | 194,733 | 43,282 | 16 | 57,075 | 7.6% |
-| `u_vpu` | 291,742 | 59,489 | 30 | 50,412 | 6.7% |
-| `u_dma` | 57,451 | 15,934 | 15 | 12,726 | 1.7% |
-| `u_cmd` | 28,266 | 7,915 | 6 | 4,678 | 0.6% |
-| `u_seq` | 21,911 | 4,797 | 0 | 3,140 | 0.4% |
-| other units and the top | 42,777 | 7,455 | 0 | 5,319 | 0.7% |
+| `u_pe_array` | 1,910,878 | 338,408 | 640 | 313,738 | 41.7% |
+| `u_spad` | 100,848 | 20,575 | 64 | 228,960 | 30.4% |
+| `u_dist` | 150,095 | 32,299 | 198 | 75,544 | 10.0% |
+| `u_acc` | 196,407 | 43,749 | 16 | 57,387 | 7.6% |
+| `u_vpu` | 292,403 | 59,521 | 30 | 50,416 | 6.7% |
+| `u_dma` | 57,718 | 15,934 | 15 | 12,756 | 1.7% |
+| `u_cmd` | 28,332 | 7,915 | 6 | 4,686 | 0.6% |
+| `u_seq` | 21,997 | 4,797 | 0 | 3,154 | 0.4% |
+| other units and the top | 42,944 | 7,505 | 0 | 5,343 | 0.7% |
 
 `make pnr` lays out each unit of `jnp_top` alone at full size, from one configuration (`syn/config.mk`) and
 the block's constraints (`syn/jnp_top.sdc`), with one PE standing for the PE array of 64. No unit is laid out
@@ -147,9 +147,8 @@ unit on the RTL of the `make synth` run above (worst slack over the WC and BC co
 The slack before buffering moved by up to 250 ps between runs of slightly different RTL, because a change in
 one unit redraws the paths of others, and by 26 ps and 198 ps on the same RTL with another seed or effort of
 synthesis (`make synth SYNTH_SEED=1`, `make synth SYNTH_EFFORT=high`), while two runs with the same settings
-gave the same netlist. The paths that failed in the recent runs were fixed in the RTL (`doc/architecture.rst`,
-section Pipelining), but the last run still has three failing endpoints in the post-processor (known issues),
-so `make synth` fails its own check. `make gates` ran on the netlist of this run.
+gave the same netlist. The last run fails on 176 endpoints (known issues), so `make synth` fails its own
+check. `make gates` ran on the netlist of this run.
 
 `.ci/run` on a clean clone with an empty HOME passed in 654 s (10.9 minutes) on the 8 cores of an otherwise
 idle machine, and in 1,933 s (32.2 minutes) on 2 cores (`taskset -c 0,1`) while the other cores ran layouts
@@ -299,26 +298,18 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   pessimistic for layers that hold their weights, so the automatic choice undervalues mode W there.
 - No checker at the post-processor asserts that output bands arrive in order. The sequencer's checker
   guards the block shape that keeps them in order.
-- `make synth` fails its own check on the slack before buffering, -20.3 ps on three endpoints of the
-  post-processor: from the pooling stride register into the row count of the pooling walker (-20.3 and -19.4
-  ps) and from the queue head of the second elementwise operand into the activation queue count (-6.8 ps).
-  The layout estimate meets the clock with 16.0 ps, on the path from `rst_n` to `s_axil_arready`. The paths
-  that failed in runs of this release were fixed in the RTL, but each fix redrew the paths of other units,
-  and runs of slightly different RTL ranged from -162.7 ps to +60.8 ps before buffering. A registered
-  stride-two flag in the pooling walker and a registered last block in the sequencer's weight walker each
-  shortened their own path, but the run with both failed elsewhere by -6.9 ps on 19 endpoints (and -1.0 ps
-  with the layout estimate), and the run with the pooling flag alone by -112.7 ps on 529 endpoints, so
-  neither was kept. Taking the pooling window's layer constants and the operand queue's port indices from
-  flops removed all three paths, but that run failed by -132.4 ps on the sequencer's weight queue head.
-  On the same RTL as the last run, seed 1 gave -45.9 ps on 127 endpoints and high effort -218.0 ps on 448,
-  while the layout estimate stayed between +6.0 and +23.0 ps in every run, so the slack before buffering
-  reflects the order in which synthesis meets the gates as much as the RTL. No release is declared while
-  this check fails. Paths that failed in some runs keep little margin: the row walker of the DMA store path
-  behind the plan handshake, the head of the accumulators' beat queue, the sequencer's tile queue head
-  (-39.5 ps in one run), the read ports of the post-processor behind the sequencer's held fetch (-136.6 ps
-  in one run) and the magnitude sums of the distribution network's rows (+33.5 ps in the last run). The
-  readies and valids of the AXI4-Lite port take `rst_n` with 40% of the period at each end, and their slack
-  with the layout estimate has been between -6.5 ps and +63.4 ps in the runs of this release.
+- `make synth` fails its own check on the slack before buffering: -117.7 ps on 176 endpoints, from the
+  command processor's flush into the held requests of the post-processor's read ports (-117.7 ps, 33
+  endpoints), in the scratchpad (-46.2 ps, 136 endpoints) and in the accumulator unit (-23.8 ps, 7
+  endpoints). The layout estimate meets the clock with 1.0 ps, on the path from the post-processor's
+  activation precision into the second elementwise operand's reserve count. The same RTL before the last
+  accumulator change gave -62.2 ps on 70 endpoints, most in the DMA engine's read order queue, and the runs
+  of the earlier release ranged from -162.7 ps to +60.8 ps and moved by up to 198 ps with the seed or effort
+  of synthesis alone. The slack before buffering therefore follows the order in which synthesis meets the
+  gates as much as the RTL, while the unit layouts, which buffer, meet the clock with the flush at its
+  interface budget. No release is declared while this check fails. The readies and valids of the AXI4-Lite
+  port take `rst_n` with 40% of the period at each end, and their slack with the layout estimate has been
+  between -6.5 ps and +63.4 ps in the runs of the earlier release.
 - The pair stage of the accumulator unit's speculation compares 34-bit signed bounds in one stage. These
   are compares, not adds, but each is a 34-bit carry chain beside the rule that no stage holds more than a
   32-bit add.
