@@ -57,9 +57,11 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - ``common_*``
      - SECDED codes (every single-bit error, many double-bit errors, poison), FIFOs, RAM wrappers
    * - registers, command processor
-     - ``regs``, ``cmd``, ``cmd_pool_area``
+     - ``regs``, ``cmd``, ``cmd_pool_area``, ``cmd_after_last``
      - every register, races, doorbell and abort rules, phases and fences, every validation sub-code,
-       watchdog, head after success and failure, and a pooling buffer product that passes 2^18
+       watchdog, head after success and failure, a pooling buffer product that passes 2^18, and ERR_ADDR of
+       an abort and a watchdog expiry after the LAST layer of one- and two-layer jobs has finished, with the
+       ring wrapping after LAST
    * - DMA
      - ``dma_*``
      - random unaligned 4-D loads and stores with stalls, 40-byte rows, flush with reads and writes in
@@ -80,7 +82,10 @@ The run time of ``make test`` and what it was cut to are given under Run time be
    * - PE array, accumulators, post-processor
      - ``pe_*``, ``acc_*``, ``vpu``
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
-       residue and ECC errors, requantization corners, elementwise add
+       residue and ECC errors, requantization corners, elementwise add. ``acc_random_sram`` fills the
+       accumulator SRAM with random words and runs mode W tiles of 39 channels and partial mode A groups
+       with no error report and no correction, and ``acc_sparse_hf`` runs high-first tiles with 4 of 64 PEs
+       inside the output and checks that the layer ends only after every beat of its last tile
    * - pooling
      - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``,
        ``top_pool_narrow``
@@ -173,15 +178,17 @@ The run time of ``make test`` and what it was cut to are given under Run time be
    * - detection of an error to STATE FAILED, at most 2,000 cycles
      - 439 cycles at most with read beats one a cycle (abort with reads outstanding); 1,538 cycles with a
        read beat every fourth cycle; 1,809 cycles with a read beat every fourth cycle and the youngest burst
-       first
+       first; 2,608 cycles behind a read latency of 2,500 cycles, within ``L + 786``
      - ``make test T=top_err_abort`` and the other ``top_err_*`` tests, ``make test
-       T=top_axi_slow_responses``, ``make test T=top_axi_drain_youngest_first``
+       T=top_axi_slow_responses``, ``make test T=top_axi_drain_youngest_first``, ``make test
+       T=top_axi_long_latency_abort``
 
 ``top_perf_vpu_add`` measures the INT8 add as the 3,072 activation words that a 32x32x64 add has beyond an
 8x32x64 add, over the difference of their JOB_CYCLES. Both run on the same resident operands behind a memory
 of latency 20, for six data sets, and the test fails a rate below 0.9995, the lowest that rounds to the
-1.000 of the target. The differences are 3,071 to 3,079 cycles (0.998 to 1.000 beats a cycle), and four data
-sets miss. With the scrubber off every data set gives exactly 3,072 cycles.
+1.000 of the target. The differences are 3,071 to 3,075 cycles (0.999 to 1.000 beats a cycle), and one data
+set misses. Without the scrubber every data set gave exactly 3,072 cycles before the post-processor steered
+its writes off the banks of its coming reads.
 
 Random ring test
 ~~~~~~~~~~~~~~~~
