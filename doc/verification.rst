@@ -349,12 +349,12 @@ and channels 48 to 63 the bias +1, so GROUPS_DROPPED is 640 by hand and in the m
 checked like the others.
 
 With ``make test T="top_spec_cycles top_spec_cycles_two_blocks"`` the first layer of ``top_spec_cycles``
-takes 16,909 cycles with SPEC_EN 1 against 20,170 (16.2% fewer, 4,608 lower-pass cycles in its 4 dropped
-tiles), and the second 15,688 against 20,173 (22.2% fewer, 6,912 lower-pass cycles in 6 tiles). The layer of
-``top_spec_cycles_two_blocks`` takes 10,428 against 10,430, although the lower passes of its 10 dropped
+takes 16,666 cycles with SPEC_EN 1 against 19,927 (16.4% fewer, 4,608 lower-pass cycles in its 4 dropped
+tiles), and the second 15,445 against 19,931 (22.5% fewer, 6,912 lower-pass cycles in 6 tiles). The layer of
+``top_spec_cycles_two_blocks`` takes 10,172 against 10,175, although the lower passes of its 10 dropped
 tiles take 2,880 cycles on dense operands, because its tiles do not wait and every decision comes after the
-sequencer has left the tile. Its three data sets with zero upper rows take 3 to 8 cycles more with SPEC_EN 1
-(10,429 against 10,421, 10,432 against 10,425 and 10,427 against 10,424), so the test fails there.
+sequencer has left the tile. Its three data sets with zero upper rows take 10,184 against 10,190, 10,183
+against 10,190 and 10,175 against 10,180 cycles.
 
 Speculation is always built. The unit benches ``tb_acc`` and ``tb_pe_array`` run every test with it,
 so the tests that only repeated a scenario on a bench with speculation built were folded into the tests of
