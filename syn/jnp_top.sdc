@@ -27,7 +27,7 @@ set_clock_uncertainty -hold 20 [get_clocks soc_clk]
 # Both AXI ports face an interconnect register stage, so each side gets 40% of the cycle at most and
 # at least 5% for hold. irq and fault get the same budget, because the interrupt and safety
 # controllers register them. Every port starts from these values, and the ports between units take
-# their maximum delays from the interface budgets below.
+# their delays from the interface budgets below.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock soc_clk -max [expr {0.40 * $clock_period}] $data_inputs
 set_input_delay -clock soc_clk -min [expr {0.05 * $clock_period}] $data_inputs
@@ -38,12 +38,23 @@ set_output_delay -clock soc_clk -min [expr {0.05 * $clock_period}] [all_outputs]
 # A unit synthesized alone names an interface port port.signal, and the whole block has no such port.
 # Each group of signals gets the time by which its source unit must drive it. The wire between two
 # units takes wire_allowance, and the sink unit has the rest of the cycle less the setup uncertainty.
-# The flat ports of a PE face the logic of the PE array and keep 40%.
 set wire_allowance 100
 set cycle_budget [expr {$clock_period - $setup_uncertainty}]
 
-proc set_port_budget {source_budget patterns} {
-  global cycle_budget wire_allowance
+# HOLD BETWEEN UNITS
+# A signal between two units may change from hold_offset after the SoC clock arrival on. The sink unit
+# takes hold_offset as the input's minimum delay and the source unit its negative as the output's
+# minimum delay, so the two add up to zero with no minimum delay on the wire. The source's check also
+# keeps the 20 ps of hold uncertainty. At -125 ps every source output holds to where the earlier 5%
+# minimum put it, 195 ps after the clock source edge, and every sink input must take a change from
+# 175 ps on. The AXI ports, irq, fault and rst_n keep the 5% of the SoC.
+set hold_offset -125
+
+proc set_port_budget {source_budget patterns {hold ""}} {
+  global cycle_budget wire_allowance hold_offset
+  if {$hold eq ""} {
+    set hold $hold_offset
+  }
   set inputs {}
   set outputs {}
   foreach port [get_ports -quiet $patterns] {
@@ -55,9 +66,11 @@ proc set_port_budget {source_budget patterns} {
   }
   if {[llength $inputs] > 0} {
     set_input_delay -clock soc_clk -max [expr {$source_budget + $wire_allowance}] $inputs
+    set_input_delay -clock soc_clk -min $hold $inputs
   }
   if {[llength $outputs] > 0} {
     set_output_delay -clock soc_clk -max [expr {$cycle_budget - $source_budget}] $outputs
+    set_output_delay -clock soc_clk -min [expr {-$hold}] $outputs
   }
 }
 
@@ -83,10 +96,15 @@ set_port_budget 900 {ctl.*idle ctl.done}
 
 # Scratchpad requests, from FIFO heads and held requests
 # The post-processor gates its valids with the flush and with its own reads of the same cycle.
-set_port_budget 600 {spad_*.req_* dma_wr*.req_* dma_rd*.req_* fetch_*.req_* vpu_*.req_*}
+# The scratchpad's clock tree reaches its registers 298 to 387 ps after the source at BC and up to
+# 626 ps at WC, so its request inputs hold from 50 ps after the SoC clock arrival, and the clients
+# delay their request outputs to that point.
+set spad_request_hold 50
+set_port_budget 600 {spad_*.req_* dma_wr*.req_* dma_rd*.req_* fetch_*.req_* vpu_*.req_*} \
+  $spad_request_hold
 set_port_budget 750 {
   spad_*.req_valid dma_wr*.req_valid dma_rd*.req_valid fetch_*.req_valid vpu_*.req_valid
-}
+} $spad_request_hold
 
 # Scratchpad readies
 # Each is a bank grant formed from every request of the cycle, so the scratchpad keeps 800 ps from a
