@@ -1,7 +1,10 @@
 # LAYOUT
 # Each unit of PNR_UNITS is synthesized alone by gatesyn, placed and routed by laypnr under the stock
 # OpenROAD-flow-scripts with syn/config.mk, and its routed netlist is proved equal to the RTL by eqcheck.
-# jnp_pe stands for the PE array and takes the parameters of its instance there.
+# The PE array holds its 64 PEs as copies of the PE's own layout. jnp_pe is laid out first and writes its
+# abstract (a LEF view, a timing model for each corner and its GDS), and jnp_pe_array is synthesized and
+# proved with jnp_pe as a black box and places those views as macros. jnp_pe has no instance in jnp_top
+# and takes the parameters of the PE array's.
 PNR_DIR        ?= build/pnr
 PNR_CONFIG     ?= syn/config.mk
 PNR_REPORT_TCL ?= syn/layout_report.tcl
@@ -11,12 +14,30 @@ PNR_EQ_WALL    ?= 3600
 PNR_REPORT     := tools/pnr_report.py
 PNR_PARAMS     := tools/unit_params.py
 PNR_INSTANCE_OF_jnp_pe := jnp_pe_array
+PNR_BLOCKS_jnp_pe_array := jnp_pe
+PNR_ABSTRACT_UNITS := jnp_pe
+
+# Files of the abstract of a block, in its unit's folder
+PNR_ABSTRACT = $(PNR_DIR)/$(1)/abstract/$(1).lef $(PNR_DIR)/$(1)/abstract/$(1)_WC.lib \
+  $(PNR_DIR)/$(1)/abstract/$(1)_BC.lib $(PNR_DIR)/$(1)/abstract/$(1).gds
 
 PNR_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+# The abstract of a block, written from its final layout
+define PNR_ABSTRACT_RECIPE
+@echo "pnr $*: abstract"; \
+	results=$(PNR_DIR)/$*/flow/results/asap7/$*/base; \
+	$(PNR_FLOW) do-generate_abstract > $(PNR_DIR)/$*/abstract.log 2>&1 && \
+	mkdir -p $(PNR_DIR)/$*/abstract && \
+	cp $$results/$*.lef $$results/$*_WC.lib $$results/$*_BC.lib $(PNR_DIR)/$*/abstract/ && \
+	cp $$results/6_final.gds $(PNR_DIR)/$*/abstract/$*.gds || \
+	echo "error: no abstract of $*" | tee $(PNR_DIR)/$*/abstract.err
+endef
 
 # Variables that the flow's own Makefile reads, for every step of one unit
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   JNP_ROOT=$(CURDIR) JNP_UNIT=$* JNP_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$*.v) \
+  JNP_BLOCKS="$(PNR_BLOCKS_$*)" JNP_PNR_DIR=$(abspath $(PNR_DIR)) \
   WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
 # Every unit runs even after one fails, and the summary of each is printed at the end.
@@ -38,7 +59,7 @@ endef
 
 # ONE UNIT
 pnr-%: FORCE
-	@for file in $(PNR_LIBS) $(SYNTH_LEFS); do \
+	@for file in $(PNR_LIBS) $(SYNTH_LEFS) $(foreach block,$(PNR_BLOCKS_$*),$(call PNR_ABSTRACT,$(block))); do \
 	  test -f $$file || { echo "error: no file $$file"; exit 1; }; \
 	done
 	@rm -rf $(PNR_DIR)/$*
@@ -48,13 +69,16 @@ pnr-%: FORCE
 	  $(if $(PNR_INSTANCE_OF_$*),--instance-of $(PNR_INSTANCE_OF_$*))) || exit 1; \
 	overrides=$$(for param in $$params; do printf -- '-G%s ' $$param; done); \
 	timeout $(SYNTH_TIMEOUT) $(SYNTH) --top $* $$overrides $(addprefix --lib ,$(PNR_LIBS)) \
+	  $(foreach block,$(PNR_BLOCKS_$*),--blackbox $(block) --lib $(PNR_DIR)/$(block)/abstract/$(block)_WC.lib) \
 	  --sdc $(SYNTH_SDC) --same-polarity --mem-max-bits $(SYNTH_MEMORY_MAX_BITS) --threads $(SYNTH_THREADS) --stages $(PNR_DIR)/$*/eq/in/stages \
 	  -o $(PNR_DIR)/$*/synth/$*.v -f $(RTL_FILES) > $(PNR_DIR)/$*/synth/synth.log 2>&1 && \
-	$(SYNTH) ref --top $* $$overrides $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) --findings $(PNR_DIR)/$*/eq/ref_findings.txt \
+	$(SYNTH) ref --top $* $$overrides $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) $(addprefix --blackbox ,$(PNR_BLOCKS_$*)) \
+	  --findings $(PNR_DIR)/$*/eq/ref_findings.txt \
 	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(RTL_FILES) > $(PNR_DIR)/$*/eq/ref.log 2>&1 || \
 	  { echo "error: synthesis of $* failed, see $(PNR_DIR)/$*/synth/"; python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$*; exit 1; }
 	@echo "pnr $*: layout"
 	@timeout $(PNR_TIMEOUT) $(PNR_FLOW) > $(PNR_DIR)/$*/flow.log 2>&1; echo $$? > $(PNR_DIR)/$*/flow.rc
+	$(if $(filter $*,$(PNR_ABSTRACT_UNITS)),$(PNR_ABSTRACT_RECIPE))
 	@$(PNR_FLOW) RUN_SCRIPT=$(abspath $(PNR_REPORT_TCL)) RUN_LOG_NAME_STEM=layout_report run \
 	  > $(PNR_DIR)/$*/layout_report.log 2>&1 || true
 	@echo "pnr $*: equivalence"
@@ -76,7 +100,7 @@ pnr-%: FORCE
 	  } > $(PNR_DIR)/$*/eq/job.yaml; \
 	  cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo $$? > eq.rc; \
 	fi
-	@python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$*
+	@python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$* $(if $(filter $*,$(PNR_ABSTRACT_UNITS)),--abstract)
 
 # GATE LEVEL
 # The netlist of make synth runs tb_gate and then tb_ports in poppy from unknown state, with the platform's

@@ -57,6 +57,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
     parser.add_argument("--dir", required=True, help="the unit's folder under build/pnr")
+    parser.add_argument("--abstract", action="store_true", help="the unit is a block of another unit")
     args = parser.parse_args()
 
     errors = []
@@ -115,6 +116,13 @@ def main():
             verdict = verdicts[-1][0]
     if eq_rc is not None and eq_rc.strip() != "0":
         failures.append(f"equivalence check exited with {eq_rc.strip()} ({verdict})")
+
+    # ABSTRACT
+    if args.abstract:
+        for suffix in (".lef", "_WC.lib", "_BC.lib", ".gds"):
+            path = os.path.join(args.dir, "abstract", args.unit + suffix)
+            if not os.path.isfile(path) or os.path.getsize(path) == 0:
+                errors.append(f"no abstract file {path}")
 
     # SUMMARY
     slack = " ".join(
