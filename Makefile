@@ -138,9 +138,11 @@ synth: tools
 
 # LAYOUT
 # Not run in CI. The block is far past the size that the router takes whole, so every unit of jnp_top is
-# laid out alone, with one PE standing for the PE array. Each unit must route with no DRC violation, meet
-# setup and hold at both corners and be proved equal to its RTL.
-PNR_UNITS ?= jnp_recoder jnp_regs jnp_monitor jnp_seq jnp_cmd jnp_pe jnp_dma jnp_vpu jnp_dist jnp_spad jnp_acc
+# laid out alone, and the PE array holds the layout of jnp_pe as a block, which therefore comes first.
+# Each unit must route with no DRC violation, meet setup and hold at both corners and be proved equal to
+# its RTL.
+PNR_UNITS ?= jnp_recoder jnp_regs jnp_monitor jnp_seq jnp_cmd jnp_pe jnp_pe_array jnp_dma jnp_vpu jnp_dist \
+             jnp_spad jnp_acc
 
 .PHONY: pnr gates
 

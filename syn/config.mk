@@ -24,8 +24,10 @@ export POST_MACRO_PLACE_TCL = $(JNP_ROOT)/syn/macro_tracks.tcl
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+                      $(foreach block,$(JNP_BLOCKS),$(JNP_PNR_DIR)/$(block)/abstract/$(block)_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+                      $(foreach block,$(JNP_BLOCKS),$(JNP_PNR_DIR)/$(block)/abstract/$(block)_BC.lib)
 
 # TIMING REPAIR
 # The command processor repairs hold to 20 ps instead of 0. Its BC clock tree reaches its output flops
@@ -120,5 +122,39 @@ export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_pins.tcl
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 150
 endif
+# The PE is laid out as a block of the PE array. It takes the platform's grid for a block, with straps
+# up to M5 and its supply pins on M5 (syn/pe_pdn.tcl), and its nets stop at M5, so that the array's M6
+# straps cross it and reach those pins. Its ring macros join the grid as in every other unit.
+ifeq ($(DESIGN_NAME),jnp_pe)
+export PDN_TCL = $(JNP_ROOT)/syn/pe_pdn.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# The PE array places its 64 PEs from the PE's abstract in an 8 by 8 grid with channels of
+# JNP_PE_CHANNEL um between them and at the core edge (syn/pe_array_macros.tcl), and the core is sized
+# from the PE's LEF to fit that grid. The array's own logic lies in the channels. Its grid is the
+# platform's grid for a design of blocks, whose M5 and M6 ring needs a core margin of 3 um, and its nets
+# cross the PEs on M6 to M9, with the M8 and M9 parasitics of syn/layer_rc.tcl.
+ifeq ($(DESIGN_NAME),jnp_pe_array)
+JNP_PE_LEF = $(JNP_PNR_DIR)/jnp_pe/abstract/jnp_pe.lef
+JNP_PE_SIZE := $(shell awk '$$1 == "SIZE" {print $$2, $$4; exit}' $(JNP_PE_LEF) 2> /dev/null)
+export JNP_PE_CHANNEL = 30
+JNP_CORE_MARGIN = 3
+JNP_CORE_WIDTH := $(shell echo "$(JNP_PE_SIZE)" | awk '{printf "%.3f", 8 * $$1 + 9 * $(JNP_PE_CHANNEL)}')
+JNP_CORE_HEIGHT := $(shell echo "$(JNP_PE_SIZE)" | awk '{printf "%.3f", 8 * $$2 + 9 * $(JNP_PE_CHANNEL)}')
+export ADDITIONAL_LEFS += $(JNP_PE_LEF)
+export ADDITIONAL_GDS = $(JNP_PNR_DIR)/jnp_pe/abstract/jnp_pe.gds
+export CORE_AREA = $(JNP_CORE_MARGIN) $(JNP_CORE_MARGIN) \
+  $(shell echo $(JNP_CORE_WIDTH) $(JNP_CORE_HEIGHT) | awk '{print $$1 + $(JNP_CORE_MARGIN), $$2 + $(JNP_CORE_MARGIN)}')
+export DIE_AREA = 0 0 \
+  $(shell echo $(JNP_CORE_WIDTH) $(JNP_CORE_HEIGHT) | awk '{print $$1 + 2 * $(JNP_CORE_MARGIN), $$2 + 2 * $(JNP_CORE_MARGIN)}')
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/pe_array_macros.tcl
+export MAX_ROUTING_LAYER = M9
+export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
+endif
+
+ifneq ($(DESIGN_NAME),jnp_pe_array)
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55
