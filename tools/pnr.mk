@@ -16,6 +16,10 @@ PNR_PARAMS     := tools/unit_params.py
 PNR_INSTANCE_OF_jnp_pe := jnp_pe_array
 PNR_BLOCKS_jnp_pe_array := jnp_pe
 PNR_ABSTRACT_UNITS := jnp_pe
+# The clock tree of the PE array spans its 64 PEs, and in its first layout it reached the registers 844 to
+# 1,506 ps after the source at WC, so from clock tree synthesis on its ports count from the tree's own
+# arrival (pnr_follow.tcl). The flow's PNR_ALIGN_VIRTUAL_CLOCKS=1 left the ports at 300 ps.
+PNR_FLOW_VARS_jnp_pe_array := PRE_CTS_TCL=$(CURDIR)/tools/pnr_follow.tcl
 
 # Files of the abstract of a block, in its unit's folder
 PNR_ABSTRACT = $(PNR_DIR)/$(1)/abstract/$(1).lef $(PNR_DIR)/$(1)/abstract/$(1)_WC.lib \
@@ -38,7 +42,8 @@ endef
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   JNP_ROOT=$(CURDIR) JNP_UNIT=$* JNP_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$*.v) \
   JNP_BLOCKS="$(PNR_BLOCKS_$*)" JNP_PNR_DIR=$(abspath $(PNR_DIR)) \
-  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+  $(PNR_FLOW_VARS_$*)
 
 # Every unit runs even after one fails, and the summary of each is printed at the end.
 define PNR_RECIPE
