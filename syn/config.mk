@@ -44,9 +44,16 @@ endif
 # because the routing estimate puts its BC clock tree about 24 ps later than extraction, and its
 # flop-driven outputs missed hold by up to 3.1 ps without a margin. The hold buffers then crowd the
 # pin edges of the reorder buffer macros, so they get the M5 keepout of the post-processor.
+# Its scratchpad requests hold until 370 ps at BC while their flops see the clock at about 135 ps, and
+# its inputs from other units take a change from 175 ps on, so hold repair needs about 29,000 buffers.
+# It may add as many as there are cells (syn/repair_limits.tcl), because at the default limit of 20% it
+# stopped after 12,818 and left the write data 12.1 ps short.
 ifeq ($(DESIGN_NAME),jnp_dma)
 export CORE_UTILIZATION ?= 25
 export HOLD_SLACK_MARGIN = 30
+export JNP_MAX_BUFFER_PERCENT = 100
+export PRE_CTS_TCL = $(JNP_ROOT)/syn/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(JNP_ROOT)/syn/repair_limits.tcl
 export MACRO_PIN_KEEPOUT = 0.5
 endif
 
@@ -107,20 +114,23 @@ endif
 # built to their delay, 830 to 880 ps at WC. syn/spad_macros.tcl puts the macros in two rows above a
 # band of logic along the bottom edge, with every clock pin facing rows, and the core is sized for that
 # band (about 120 um). syn/spad_pins.tcl keeps the ports of the request-to-ready paths together and puts
-# the clock in the middle of the bottom edge. Hold is repaired to 10 ps, because with no margin a bank
+# the clock in the middle of the bottom edge. Hold is repaired to 5 ps, because with no margin a bank
 # decoder register missed hold by 2.6 ps at WC after extraction.
-# Setup is repaired to 150 ps. The estimate after global routing puts the WC tree 120 ps later than
+# Setup is repaired to 180 ps. The estimate after global routing puts the WC tree 120 ps later than
 # extraction does, so the paths from the request ports to the bank registers lost that much after
 # routing, and their hold buffers had been sized to the later tree. With no margin the worst path from
 # dma_wr0.req_valid to the request registers of bank 14 had 42.9 ps after global routing and -75.4 ps
-# after extraction.
+# after extraction. The hold buffers of a request input also lie on its long path through the bank
+# arbiter to the bank's operand register. With requests held from 50 ps after the SoC clock arrival,
+# margins of 10 ps for hold and 150 ps for setup left dma_rd.req_addr 3.8 ps short of setup there at WC,
+# and 5 ps and 180 ps passed.
 ifeq ($(DESIGN_NAME),jnp_spad)
 export CORE_UTILIZATION ?= 68
 export CORE_ASPECT_RATIO = 0.64
 export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_pins.tcl
-export HOLD_SLACK_MARGIN = 10
-export SETUP_SLACK_MARGIN = 150
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 180
 endif
 # The PE is laid out as a block of the PE array. It takes the platform's grid for a block, with straps
 # up to M5 and its supply pins on M5 (syn/pe_pdn.tcl), and its nets stop at M5, so that the array's M6

@@ -98,7 +98,8 @@ set_port_budget 900 {ctl.*idle ctl.done}
 # The post-processor gates its valids with the flush and with its own reads of the same cycle.
 # The scratchpad's clock tree reaches its registers 298 to 387 ps after the source at BC and up to
 # 626 ps at WC, so its request inputs hold from 50 ps after the SoC clock arrival, and the clients
-# delay their request outputs to that point.
+# delay their request outputs to that point. Its hold buffers at the request inputs also lie on the
+# long paths through the bank arbiters, which missed setup at WC by 73.5 ps with an offset of 25 ps.
 set spad_request_hold 50
 set_port_budget 600 {spad_*.req_* dma_wr*.req_* dma_rd*.req_* fetch_*.req_* vpu_*.req_*} \
   $spad_request_hold
