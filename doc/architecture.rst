@@ -1169,9 +1169,29 @@ A unit synthesized alone names its interface ports ``port.signal`` (``dma_wr1.re
 constraints set the budgets by these names. An output gets an output delay of 2,450 ps less its source
 budget, and an input an input delay of its source budget plus 100 ps. The recoder's handshake ports share
 their names with the output port of the accumulator unit and the input port of the post-processor, so the
-recoder is recognized by its ``in.prec`` port. The AXI ports, irq, fault and rst_n keep 40% of the period,
-and so do the flat ports of a PE, which face the logic of the PE array. Every port keeps its minimum delay
-of 5%. The whole block has none of these ports, so its own synthesis does not change.
+recoder is recognized by its ``in.prec`` port. The AXI ports, irq, fault and rst_n keep 40% of the period
+and a minimum delay of 5%. The whole block has none of the interface ports, so its own synthesis does not
+change.
+
+Minimum delays between units add up. A signal may change from a hold offset after the SoC clock arrival on,
+which is -125 ps. The sink unit takes the offset as the input's minimum delay and the source unit takes its
+negative as the output's, so the two sum to zero and the wire is taken to add nothing. A source output
+must therefore hold until 195 ps after the clock source edge, which includes the 20 ps of hold
+uncertainty, and a sink input must take a change from 175 ps on. The scratchpad's request inputs
+(``req_*`` but ``req_ready``) use an offset of +50 ps instead, because its clock tree reaches its registers
+up to 387 ps after the source at BC and 626 ps at WC, and the hold buffers at its request inputs also lie
+on the long paths through its bank arbiters. The clients then hold their requests until 370 ps, which the
+DMA engine, whose request flops see the clock at about 135 ps at BC, does with a chain of hold buffers on
+every request output.
+
+The PE is laid out as a block of the PE array, and its flat ports face the array's own logic. An input is
+due when its interface signal reaches the array, plus the array's logic in front of the PE and 250 ps to
+reach all 64 PEs. ``row_valid`` is due at 1,300 ps, and ``ring_room`` must leave the PE by 2,100 ps, so
+that it crosses the array back in 250 ps and passes the 64-input AND into ``ring_ok`` in the last 100 ps.
+The layout of the PE array times these paths through the PE's timing model, so the path from the
+network's ``row_valid`` through every PE back to ``ring_ok`` is checked whole at the array. Laid out around
+its 64 PEs, the array needs far more than the 250 ps assumed for the fan-out and the return, and the path
+misses by 1,637 ps at WC (Jujube-NPU verification, section Layout and gate level).
 
 A signal that leaves a flop gets 500 ps. A unit that forms an output from an input of the same cycle gets
 the input's arrival plus the time of that path, which is why the readies get most. Unit synthesis still

@@ -1486,15 +1486,16 @@ Layout and gate level
 
 The block holds about 3 million cells, far past what the router takes in one run, so ``make pnr`` lays
 out the units of ``jnp_top`` one at a time. Each unit is synthesized alone with the parameter values of
-its instance in ``jnp_top``, and one PE (``jnp_pe``) stands for the PE array of 64. No unit is laid out
-at a reduced size. Every layout uses the one configuration ``syn/config.mk`` and the block's
-constraints ``syn/jnp_top.sdc``: a 2,500 ps clock, a maximum input and output delay of 40% of the period on
-the AXI ports, irq, fault and rst_n, the port budgets of the microarchitecture notes (section Port budgets)
-on the ports between units, and a minimum delay of 5% on every port, all counted from the clock arrival
-that the SoC gives the registers across the port (below). The router's flow times the ASAP7 slow (WC) and
-fast (BC) corners together. A unit passes with every net routed, no DRC violation after detailed
-routing, no negative setup or hold slack at either corner, and a proof by the equivalence checker that
-its routed netlist equals its RTL. ``tools/README.rst`` gives the steps.
+its instance in ``jnp_top``. The PE array is laid out in two levels: ``jnp_pe`` is laid out alone as a
+block, and ``jnp_pe_array`` holds 64 copies of that layout as macros beside its own logic (below). No
+unit is laid out at a reduced size. Every layout uses the one configuration ``syn/config.mk`` and the
+block's constraints ``syn/jnp_top.sdc``: a 2,500 ps clock, a maximum input and output delay of 40% of the
+period and a minimum of 5% on the AXI ports, irq, fault and rst_n, and the port budgets and the hold offset
+of the microarchitecture notes (section Port budgets) on the ports between units, all counted from the
+clock arrival that the SoC gives the registers across the port (below). The router's flow times the ASAP7
+slow (WC) and fast (BC) corners together. A unit passes with every net routed, no DRC violation after
+detailed routing, no negative setup or hold slack at either corner, and a proof by the equivalence checker
+that its routed netlist equals its RTL. ``tools/README.rst`` gives the steps.
 
 The clock has 50 ps of setup uncertainty and 20 ps of hold uncertainty. With 50 ps for hold as well,
 ``jnp_cmd`` and ``jnp_pe`` ended with -13.6 ps and -10.9 ps of hold slack at BC, and a 30 ps hold repair
@@ -1503,17 +1504,21 @@ margin on top of it ran hold repair out of buffers on ``jnp_recoder``, ``jnp_cmd
 The SoC balances its clock tree against the tree of the block, so the registers on the far side of a port
 see the clock edge about as late as the registers inside. The port delays therefore count from a virtual
 clock with a source latency of 300 ps, which the router keeps after the tree is built. Until then the real
-clock carries the same 300 ps as ideal latency, and the built tree takes its place. Before this change the
-port delays counted from the ideal clock edge, so every unit lost its whole insertion delay in hold
-margin at its inputs and in setup margin at its outputs. The value is the same for every unit, so a unit
-whose tree is much shorter than 300 ps loses hold margin at its outputs, and one whose tree is much longer
-loses setup margin at its outputs and hold margin at its inputs. The trees of ``jnp_regs`` and
-``jnp_monitor`` took 272 to 296 ps at WC and 142 to 156 ps at BC, and that of ``jnp_vpu`` 417 to 496 ps
-and 241 to 296 ps. Of the units in the table below, ``jnp_regs``, ``jnp_monitor`` and ``jnp_vpu`` were
-laid out with the virtual clock, the first two on the RTL of this release in 4 minutes each with the
-equivalence check, and the others have not been laid out again. Before it, ``jnp_regs`` had 340.3 ps of
-setup and 9.9 ps of hold slack at WC and 395.5 ps and 9.7 ps at BC, and ``jnp_monitor``, on its older
-RTL of 6,562 cells, 284.2 ps and 48.0 ps at WC and 891.4 ps and 10.8 ps at BC.
+clock carries the same 300 ps as ideal latency, and the built tree takes its place. The value is the same
+for every unit, so a unit whose tree is much shorter than 300 ps loses hold margin at its outputs, and one
+whose tree is much longer loses setup margin at its outputs and hold margin at its inputs. The trees of
+``jnp_regs`` and ``jnp_monitor`` take 272 to 296 ps at WC and 142 to 156 ps at BC, that of ``jnp_vpu`` 417
+to 496 ps and 241 to 296 ps, and that of ``jnp_spad`` up to 626 ps and 387 ps.
+
+The minimum delays of the ports between units follow the hold offset of the Port budgets section, so a
+signal's source and sink check the same moment and no gap is left between them. Each unit pays for the
+difference between its own tree and the 300 ps in hold buffers: a short tree at its outputs at BC, a
+long one at its inputs at WC. The scratchpad's requests hold from 50 ps after the SoC clock arrival
+instead of -125 ps, because its input hold buffers lie on the paths that also carry its request-to-grant
+logic. With an offset of 25 ps it missed setup at WC by 73.5 ps, and with 50 ps it passes. The DMA engine
+then needs about 29,000 hold buffers, more than twice the default limit of hold repair, which ``syn/config.mk`` lifts for it.
+Between the two there is little room: at an offset of 50 ps with the default limit the DMA engine missed
+hold at BC by 12.1 ps, and at 0 ps it passes with the default limit.
 
 Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
 40% detailed routing left more violations (below), and ``jnp_vpu`` keeps the 25% that it passed with.
@@ -1589,41 +1594,39 @@ reaches the registers 474 to 626 ps after the source at WC and 298 to 387 ps at 
 SoC's clock arrival of 300 ps, so the paths from the input ports need delay for hold, and hold repair added
 28,378 buffers (16% of the cells).
 
-Each unit below was run with ``make pnr PNR_UNITS=<unit>`` on the RTL, constraints and configuration of
-this release, on 2 or 3 threads while the other cores ran further layouts, syntheses and simulations. At a
-load average below 10 the larger units took 5 to 14 minutes each with the equivalence check (``jnp_dist``
-13 minutes 41 seconds, ``jnp_spad`` 5 minutes 21 seconds, ``jnp_acc`` 275 s). All eleven were then run
-again from one commit of the release, in three streams of ``make pnr`` with several units each, and gave
-the same figures.
-Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area count
-every cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
+The units below were laid out with ``make pnr`` on the RTL of this release and the constraints and
+configuration with the hold offset, in up to three streams of 2 or 3 threads while the other cores of the
+machine ran the work of others. The RTL of ``jnp_cmd`` and ``jnp_acc`` is being changed, so their rows
+only show that the hold offset closes on them. ``jnp_seq``, ``jnp_vpu`` and ``jnp_dist`` have not been laid
+out with the hold offset, and their rows are those of the earlier constraints, under which every port had
+a minimum delay of 5% at both ends. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are
+in um2. Cells and cell area count every cell but fill, tap and decap cells, and utilization is the flow's
+own figure for the core. Wall times include unit synthesis and the equivalence check.
 
-Unit            Cells   Cell area Die area Use  WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
-``jnp_recoder`` 7,298   940       2,372    44%  211.4    45.5    256.2    8.4     0   0        proved      pass
-``jnp_regs``    4,956   602       1,500    46%  289.7    51.6    370.0    12.0    0   0        proved      pass
-``jnp_monitor`` 10,755  1,612     4,096    43%  279.0    42.0    282.0    7.4     0   0        proved      pass
-``jnp_seq``     22,967  2,976     7,300    43%  178.3    47.2    229.4    5.4     0   0        proved      pass
-``jnp_cmd``     33,355  5,034     11,097   48%  42.1     57.8    265.1    12.3    0   0        proved      pass
-``jnp_pe``      28,494  4,597     11,194   43%  292.3    46.1    372.6    9.7     0   0        proved      pass
-``jnp_dma``     74,429  13,906    48,063   30%  178.7    76.2    241.3    9.0     0   0        proved      pass
-``jnp_acc``     196,336 55,359    134,985  42%  169.8    34.6    264.0    8.4     0   0        proved      pass
-``jnp_vpu``     303,140 48,385    185,614  27%  190.7    37.6    288.8    8.4     0   0        proved      pass
-``jnp_dist``    217,645 79,834    208,300  39%  78.3     37.9    299.0    11.3    0   0        proved      pass
-``jnp_spad``    179,551 236,338   342,264  70%  93.3     46.9    439.7    9.9     0   0        proved      pass
+================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== ======= =========
+Unit             Cells   Cell area Die area  Use WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict Wall time
+================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== ======= =========
+``jnp_recoder``  8,770   1,061     2,372     50% 127.9    45.5    218.9    8.4     0   0        proved      pass    52 s
+``jnp_regs``     6,833   744       1,500     56% 290.2    23.5    370.5    11.7    0   0        proved      pass    59 s
+``jnp_monitor``  11,222  1,650     4,096     44% 146.2    24.4    215.0    7.3     0   0        proved      pass    95 s
+``jnp_cmd``      33,896  5,084     11,097    48% 25.4     37.5    273.0    8.0     0   0        proved      pass    163 s
+``jnp_pe``       34,375  5,090     11,183    48% 66.3     44.5    290.0    9.6     0   0        proved      pass    210 s
+``jnp_pe_array`` 129,219 773,097   1,258,884 62% -1,647.0 n/a     n/a      n/a     n/a n/a      not run     fail    stopped
+``jnp_dma``      86,952  14,920    48,063    32% 47.8     65.1    235.0    4.7     0   0        proved      pass    132 s
+``jnp_acc``      213,920 56,742    134,985   43% 181.3    25.0    282.7    5.0     0   0        proved      pass    402 s
+``jnp_spad``     186,399 236,989   342,264   70% 68.5     23.1    444.1    3.7     0   0        proved      pass    636 s
+``jnp_seq``      22,967  2,976     7,300     43% 178.3    47.2    229.4    5.4     0   0        proved      earlier
+``jnp_vpu``      303,140 48,385    185,614   27% 190.7    37.6    288.8    8.4     0   0        proved      earlier
+``jnp_dist``     217,645 79,834    208,300   39% 78.3     37.9    299.0    11.3    0   0        proved      earlier
+================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== ======= =========
 
-The rows of ``jnp_cmd``, ``jnp_pe``, ``jnp_dma`` and ``jnp_acc`` come from layouts of the RTL of the last
-``make synth`` run, after the third round of timing fixes, on 3 threads. They took 61, 68, 99 and 275 s with
-unit synthesis and the equivalence check. The other rows are from the RTL before that round, which did not
-change those units.
-
-Every passing unit ends with 5 to 13 ps of hold slack at BC. The SoC's clock arrival of 300 ps applies at
-BC too, while the trees of the units reach their flops after 109 to 207 ps there, so an output driven
-straight from a flop has almost no hold margin. The router's estimate before extraction also puts the BC
-tree 12 to 24 ps later than extraction does, so hold repair saw some outputs meet that then missed after
-routing. ``jnp_cmd`` missed by 6.1 ps at ``ctl.cfg[50]`` and passes with a hold repair margin of 20 ps.
-``jnp_dma`` missed by 1.7 ps, then by 1.4 ps with a 10 ps margin, and with 30 ps its 18,514 hold buffers
-crowded the pin edges of the reorder buffer macros and left 11 violations. With the 30 ps margin and the
-post-processor's M5 keepout at the pin edges it passes.
+Against the earlier constraints the units lost setup slack where hold buffers now delay their inputs at
+WC (``jnp_recoder`` 211.4 to 127.9 ps, ``jnp_monitor`` 279.0 to 146.2 ps, ``jnp_cmd`` 42.1 to 25.4 ps) and
+grew by the hold buffers (``jnp_recoder`` 7,298 to 8,770 cells, ``jnp_pe`` 28,494 to 34,375 on its new
+budgets). Every passing unit ends with 3.7 to 11.7 ps of hold slack at BC. The router's estimate before
+extraction puts the BC tree 12 to 24 ps later than extraction does, so hold repair sees some paths meet
+that then miss after routing, and ``jnp_cmd``, ``jnp_dma``, ``jnp_dist`` and ``jnp_spad`` repair hold with
+a margin (``syn/config.mk`` gives each reason).
 
 ``jnp_acc`` and ``jnp_dma`` were run later, at a load average of 30 to 45, ``jnp_acc`` before the macro
 move was added and ``jnp_dma`` with the move and the 6 um halo. ``jnp_acc`` holds eight
@@ -1672,6 +1675,42 @@ and how their settings came about. Before the steps above, the two largest macro
   on the arbiters whose grants pass one AND-OR level, routed cleanly and was proved equal, but missed by
   262.9 ps of setup and 2.6 ps of hold at WC, with a tree of 21 levels and 350 ps of skew between the
   macros and the bank pipelines. Its worst path ran between the ready pins 580 um apart.
+
+PE array
+~~~~~~~~
+
+The PE array is laid out in two levels. ``jnp_pe`` is laid out alone as a block, with its nets up to M5
+and the platform's grid for a block, whose supply pins lie on M5, and the flow then writes its abstract: a
+LEF view, a timing model for each corner from the extracted layout, and its GDS. ``jnp_pe_array`` is
+synthesized with ``jnp_pe`` as a black box timed by that model (129,219 cells with the 64 PEs), and
+``syn/pe_array_macros.tcl`` places the 64 PEs in an 8 by 8 grid with channels of 30 um, which gives a core
+of 1,116 um square. The array's own logic lies in the channels, and its nets cross the PEs on M6 to M9.
+Its routed netlist is compared with its RTL with the PEs as boxes, and every PE is proved against its RTL
+in the run of ``jnp_pe``. The array's clock tree reaches the PEs and its registers 767 to 1,142 ps after
+the source at WC and 466 to 682 ps at BC, far past the SoC's 300 ps, so from clock tree synthesis on its
+ports count from the tree's own arrival. The router still takes one latency for both corners (545.9 ps
+early, 1,145.5 ps late), so the hold checks of its inputs at WC read worse than they are.
+
+The PE array does not pass. After clock tree synthesis and timing repair, with the parasitics of
+placement, 25,975 endpoints missed setup at WC, and global routing still had 3.8 million tracks of
+overflow after 7 of its 30 extra iterations, where the run was stopped. Its row in the table above gives
+the cells after synthesis, the 64 PEs among them, the area with the PEs and the worst setup slack after
+clock tree synthesis. The worst paths are the single-cycle paths that cross the array, at WC:
+
+- From ``ring.row_valid`` through ``ring_room`` of the 64 PEs and the 64-input AND to ``ring_ok``: 2,974 ps
+  from the port to the flop, where the budget leaves 1,337 ps (-1,637 ps). In the estimate after placement,
+  before timing repair, the fan-out of ``row_valid`` to the farthest PE took 1.9 ns and the return of
+  ``ring_room`` 1.3 ns.
+- The reduction of the PEs' idle flags to ``ctl.pe_idle``: -1,647 ps.
+- The queue words from the ring ports to the PEs: -1,229 ps, and ``row_valid`` into the PEs: -1,174 ps.
+- The drain values through the 64-to-1 select into the output queue: -848 ps, and ``drain.beat`` at the
+  port: -1,083 ps.
+- The drain pick, from the PEs' drain requests to the grant flops: -507 ps.
+
+The network's source budget of 950 ps for ``row_valid`` does not decide the first of these: with the
+signal at the array's port at the clock arrival, the path would still miss by 587 ps. Each of
+these paths needs a register stage between the PEs and the array's own logic, which is a change of the
+RTL.
 
 Gate level
 ~~~~~~~~~~
