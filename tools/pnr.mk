@@ -27,6 +27,12 @@ PNR_ABSTRACT = $(PNR_DIR)/$(1)/abstract/$(1).lef $(PNR_DIR)/$(1)/abstract/$(1)_W
 
 PNR_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
+# The synthesis stages name a unit's blocks without declaring them, and eqcheck leaves such stages out of
+# its hints, so each stage gets the box declarations of the reference.
+define PNR_STAGE_BOXES
+@for stage in $(PNR_DIR)/$*/eq/in/stages/*.v; do cat $(PNR_DIR)/$*/eq/in/ref.v.boxes >> $$stage; done
+endef
+
 # The abstract of a block, written from its final layout
 define PNR_ABSTRACT_RECIPE
 @echo "pnr $*: abstract"; \
@@ -81,6 +87,7 @@ pnr-%: FORCE
 	  --findings $(PNR_DIR)/$*/eq/ref_findings.txt \
 	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(RTL_FILES) > $(PNR_DIR)/$*/eq/ref.log 2>&1 || \
 	  { echo "error: synthesis of $* failed, see $(PNR_DIR)/$*/synth/"; python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$*; exit 1; }
+	$(if $(PNR_BLOCKS_$*),$(PNR_STAGE_BOXES))
 	@echo "pnr $*: layout"
 	@timeout $(PNR_TIMEOUT) $(PNR_FLOW) > $(PNR_DIR)/$*/flow.log 2>&1; echo $$? > $(PNR_DIR)/$*/flow.rc
 	$(if $(filter $*,$(PNR_ABSTRACT_UNITS)),$(PNR_ABSTRACT_RECIPE))
