@@ -1686,7 +1686,8 @@ synthesized with ``jnp_pe`` as a black box timed by that model (129,219 cells wi
 ``syn/pe_array_macros.tcl`` places the 64 PEs in an 8 by 8 grid with channels of 30 um, which gives a core
 of 1,116 um square. The array's own logic lies in the channels, and its nets cross the PEs on M6 to M9.
 Its routed netlist is compared with its RTL with the PEs as boxes, and every PE is proved against its RTL
-in the run of ``jnp_pe``. The array's clock tree reaches the PEs and its registers 767 to 1,142 ps after
+in the run of ``jnp_pe``. No routed netlist of the array exists yet, and its synthesized netlist passed
+the same check with the 64 boxes compared at their pins. The array's clock tree reaches the PEs and its registers 767 to 1,142 ps after
 the source at WC and 466 to 682 ps at BC, far past the SoC's 300 ps, so from clock tree synthesis on its
 ports count from the tree's own arrival. The router still takes one latency for both corners (545.9 ps
 early, 1,145.5 ps late), so the hold checks of its inputs at WC read worse than they are.
