@@ -1611,7 +1611,7 @@ Unit             Cells   Cell area Die area  Use WC setup WC hold BC setup BC ho
 ``jnp_monitor``  11,222  1,650     4,096     44% 146.2    24.4    215.0    7.3     0   0        proved      pass    95 s
 ``jnp_cmd``      33,896  5,084     11,097    48% 25.4     37.5    273.0    8.0     0   0        proved      pass    163 s
 ``jnp_pe``       34,375  5,090     11,183    48% 66.3     44.5    290.0    9.6     0   0        proved      pass    210 s
-``jnp_pe_array`` 129,219 773,097   1,258,884 62% -1,647.0 n/a     n/a      n/a     n/a n/a      not run     fail    stopped
+``jnp_pe_array`` 129,219 773,097   1,258,884 62% -1,647.0 n/a     n/a      n/a     n/a n/a      not run     fail    1,900 s
 ``jnp_dma``      86,952  14,920    48,063    32% 47.8     65.1    235.0    4.7     0   0        proved      pass    132 s
 ``jnp_acc``      213,920 56,742    134,985   43% 181.3    25.0    282.7    5.0     0   0        proved      pass    402 s
 ``jnp_spad``     186,399 236,989   342,264   70% 68.5     23.1    444.1    3.7     0   0        proved      pass    636 s
@@ -1693,10 +1693,11 @@ ports count from the tree's own arrival. The router still takes one latency for 
 early, 1,145.5 ps late), so the hold checks of its inputs at WC read worse than they are.
 
 The PE array does not pass. After clock tree synthesis and timing repair, with the parasitics of
-placement, 25,975 endpoints missed setup at WC, and global routing still had 3.8 million tracks of
-overflow after 7 of its 30 extra iterations, where the run was stopped. Its row in the table above gives
-the cells after synthesis, the 64 PEs among them, the area with the PEs and the worst setup slack after
-clock tree synthesis. The worst paths are the single-cycle paths that cross the array, at WC:
+placement, 25,975 endpoints missed setup at WC. Global routing then ended with 3.3 million tracks of
+overflow on 588,601 nets and 37 m of wire, with 17.7% of the die above what detailed routing can fill and
+up to 285% beside PEs 19 to 21, and the flow stopped there after 1,900 s. Its row in the table above
+gives the cells after synthesis, the 64 PEs among them, the area with the PEs and the worst setup slack
+after clock tree synthesis. The worst paths are the single-cycle paths that cross the array, at WC:
 
 - From ``ring.row_valid`` through ``ring_room`` of the 64 PEs and the 64-input AND to ``ring_ok``: 2,974 ps
   from the port to the flop, where the budget leaves 1,337 ps (-1,637 ps). In the estimate after placement,
