@@ -30,6 +30,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
                       $(foreach block,$(JNP_BLOCKS),$(JNP_PNR_DIR)/$(block)/abstract/$(block)_BC.lib)
 
 # TIMING REPAIR
+# The sequencer holds its scratchpad requests until 345 ps at BC, repairs hold to 30 ps and may add as
+# many buffers as it has cells (syn/repair_limits.tcl), as the DMA engine does. Its request addresses
+# get chains of hold buffers, which extraction puts faster than the estimate, and at the default limit
+# of 20% hold repair stopped after 4,788 buffers.
+ifeq ($(DESIGN_NAME),jnp_seq)
+export HOLD_SLACK_MARGIN = 30
+export JNP_MAX_BUFFER_PERCENT = 100
+export PRE_CTS_TCL = $(JNP_ROOT)/syn/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(JNP_ROOT)/syn/repair_limits.tcl
+endif
+
 # The command processor repairs hold to 20 ps instead of 0. Its BC clock tree reaches its output flops
 # at about 126 ps, so with the SoC clock arrival of 300 ps an output needs about 70 ps from the clock pin
 # to meet hold. The global routing estimate put that tree 12 ps later than extraction did, so the repair

@@ -107,6 +107,12 @@ set_port_budget 750 {
   spad_*.req_valid dma_wr*.req_valid dma_rd*.req_valid fetch_*.req_valid vpu_*.req_valid
 } $spad_request_hold
 
+# The sequencer's row and word fetches (fetch_* at the scratchpad) hold from 25 ps, because at 50 ps
+# its request addresses missed hold at BC by up to 13.4 ps, their hold buffers held back by setup at WC.
+set fetch_request_hold 25
+set_port_budget 600 {spad_row.req_* spad_word.req_* fetch_*.req_*} $fetch_request_hold
+set_port_budget 750 {spad_row.req_valid spad_word.req_valid fetch_*.req_valid} $fetch_request_hold
+
 # Scratchpad readies
 # Each is a bank grant formed from every request of the cycle, so the scratchpad keeps 800 ps from a
 # valid and 950 ps from an address, and the clients have 700 ps to pop a FIFO or move a pointer.
