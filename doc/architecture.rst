@@ -1182,7 +1182,8 @@ uncertainty, and a sink input must take a change from 175 ps on. The scratchpad'
 up to 387 ps after the source at BC and 626 ps at WC, and the hold buffers at its request inputs also lie
 on the long paths through its bank arbiters. The clients then hold their requests until 370 ps, which the
 DMA engine, whose request flops see the clock at about 135 ps at BC, does with a chain of hold buffers on
-every request output.
+every request output. The sequencer's row and word fetches (``fetch_*`` at the scratchpad) use +25 ps,
+because the sequencer could not hold its request addresses until 370 ps without losing their setup.
 
 The PE is laid out as a block of the PE array, and its flat ports face the array's own logic. An input is
 due when its interface signal reaches the array, plus the array's logic in front of the PE and 250 ps to

@@ -1518,7 +1518,9 @@ instead of -125 ps, because its input hold buffers lie on the paths that also ca
 logic. With an offset of 25 ps it missed setup at WC by 73.5 ps, and with 50 ps it passes. The DMA engine
 then needs about 29,000 hold buffers, more than twice the default limit of hold repair, which ``syn/config.mk`` lifts for it.
 Between the two there is little room: at an offset of 50 ps with the default limit the DMA engine missed
-hold at BC by 12.1 ps, and at 0 ps it passes with the default limit.
+hold at BC by 12.1 ps, and at 0 ps it passes with the default limit. The sequencer's fetches hold from
+25 ps, because at 50 ps its request addresses missed hold at BC by 9.7 ps, and by 13.4 ps with a hold
+margin of 30 ps, where setup at WC held its hold buffers back. The scratchpad passes with both offsets.
 
 Floorplans use 40% core utilization and a placement density of 0.55. ``jnp_dma`` gets 25%, because at
 40% detailed routing left more violations (below), and ``jnp_vpu`` keeps the 25% that it passed with.
@@ -1596,10 +1598,8 @@ SoC's clock arrival of 300 ps, so the paths from the input ports need delay for 
 
 The units below were laid out with ``make pnr`` on the RTL of this release and the constraints and
 configuration with the hold offset, in up to three streams of 2 or 3 threads while the other cores of the
-machine ran the work of others. The RTL of ``jnp_cmd`` and ``jnp_acc`` is being changed, so their rows
-only show that the hold offset closes on them. ``jnp_seq``, ``jnp_vpu`` and ``jnp_dist`` have not been laid
-out with the hold offset, and their rows are those of the earlier constraints, under which every port had
-a minimum delay of 5% at both ends. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are
+machine ran the work of others. The RTL of ``jnp_seq``, ``jnp_cmd``, ``jnp_vpu``, ``jnp_dist`` and
+``jnp_acc`` is being changed, so their rows only show whether the hold offset closes on them. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are
 in um2. Cells and cell area count every cell but fill, tap and decap cells, and utilization is the flow's
 own figure for the core. Wall times include unit synthesis and the equivalence check.
 
@@ -1609,24 +1609,27 @@ Unit             Cells   Cell area Die area  Use WC setup WC hold BC setup BC ho
 ``jnp_recoder``  8,770   1,061     2,372     50% 127.9    45.5    218.9    8.4     0   0        proved      pass    52 s
 ``jnp_regs``     6,833   744       1,500     56% 290.2    23.5    370.5    11.7    0   0        proved      pass    59 s
 ``jnp_monitor``  11,222  1,650     4,096     44% 146.2    24.4    215.0    7.3     0   0        proved      pass    95 s
+``jnp_seq``      32,303  3,749     7,300     55% 42.0     57.3    143.4    16.4    0   0        proved      pass    103 s
 ``jnp_cmd``      33,896  5,084     11,097    48% 25.4     37.5    273.0    8.0     0   0        proved      pass    163 s
 ``jnp_pe``       34,375  5,090     11,183    48% 66.3     44.5    290.0    9.6     0   0        proved      pass    210 s
 ``jnp_pe_array`` 129,219 773,097   1,258,884 62% -1,647.0 n/a     n/a      n/a     n/a n/a      not run     fail    1,900 s
 ``jnp_dma``      86,952  14,920    48,063    32% 47.8     65.1    235.0    4.7     0   0        proved      pass    132 s
+``jnp_vpu``      332,482 50,749    185,614   27% 13.3     18.9    231.8    -11.0   0   0        proved      fail    582 s
+``jnp_dist``     237,264 81,729    208,300   40% 39.1     31.7    254.1    13.8    0   0        proved      pass    1,004 s
 ``jnp_acc``      213,920 56,742    134,985   43% 181.3    25.0    282.7    5.0     0   0        proved      pass    402 s
-``jnp_spad``     186,399 236,989   342,264   70% 68.5     23.1    444.1    3.7     0   0        proved      pass    636 s
-``jnp_seq``      22,967  2,976     7,300     43% 178.3    47.2    229.4    5.4     0   0        proved      earlier
-``jnp_vpu``      303,140 48,385    185,614   27% 190.7    37.6    288.8    8.4     0   0        proved      earlier
-``jnp_dist``     217,645 79,834    208,300   39% 78.3     37.9    299.0    11.3    0   0        proved      earlier
+``jnp_spad``     192,051 237,402   342,264   70% 63.8     36.4    453.4    3.6     0   0        proved      pass    778 s
 ================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== ======= =========
 
 Against the earlier constraints the units lost setup slack where hold buffers now delay their inputs at
 WC (``jnp_recoder`` 211.4 to 127.9 ps, ``jnp_monitor`` 279.0 to 146.2 ps, ``jnp_cmd`` 42.1 to 25.4 ps) and
 grew by the hold buffers (``jnp_recoder`` 7,298 to 8,770 cells, ``jnp_pe`` 28,494 to 34,375 on its new
-budgets). Every passing unit ends with 3.7 to 11.7 ps of hold slack at BC. The router's estimate before
+budgets). Every passing unit ends with 3.6 to 16.4 ps of hold slack at BC. The router's estimate before
 extraction puts the BC tree 12 to 24 ps later than extraction does, so hold repair sees some paths meet
-that then miss after routing, and ``jnp_cmd``, ``jnp_dma``, ``jnp_dist`` and ``jnp_spad`` repair hold with
-a margin (``syn/config.mk`` gives each reason).
+that then miss after routing, and ``jnp_seq``, ``jnp_cmd``, ``jnp_dma``, ``jnp_dist`` and ``jnp_spad``
+repair hold with a margin (``syn/config.mk`` gives each reason). ``jnp_vpu`` fails: its scratchpad write
+requests, which must hold until 370 ps at BC, missed by up to 11.0 ps. With a hold margin of 30 ps and no
+limit on hold buffers it got 58,000 more cells and missed by 51.2 ps of hold at BC and 36.2 ps of setup at
+WC, so that setting was not kept.
 
 ``jnp_acc`` and ``jnp_dma`` were run later, at a load average of 30 to 45, ``jnp_acc`` before the macro
 move was added and ``jnp_dma`` with the move and the 6 um halo. ``jnp_acc`` holds eight
