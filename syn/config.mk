@@ -24,10 +24,23 @@ export POST_MACRO_PLACE_TCL = $(JNP_ROOT)/syn/macro_tracks.tcl
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+                      $(foreach block,$(JNP_BLOCKS),$(JNP_PNR_DIR)/$(block)/abstract/$(block)_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+                      $(foreach block,$(JNP_BLOCKS),$(JNP_PNR_DIR)/$(block)/abstract/$(block)_BC.lib)
 
 # TIMING REPAIR
+# The sequencer holds its scratchpad requests until 345 ps at BC, repairs hold to 30 ps and may add as
+# many buffers as it has cells (syn/repair_limits.tcl), as the DMA engine does. Its request addresses
+# get chains of hold buffers, which extraction puts faster than the estimate, and at the default limit
+# of 20% hold repair stopped after 4,788 buffers.
+ifeq ($(DESIGN_NAME),jnp_seq)
+export HOLD_SLACK_MARGIN = 30
+export JNP_MAX_BUFFER_PERCENT = 100
+export PRE_CTS_TCL = $(JNP_ROOT)/syn/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(JNP_ROOT)/syn/repair_limits.tcl
+endif
+
 # The command processor repairs hold to 20 ps instead of 0. Its BC clock tree reaches its output flops
 # at about 126 ps, so with the SoC clock arrival of 300 ps an output needs about 70 ps from the clock pin
 # to meet hold. The global routing estimate put that tree 12 ps later than extraction did, so the repair
@@ -42,9 +55,16 @@ endif
 # because the routing estimate puts its BC clock tree about 24 ps later than extraction, and its
 # flop-driven outputs missed hold by up to 3.1 ps without a margin. The hold buffers then crowd the
 # pin edges of the reorder buffer macros, so they get the M5 keepout of the post-processor.
+# Its scratchpad requests hold until 370 ps at BC while their flops see the clock at about 135 ps, and
+# its inputs from other units take a change from 175 ps on, so hold repair needs about 29,000 buffers.
+# It may add as many as there are cells (syn/repair_limits.tcl), because at the default limit of 20% it
+# stopped after 12,818 and left the write data 12.1 ps short.
 ifeq ($(DESIGN_NAME),jnp_dma)
 export CORE_UTILIZATION ?= 25
 export HOLD_SLACK_MARGIN = 30
+export JNP_MAX_BUFFER_PERCENT = 100
+export PRE_CTS_TCL = $(JNP_ROOT)/syn/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(JNP_ROOT)/syn/repair_limits.tcl
 export MACRO_PIN_KEEPOUT = 0.5
 endif
 
@@ -105,20 +125,57 @@ endif
 # built to their delay, 830 to 880 ps at WC. syn/spad_macros.tcl puts the macros in two rows above a
 # band of logic along the bottom edge, with every clock pin facing rows, and the core is sized for that
 # band (about 120 um). syn/spad_pins.tcl keeps the ports of the request-to-ready paths together and puts
-# the clock in the middle of the bottom edge. Hold is repaired to 10 ps, because with no margin a bank
+# the clock in the middle of the bottom edge. Hold is repaired to 5 ps, because with no margin a bank
 # decoder register missed hold by 2.6 ps at WC after extraction.
-# Setup is repaired to 150 ps. The estimate after global routing puts the WC tree 120 ps later than
+# Setup is repaired to 180 ps. The estimate after global routing puts the WC tree 120 ps later than
 # extraction does, so the paths from the request ports to the bank registers lost that much after
 # routing, and their hold buffers had been sized to the later tree. With no margin the worst path from
 # dma_wr0.req_valid to the request registers of bank 14 had 42.9 ps after global routing and -75.4 ps
-# after extraction.
+# after extraction. The hold buffers of a request input also lie on its long path through the bank
+# arbiter to the bank's operand register. With requests held from 50 ps after the SoC clock arrival,
+# margins of 10 ps for hold and 150 ps for setup left dma_rd.req_addr 3.8 ps short of setup there at WC,
+# and 5 ps and 180 ps passed.
 ifeq ($(DESIGN_NAME),jnp_spad)
 export CORE_UTILIZATION ?= 68
 export CORE_ASPECT_RATIO = 0.64
 export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(JNP_ROOT)/syn/spad_pins.tcl
-export HOLD_SLACK_MARGIN = 10
-export SETUP_SLACK_MARGIN = 150
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 180
 endif
+# The PE is laid out as a block of the PE array. It takes the platform's grid for a block, with straps
+# up to M5 and its supply pins on M5 (syn/pe_pdn.tcl), and its nets stop at M5, so that the array's M6
+# straps cross it and reach those pins. Its ring macros join the grid as in every other unit.
+ifeq ($(DESIGN_NAME),jnp_pe)
+export PDN_TCL = $(JNP_ROOT)/syn/pe_pdn.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# The PE array places its 64 PEs from the PE's abstract in an 8 by 8 grid with channels of
+# JNP_PE_CHANNEL um between them and at the core edge (syn/pe_array_macros.tcl), and the core is sized
+# from the PE's LEF to fit that grid. The array's own logic lies in the channels. Its grid is the
+# platform's grid for a design of blocks, whose M5 and M6 ring needs a core margin of 3 um, and its nets
+# cross the PEs on M6 to M9, with the M8 and M9 parasitics of syn/layer_rc.tcl.
+ifeq ($(DESIGN_NAME),jnp_pe_array)
+JNP_PE_LEF = $(JNP_PNR_DIR)/jnp_pe/abstract/jnp_pe.lef
+JNP_PE_SIZE := $(shell awk '$$1 == "SIZE" {print $$2, $$4; exit}' $(JNP_PE_LEF) 2> /dev/null)
+export JNP_PE_CHANNEL = 30
+JNP_CORE_MARGIN = 3
+JNP_CORE_WIDTH := $(shell echo "$(JNP_PE_SIZE)" | awk '{printf "%.3f", 8 * $$1 + 9 * $(JNP_PE_CHANNEL)}')
+JNP_CORE_HEIGHT := $(shell echo "$(JNP_PE_SIZE)" | awk '{printf "%.3f", 8 * $$2 + 9 * $(JNP_PE_CHANNEL)}')
+export ADDITIONAL_LEFS += $(JNP_PE_LEF)
+export ADDITIONAL_GDS = $(JNP_PNR_DIR)/jnp_pe/abstract/jnp_pe.gds
+export CORE_AREA = $(JNP_CORE_MARGIN) $(JNP_CORE_MARGIN) \
+  $(shell echo $(JNP_CORE_WIDTH) $(JNP_CORE_HEIGHT) | awk '{print $$1 + $(JNP_CORE_MARGIN), $$2 + $(JNP_CORE_MARGIN)}')
+export DIE_AREA = 0 0 \
+  $(shell echo $(JNP_CORE_WIDTH) $(JNP_CORE_HEIGHT) | awk '{print $$1 + 2 * $(JNP_CORE_MARGIN), $$2 + 2 * $(JNP_CORE_MARGIN)}')
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_PLACEMENT_TCL = $(JNP_ROOT)/syn/pe_array_macros.tcl
+export MAX_ROUTING_LAYER = M9
+export LAYER_PARASITICS_FILE = $(JNP_ROOT)/syn/layer_rc.tcl
+endif
+
+ifneq ($(DESIGN_NAME),jnp_pe_array)
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.55

@@ -27,7 +27,7 @@ set_clock_uncertainty -hold 20 [get_clocks soc_clk]
 # Both AXI ports face an interconnect register stage, so each side gets 40% of the cycle at most and
 # at least 5% for hold. irq and fault get the same budget, because the interrupt and safety
 # controllers register them. Every port starts from these values, and the ports between units take
-# their maximum delays from the interface budgets below.
+# their delays from the interface budgets below.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock soc_clk -max [expr {0.40 * $clock_period}] $data_inputs
 set_input_delay -clock soc_clk -min [expr {0.05 * $clock_period}] $data_inputs
@@ -38,12 +38,23 @@ set_output_delay -clock soc_clk -min [expr {0.05 * $clock_period}] [all_outputs]
 # A unit synthesized alone names an interface port port.signal, and the whole block has no such port.
 # Each group of signals gets the time by which its source unit must drive it. The wire between two
 # units takes wire_allowance, and the sink unit has the rest of the cycle less the setup uncertainty.
-# The flat ports of a PE face the logic of the PE array and keep 40%.
 set wire_allowance 100
 set cycle_budget [expr {$clock_period - $setup_uncertainty}]
 
-proc set_port_budget {source_budget patterns} {
-  global cycle_budget wire_allowance
+# HOLD BETWEEN UNITS
+# A signal between two units may change from hold_offset after the SoC clock arrival on. The sink unit
+# takes hold_offset as the input's minimum delay and the source unit its negative as the output's
+# minimum delay, so the two add up to zero with no minimum delay on the wire. The source's check also
+# keeps the 20 ps of hold uncertainty. At -125 ps every source output holds to where the earlier 5%
+# minimum put it, 195 ps after the clock source edge, and every sink input must take a change from
+# 175 ps on. The AXI ports, irq, fault and rst_n keep the 5% of the SoC.
+set hold_offset -125
+
+proc set_port_budget {source_budget patterns {hold ""}} {
+  global cycle_budget wire_allowance hold_offset
+  if {$hold eq ""} {
+    set hold $hold_offset
+  }
   set inputs {}
   set outputs {}
   foreach port [get_ports -quiet $patterns] {
@@ -55,9 +66,11 @@ proc set_port_budget {source_budget patterns} {
   }
   if {[llength $inputs] > 0} {
     set_input_delay -clock soc_clk -max [expr {$source_budget + $wire_allowance}] $inputs
+    set_input_delay -clock soc_clk -min $hold $inputs
   }
   if {[llength $outputs] > 0} {
     set_output_delay -clock soc_clk -max [expr {$cycle_budget - $source_budget}] $outputs
+    set_output_delay -clock soc_clk -min [expr {-$hold}] $outputs
   }
 }
 
@@ -83,10 +96,22 @@ set_port_budget 900 {ctl.*idle ctl.done}
 
 # Scratchpad requests, from FIFO heads and held requests
 # The post-processor gates its valids with the flush and with its own reads of the same cycle.
-set_port_budget 600 {spad_*.req_* dma_wr*.req_* dma_rd*.req_* fetch_*.req_* vpu_*.req_*}
+# The scratchpad's clock tree reaches its registers 298 to 387 ps after the source at BC and up to
+# 626 ps at WC, so its request inputs hold from 50 ps after the SoC clock arrival, and the clients
+# delay their request outputs to that point. Its hold buffers at the request inputs also lie on the
+# long paths through the bank arbiters, which missed setup at WC by 73.5 ps with an offset of 25 ps.
+set spad_request_hold 50
+set_port_budget 600 {spad_*.req_* dma_wr*.req_* dma_rd*.req_* fetch_*.req_* vpu_*.req_*} \
+  $spad_request_hold
 set_port_budget 750 {
   spad_*.req_valid dma_wr*.req_valid dma_rd*.req_valid fetch_*.req_valid vpu_*.req_valid
-}
+} $spad_request_hold
+
+# The sequencer's row and word fetches (fetch_* at the scratchpad) hold from 25 ps, because at 50 ps
+# its request addresses missed hold at BC by up to 13.4 ps, their hold buffers held back by setup at WC.
+set fetch_request_hold 25
+set_port_budget 600 {spad_row.req_* spad_word.req_* fetch_*.req_*} $fetch_request_hold
+set_port_budget 750 {spad_row.req_valid spad_word.req_valid fetch_*.req_valid} $fetch_request_hold
 
 # Scratchpad readies
 # Each is a bank grant formed from every request of the cycle, so the scratchpad keeps 800 ps from a
@@ -120,6 +145,56 @@ set_port_budget 950 {ring.row_valid}
 
 # Magnitude index, counted out of a register
 set_port_budget 900 {mag.index}
+
+# PE PORTS
+# jnp_pe is laid out as a block of the PE array, so its flat ports face the array's own logic. An input
+# is due at the time its interface signal reaches the array, plus the array's logic in front of the PE
+# and pe_fanout to reach all 64 PEs. An output is due early enough for pe_fanout back across the array
+# and the logic behind it. The array's own layout times these paths through the PE's timing model.
+# row_valid reaches the array at 1,050 ps, and ring_room then has until 2,100 ps to leave the PE,
+# because the 64-input AND in front of ring_ok takes the last 100 ps after the return.
+if {[llength [get_ports -quiet ring_room]] > 0} {
+  set pe_fanout 250
+
+  proc set_pe_input {due patterns} {
+    set ports [get_ports $patterns]
+    set_input_delay -clock soc_clk -max $due $ports
+    set_input_delay -clock soc_clk -min $::hold_offset $ports
+  }
+
+  proc set_pe_output {due patterns} {
+    set ports [get_ports $patterns]
+    set_output_delay -clock soc_clk -max [expr {$::cycle_budget - $due}] $ports
+    set_output_delay -clock soc_clk -min [expr {-$::hold_offset}] $ports
+  }
+
+  # Broadcast from the network, the command processor and the accumulators
+  set_pe_input [expr {500 + $wire_allowance + $pe_fanout}] {row*}
+  set_pe_input [expr {950 + $wire_allowance + $pe_fanout}] {row_valid*}
+  set_pe_input [expr {200 + $wire_allowance + $pe_fanout}] {flush}
+  set_pe_input [expr {500 + $wire_allowance + 50 + $pe_fanout}] {decision drop}
+
+  # Queue words, decoded and steered to their PE by lane
+  set_pe_input [expr {500 + $wire_allowance + 300 + $pe_fanout}] {q_valid q_word* q_nonzero* q_row_* q_fault}
+
+  # Drain take, from a flop of the drain arbiter
+  set_pe_input [expr {50 + $pe_fanout}] {drain_take}
+
+  # Ring room, ANDed over the 64 PEs into ring_ok
+  set_pe_output [expr {$cycle_budget - $pe_fanout - 100}] {ring_room}
+
+  # Queue pop, straight to the network's port
+  set_pe_output [expr {500 - $pe_fanout}] {q_pop}
+
+  # Drain requests, through the pick of the lowest eligible PE to the grant flops
+  set_pe_output [expr {$cycle_budget - $pe_fanout - 600}] {drain_req drain_upper drain_last drain_top}
+
+  # Drain values, through the 64-to-1 select into the output queue
+  set_pe_output [expr {$cycle_budget - $pe_fanout - 300}] {drain_values* drain_lane_res* drain_wrap_res* drain_res_fault}
+
+  # Idle, ANDed over the PEs into the idle flag of the control interface
+  set_pe_output [expr {900 - $pe_fanout - 100}] {idle}
+}
 
 # The handshake ports of a recoder have the names of the accumulator output and the post-processor
 # input, so a recoder is known by its in.prec port.
