@@ -1195,7 +1195,9 @@ sequence and a drain limit for each unit. A limit is the number of flush cycles 
 reports idle until flush falls, counting the cycle flush rises as 0. The flag sits in ``ctl_if`` or
 ``dma_if`` and is read by ``jnp_cmd``.
 
+============================= ======= ======================================================================
 Unit                          Limit   Source
+============================= ======= ======================================================================
 sequencer                     39      ``jnp_drain.seq`` and the walker tasks: a read on offer when flush
                                       rises stays until it is taken, within the client wait of 32 cycles
                                       (assumed), and is answered 5 cycles later
@@ -1214,6 +1216,7 @@ DMA, memory answering at once 12      ``jnp_dma.abort``, depth 24, two bursts ea
 DMA, any memory               Q + 396 the RTL: after the last response (Q cycles into the flush) the
                                       reorder buffer drops up to 384 beats, one a cycle in issue order,
                                       and 12 cycles are added as in the abort task
+============================= ======= ======================================================================
 
 ``jnp_cmd.sequence`` proves that a report raises flush in the next cycle and that the job fails in the cycle
 after the first cycle with flush held three cycles and every unit idle. A report is an error of a unit, a
@@ -1428,7 +1431,9 @@ that log instead of running again. Then, for each row and in parallel up to the 
 
 Each row gets one verdict:
 
+============== ====================================================== =============
 Verdict        Meaning                                                Fails the run
+============== ====================================================== =============
 killed         it built and ran, and a check, an assertion or the     no
                cycle watchdog failed
 survived       every test passed, and no eqy proof passed             yes
@@ -1438,6 +1443,7 @@ no build       compilation or elaboration failed                      yes, remov
 line gone      the old text is no longer in the file                  yes, remove the row
 no verdict     a wall-clock time-out, a missing log, or a failure     yes
                with no failed check in the log
+============== ====================================================== =============
 
 A build failure is recognized by a compiler message that starts with a file and a line number
 and says ``error:``. A failed check is an ``ERROR:`` or ``FATAL:`` message followed by its
@@ -1842,9 +1848,11 @@ of simulation CPU each.
 
 =============== ========== ======== ================= ============= ========================
 Bench           Design     Cycles   Simulation        With compile  Rate
+=============== ========== ======== ================= ============= ========================
 ``tb_gate``     netlist    2,119                      118 s
 ``tb_ports``    netlist    3,167    118 s, 68 s CPU   215 s         47 cycles per CPU second
 ``tb_ports``    RTL        3,167    8 s CPU           9 s           378 cycles per CPU second
+=============== ========== ======== ================= ============= ========================
 
 Both benches pass. The job ends 986 cycles after the doorbell on the netlist, as on the RTL, and with
 another seed of the memory model (961 cycles) it does the same. The netlist run takes 4.2 GB. A copy of
