@@ -88,6 +88,10 @@ endif
 # Detailed routing ends with 1 to 7 Min Step violations on M8, each where a one-track M8 jog ends under
 # the wider M8 pad of a VIA78, which its own iterations do not see. syn/route_repair.tcl routes the nets
 # of each violation again after detailed routing, and their neighbors too if that is not enough.
+# Setup is repaired to 100 ps. The estimate after global routing puts the WC tree up to 130 ps later
+# than extraction does (644 against 512 ps), and the hold buffers that its inputs need from
+# hold_offset lie on its paths from ctl.cfg, so with no margin ctl.cfg[151] to
+# u_patch.u_pixels.active[54] missed setup by 71.7 ps at WC after extraction.
 ifeq ($(DESIGN_NAME),jnp_dist)
 export CORE_UTILIZATION ?= 36
 export CORE_ASPECT_RATIO = 1.15
@@ -101,6 +105,7 @@ export HOLD_SLACK_MARGIN = 15
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export FASTROUTE_TCL = $(JNP_ROOT)/syn/dist_fastroute.tcl
 export POST_DETAIL_ROUTE_TCL = $(JNP_ROOT)/syn/route_repair.tcl
+export SETUP_SLACK_MARGIN = 100
 endif
 
 # Units with fakeregfile_128x64 macros give them 6 um of halo left and right, because each macro takes
