@@ -64,7 +64,7 @@ make -j3 lint test elab
 | `make mutants` | the mutant table of `dv/mutants/`, with equivalence proofs for the rows of `proofs.tsv` | yes |
 | `make coverage-full` | coverage over every test, the top-level tests included | no |
 | `make synth` | `jnp_top` synthesized at the ASAP7 slow corner, with area and timing by unit | no |
-| `make pnr` | the units of `jnp_top` laid out one at a time (one PE stands for the PE array), each routed netlist proved equal to its RTL | no |
+| `make pnr` | the units of `jnp_top` laid out one at a time, the PE array in two levels with the PE's own layout as 64 blocks, each routed netlist proved equal to its RTL | no |
 | `make gates` | the netlist of `make synth` run from unknown state in the simulator, with a register test, a convolution job at the ports, and the same job after a job failed on a load and on a store error | no |
 
 `.ci/run` installs what the flow needs and runs the test command, the proofs, the coverage and the mutants.
@@ -103,7 +103,7 @@ architecture's budget where that is said.
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,809 cycles with the youngest burst returned first. Behind a read latency of 2,500 cycles an abort took 2,608 cycles, within `L + 786` | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first top_axi_long_latency_abort"` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -117.7 ps before buffering on 176 endpoints (8,096.6 ps in all), so the target fails its own check; +1.0 ps with the layout estimate; 2,801,622 cells, 530,703 registers, 751,988 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets by interface, one PE for the PE array | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | all 11 units pass on the RTL of the `make synth` run above, with at least 42.1 ps of setup slack (`jnp_cmd`, WC) and 5.4 ps of hold slack (`jnp_seq`, BC); figures by unit below and in `doc/verification.rst` | `make pnr PNR_UNITS=<unit>` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets and hold offsets by interface, PE array in two levels | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | missed: 10 of 12 layouts pass, with at least 21.7 ps of setup slack (`jnp_dist`, WC) and 0.9 ps of hold slack (`jnp_acc`, WC); `jnp_vpu` misses by 56.0 ps of setup at WC and 46.6 ps of hold at BC, and `jnp_pe_array` by 1,647 ps of setup after clock tree synthesis, with global routing overflow (known issues) | `make pnr PNR_UNITS=<unit>` |
 | Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; on the netlist of the `make synth` run above `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed with every stored byte and job register equal to the reference model (3,149 cycles, 33.8 s of CPU). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on the same netlist (3,735 and 4,185 cycles) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 tasks pass (FIFO at three depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
@@ -124,25 +124,33 @@ Area by unit, from the same `make synth` run:
 | other units and the top | 42,944 | 7,505 | 0 | 5,343 | 0.7% |
 
 `make pnr` lays out each unit of `jnp_top` alone at full size, from one configuration (`syn/config.mk`) and
-the block's constraints (`syn/jnp_top.sdc`), with one PE standing for the PE array of 64. No unit is laid out
-at a reduced size or in parts. The distribution network is laid out whole, with its 192 register-file
-macros placed by `syn/dist_macros.tcl` so that every pin edge faces a channel, and the scratchpad with its 64
-RAM macros placed by `syn/spad_macros.tcl` (`doc/verification.rst`, section Layout and gate level). Layout by
-unit on the RTL of the `make synth` run above (worst slack over the WC and BC corners, in ps):
+the block's constraints (`syn/jnp_top.sdc`). The PE array is laid out in two levels: `jnp_pe` is laid out
+alone as a block, and its abstract (LEF view, timing model of each corner and GDS) stands for each of the 64
+PEs in the layout of `jnp_pe_array`, beside the array's own logic (the routing of queue words, the drain
+pick and the 64-to-1 drain select). The minimum delays of the ports between units follow one hold offset
+per interface group, so both ends of a signal check the same moment (`doc/architecture.rst`, section Port
+budgets). The distribution network is laid out whole, with its 192 register-file macros placed by
+`syn/dist_macros.tcl` so that every pin edge faces a channel, and the scratchpad with its 64 RAM macros
+placed by `syn/spad_macros.tcl` (`doc/verification.rst`, section Layout and gate level). No ECO or metal
+change is applied to any layout. Every unit but the PE array was laid out from commit 5e86a7d, whose RTL
+is that of the `make synth` run above (worst slack over the WC and BC corners, in ps). The PE array was
+laid out once, from commit 1e74a3e, whose PE and PE array RTL and constraints on their ports are those of
+5e86a7d, and the run stopped in global routing.
 
 | Unit | Cells | Utilization | Worst setup slack | Worst hold slack | DRC | Equivalence | Verdict |
 |---|---|---|---|---|---|---|---|
-| `jnp_recoder` | 7,298 | 44% | 211.4 | 8.4 | 0 | proved | pass |
-| `jnp_regs` | 4,956 | 46% | 289.7 | 12.0 | 0 | proved | pass |
-| `jnp_monitor` | 10,755 | 43% | 279.0 | 7.4 | 0 | proved | pass |
-| `jnp_seq` | 22,967 | 43% | 178.3 | 5.4 | 0 | proved | pass |
-| `jnp_cmd` | 33,355 | 48% | 42.1 | 12.3 | 0 | proved | pass |
-| `jnp_pe` | 28,494 | 43% | 292.3 | 9.7 | 0 | proved | pass |
-| `jnp_dma` | 74,429 | 30% | 178.7 | 9.0 | 0 | proved | pass |
-| `jnp_acc` | 196,336 | 42% | 169.8 | 8.4 | 0 | proved | pass |
-| `jnp_vpu` | 303,140 | 27% | 190.7 | 8.4 | 0 | proved | pass |
-| `jnp_dist` | 217,645 | 39% | 78.3 | 11.3 | 0 | proved | pass |
-| `jnp_spad` | 179,551 | 70% | 93.3 | 9.9 | 0 | proved | pass |
+| `jnp_recoder` | 8,770 | 50% | 127.9 | 8.4 | 0 | proved | pass |
+| `jnp_regs` | 6,833 | 56% | 290.2 | 11.7 | 0 | proved | pass |
+| `jnp_monitor` | 11,222 | 44% | 146.2 | 7.3 | 0 | proved | pass |
+| `jnp_seq` | 31,833 | 54% | 28.4 | 14.8 | 0 | proved | pass |
+| `jnp_cmd` | 33,481 | 48% | 41.5 | 8.2 | 0 | proved | pass |
+| `jnp_pe` | 34,375 | 48% | 66.3 | 9.6 | 0 | proved | pass |
+| `jnp_pe_array` | 129,219 and 64 PE blocks | 62% | -1,647 after clock tree synthesis | not reached | not reached | netlist before layout proved | fail |
+| `jnp_dma` | 86,952 | 32% | 47.8 | 4.7 | 0 | proved | pass |
+| `jnp_acc` | 217,393 | 43% | 152.8 | 0.9 | 0 | proved | pass |
+| `jnp_vpu` | 352,811 | 29% | -56.0 | -46.6 | 0 | proved | fail |
+| `jnp_dist` | 242,076 | 40% | 21.7 | 12.7 | 0 | proved | pass |
+| `jnp_spad` | 192,051 | 70% | 63.8 | 3.6 | 0 | proved | pass |
 
 The slack before buffering moved by up to 250 ps between runs of slightly different RTL, because a change in
 one unit redraws the paths of others, and by 26 ps and 198 ps on the same RTL with another seed or effort of
@@ -321,16 +329,25 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - The PE array holds 64% of the registers and 42% of the area of the block (table above), mostly the PE
   accumulators (2,048 flops a PE) and the queue of four words in each PE. Both are read and written across
   all lanes every cycle, so no register-file macro fits them.
-- `make pnr` passes for all 11 units, some with little margin. Every unit has only 5 to 13 ps of hold
-  slack at BC, because the SoC's 300 ps clock arrival applies at BC too, and `jnp_cmd`, `jnp_dma`,
-  `jnp_dist` and `jnp_spad` need hold repair margins (20, 30, 15 and 10 ps) to pass. `jnp_spad` also
-  repairs setup to 150 ps, because the estimate after global routing puts its WC clock tree about 120 ps
-  later than extraction does, a difference whose cause was not traced. Its tree (474 to 626 ps at WC) lies
-  up to 326 ps past the SoC's clock arrival, so hold repair adds 28,378 buffers (16% of its cells).
-  `jnp_dist` passes because a step after detailed routing routes the nets of its M8 Min Step violations
-  again. The router's own iterations miss that step, and a layout whose violations outlast three rounds of
-  the repair fails. The 100 ps wire allowance of the port budgets is an assumption that no layout of the
-  whole block has checked.
+- `make pnr` fails for two of its twelve layouts. `jnp_pe_array` misses by 507 to 1,647 ps of setup at WC
+  after clock tree synthesis, on its single-cycle paths across the 64 PEs (`row_valid` through `ring_room`
+  to `ring_ok`, which still misses by 587 ps with `row_valid` at the clock edge, the idle reduction, the
+  queue words into the PEs, the 64-to-1 drain select and the drain pick), and global routing stopped after
+  1,900 s with 3.3 million tracks of overflow. These paths need a register stage between the PEs and the
+  array's logic, which has not been built, and the whole-block synthesis, whose wire estimate does not see
+  the 1.1 mm of the array, does not show them. `jnp_vpu` misses by 56.0 ps of setup at WC on
+  `spad_wr.req_ready` into its write steering, behind about 430 ps of hold buffers that the hold offset of
+  -125 ps asks for on that input, and by 46.6 ps of hold at BC on the feed-through from `ctl.flush` to
+  `spad_rd1.req_valid`. Trials with an offset of 0 ps for the scratchpad readies and the post-processor's
+  requests and of -105 ps for its flush brought it to -27.7 ps of hold at BC but made the scratchpad miss
+  setup by 13.3 ps, so they were not kept.
+- The passing units have 0.9 to 14.8 ps of hold slack. The router's estimate before extraction puts the BC
+  clock trees 12 to 45 ps later than extraction does and the WC tree of the distribution network up to
+  130 ps later, so `jnp_seq`, `jnp_cmd`, `jnp_dma`, `jnp_dist` and `jnp_spad` repair with margins, and the
+  DMA engine and the sequencer need hold repair's buffer limit lifted. The scratchpad's request hold offset
+  of 50 ps leaves little room between the scratchpad's setup and its clients' hold. The hold uncertainty of
+  20 ps is counted at both ends of every signal between units. The 100 ps wire allowance of the port
+  budgets is an assumption that no layout of the whole block has checked.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only the port bench runs on the
   netlist of `make synth`, at 113 to 158 cycles per CPU second. It runs one 3x3 INT8 convolution job
   (`top_ports_conv`), and the same job after a job failed on a read or a write SLVERR (`top_ports_recovery`
