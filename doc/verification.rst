@@ -1636,40 +1636,46 @@ reaches the registers 474 to 626 ps after the source at WC and 298 to 387 ps at 
 SoC's clock arrival of 300 ps, so the paths from the input ports need delay for hold, and hold repair added
 28,378 buffers (16% of the cells).
 
-The units below were laid out with ``make pnr`` on the RTL of this release and the constraints and
-configuration with the hold offset, in up to three streams of 2 or 3 threads while the other cores of the
-machine ran the work of others. The RTL of ``jnp_seq``, ``jnp_cmd``, ``jnp_vpu``, ``jnp_dist`` and
-``jnp_acc`` is being changed, so their rows only show whether the hold offset closes on them. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are
-in um2. Cells and cell area count every cell but fill, tap and decap cells, and utilization is the flow's
-own figure for the core. Wall times include unit synthesis and the equivalence check.
+The units below were laid out with ``make pnr`` from commit 5e86a7d, in three streams of three threads,
+and the PE array, whose RTL and port constraints did not change after it, once from commit 1e74a3e. Slack
+is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area count every
+cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
 
-================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== ======= =========
-Unit             Cells   Cell area Die area  Use WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict Wall time
-================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== ======= =========
-``jnp_recoder``  8,770   1,061     2,372     50% 127.9    45.5    218.9    8.4     0   0        proved      pass    52 s
-``jnp_regs``     6,833   744       1,500     56% 290.2    23.5    370.5    11.7    0   0        proved      pass    59 s
-``jnp_monitor``  11,222  1,650     4,096     44% 146.2    24.4    215.0    7.3     0   0        proved      pass    95 s
-``jnp_seq``      32,303  3,749     7,300     55% 42.0     57.3    143.4    16.4    0   0        proved      pass    103 s
-``jnp_cmd``      33,896  5,084     11,097    48% 25.4     37.5    273.0    8.0     0   0        proved      pass    163 s
-``jnp_pe``       34,375  5,090     11,183    48% 66.3     44.5    290.0    9.6     0   0        proved      pass    210 s
-``jnp_pe_array`` 129,219 773,097   1,258,884 62% -1,647.0 n/a     n/a      n/a     n/a n/a      not run     fail    1,900 s
-``jnp_dma``      86,952  14,920    48,063    32% 47.8     65.1    235.0    4.7     0   0        proved      pass    132 s
-``jnp_vpu``      332,482 50,749    185,614   27% 13.3     18.9    231.8    -11.0   0   0        proved      fail    582 s
-``jnp_dist``     237,264 81,729    208,300   40% 39.1     31.7    254.1    13.8    0   0        proved      pass    1,004 s
-``jnp_acc``      213,920 56,742    134,985   43% 181.3    25.0    282.7    5.0     0   0        proved      pass    402 s
-``jnp_spad``     192,051 237,402   342,264   70% 63.8     36.4    453.4    3.6     0   0        proved      pass    778 s
-================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== ======= =========
+================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== =======
+Unit             Cells   Cell area Die area  Use WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Verdict
+================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== =======
+``jnp_recoder``  8,770   1,061     2,372     50% 127.9    45.5    218.9    8.4     0   0        proved      pass
+``jnp_regs``     6,833   744       1,500     56% 290.2    23.5    370.5    11.7    0   0        proved      pass
+``jnp_monitor``  11,222  1,650     4,096     44% 146.2    24.4    215.0    7.3     0   0        proved      pass
+``jnp_seq``      31,833  3,707     7,305     54% 28.4     47.5    141.8    14.8    0   0        proved      pass
+``jnp_cmd``      33,481  5,058     11,098    48% 41.5     39.4    266.8    8.2     0   0        proved      pass
+``jnp_pe``       34,375  5,090     11,183    48% 66.3     44.5    290.0    9.6     0   0        proved      pass
+``jnp_pe_array`` 129,219 773,097   1,258,884 62% -1,647.0 n/a     n/a      n/a     n/a n/a      not run     fail
+``jnp_dma``      86,952  14,920    48,063    32% 47.8     65.1    235.0    4.7     0   0        proved      pass
+``jnp_acc``      217,393 57,225    135,538   43% 152.8    0.9     287.5    2.7     0   0        proved      pass
+``jnp_vpu``      352,811 52,704    185,664   29% -56.0    35.6    240.7    -46.6   0   0        proved      fail
+``jnp_dist``     242,076 81,853    208,646   40% 21.7     12.8    265.2    12.7    0   0        proved      pass
+``jnp_spad``     192,051 237,402   342,264   70% 63.8     36.4    453.4    3.6     0   0        proved      pass
+================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== =======
 
 Against the earlier constraints the units lost setup slack where hold buffers now delay their inputs at
-WC (``jnp_recoder`` 211.4 to 127.9 ps, ``jnp_monitor`` 279.0 to 146.2 ps, ``jnp_cmd`` 42.1 to 25.4 ps) and
-grew by the hold buffers (``jnp_recoder`` 7,298 to 8,770 cells, ``jnp_pe`` 28,494 to 34,375 on its new
-budgets). Every passing unit ends with 3.6 to 16.4 ps of hold slack at BC. The router's estimate before
-extraction puts the BC tree 12 to 24 ps later than extraction does, so hold repair sees some paths meet
-that then miss after routing, and ``jnp_seq``, ``jnp_cmd``, ``jnp_dma``, ``jnp_dist`` and ``jnp_spad``
-repair hold with a margin (``syn/config.mk`` gives each reason). ``jnp_vpu`` fails: its scratchpad write
-requests, which must hold until 370 ps at BC, missed by up to 11.0 ps. With a hold margin of 30 ps and no
-limit on hold buffers it got 58,000 more cells and missed by 51.2 ps of hold at BC and 36.2 ps of setup at
-WC, so that setting was not kept.
+WC (``jnp_recoder`` 211.4 to 127.9 ps, ``jnp_monitor`` 279.0 to 146.2 ps) and grew by the hold buffers
+(``jnp_recoder`` 7,298 to 8,770 cells, ``jnp_pe`` 28,494 to 34,375 on its new budgets). The router's
+estimate before extraction puts the BC tree 12 to 45 ps later than extraction does, so hold repair sees
+some paths meet that then miss after routing, and ``jnp_seq``, ``jnp_cmd``, ``jnp_dma``, ``jnp_dist`` and
+``jnp_spad`` repair hold with a margin (``syn/config.mk`` gives each reason). ``jnp_dist`` also repairs
+setup to 100 ps, because that estimate puts its WC tree up to 130 ps later than extraction, and without
+the margin it missed setup by 71.7 ps.
+
+``jnp_vpu`` fails. Its setup misses by 56.0 ps at WC on ``spad_wr.req_ready`` into the write steering,
+behind eleven hold buffers (about 430 ps at WC) that hold repair put on the ready input, because with the
+offset of -125 ps the ready may change from 175 ps while the unit's BC tree reaches its flops at 237 to
+290 ps. Its hold misses by 46.6 ps at BC on the feed-through from ``ctl.flush`` to ``spad_rd1.req_valid``,
+where hold repair took its own buffers back because of a shared setup path. With a hold margin of 30 ps
+it missed by 51.2 ps of hold and 36.2 ps of setup. Trials with an offset of 0 ps for the scratchpad
+readies and the post-processor's requests and of -105 ps for the flush it takes brought it to -27.7 ps of
+hold at BC, but the scratchpad then missed setup at WC by 13.3 ps on ``dma_rd.req_valid`` into a bank
+register, so those offsets were not kept.
 
 ``jnp_acc`` and ``jnp_dma`` were run later, at a load average of 30 to 45, ``jnp_acc`` before the macro
 move was added and ``jnp_dma`` with the move and the 6 um halo. ``jnp_acc`` holds eight
