@@ -274,7 +274,7 @@ What is not checked yet:
   with SPEC_EN 1 and once with SPEC_EN 0 on the same data. Both runs must match the model and each other,
   and at least four layers of each test must drop groups in the model. ``make model-check`` compares the
   model's drop counts with a second implementation of the rule in NumPy on 48 random layers.
-- Layout passes for all 11 units (Layout and gate level).
+- Layout passes for 10 of its 12 runs, and the PE array and the post-processor fail (Layout and gate level).
 
 Speculation cases
 ~~~~~~~~~~~~~~~~~
