@@ -437,3 +437,19 @@ failed before its fix.
        its SRAM accesses. The layer takes 2.05 times, and 2.41 with 16 input channels.
      - ``top_modes_high_first_bound``, ``feed_high_first_perf``, ``top_modes_high_first``,
        ``acc_high_first``, ``acc_ded_hf``
+   * - A random ring, seed 101: a mode A high-first 1x1 convolution with speculation on, 43 output channels
+       and only 4 of 64 pixels inside the output. A direct tile sent the sum that ends the layer while beats
+       of PEs outside the output still waited, the next layer's start freed both bias banks, and the
+       waiting lower round held its beats for a bank for ever. The job hung.
+     - high
+     - A direct tile sends the end of its layer only after every beat of the tile has been drained. A
+       checker fails a direct layer end that leaves before its tile's last beat.
+     - ``top_random_ring_s1``, ``acc_sparse_hf``, ``acc_high_first``
+   * - The layout of ``jnp_pe_array`` with its 64 PEs as blocks of the PE's own layout. Its single-cycle
+       paths across the array (``ring_ok`` through ``row_valid`` and ``ring_room``, the idle reduction, the
+       queue words, the drain select and the drain pick) miss by 507 to 1,647 ps of setup at WC after clock
+       tree synthesis, and global routing overflows. The whole-block synthesis met them with its wire
+       estimate, and the earlier layouts laid out one PE in place of the array.
+     - high
+     - Not fixed. The paths need a register stage between the PEs and the array's logic (known issues).
+     - ``make pnr PNR_UNITS="jnp_pe jnp_pe_array"``, which fails
