@@ -1831,6 +1831,12 @@ fixes), ``tb_gate`` passed at cycle 2,114 in 8 s with compilation, and ``tb_port
 cycles after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 19.9 s of CPU, 158.0
 cycles per CPU second, 19 s with compilation).
 
+On the netlist of the ``make synth`` run of the current RTL (2,801,622 cells, 530,703 registers), with the
+lane masks and the direct high-first drain of the accumulator unit, the held high-first patch and the
+post-processor's write steering, ``tb_gate`` passed at cycle 2,114, ``tb_ports`` ended its job 949 cycles
+after the doorbell with 0 of the 33 compared beats differing (3,149 cycles, 33.8 s of CPU), and both
+recovery runs passed (3,735 and 4,185 cycles).
+
 Both recovery runs of ``tb_ports`` passed in ``make gates`` on that netlist and on the netlist of the
 ``make synth`` run of the release RTL (2,789,081 cells, 530,025 registers), with seed 1. The four runs of
 the target took 98 s and 86 s of wall time, of which the two recovery runs took 61 s and 56 s.
