@@ -158,12 +158,12 @@ synthesis (`make synth SYNTH_SEED=1`, `make synth SYNTH_EFFORT=high`), while two
 gave the same netlist. The last run fails on 176 endpoints (known issues), so `make synth` fails its own
 check. `make gates` ran on the netlist of this run.
 
-`.ci/run` on a clean clone with an empty HOME passed in 654 s (10.9 minutes) on the 8 cores of an otherwise
-idle machine, and in 1,933 s (32.2 minutes) on 2 cores (`taskset -c 0,1`) while the other cores ran layouts
-for most of its first half. On 8 cores `make test` took 277 s, with 179 simulations (all passed, 1,707 s of
-simulator CPU) and the model cross-check (678 cases), `make formal` 38 s, `make coverage` 225 s and the
-installs, lint and the mutant table the rest. On 2 cores they took 1,172 s, 74 s and 543 s. The run writes
-up to 3 GB into its clone. The figures and what was run are in `doc/verification.rst`.
+`.ci/run` on a clean clone with an empty HOME passed in 658 s (11.0 minutes) on the 8 cores of a machine
+otherwise nearly idle, with `make test` at 293 s (186 simulations, all passed but the one known failure,
+1,835 s of simulator CPU) and the model cross-check (678 cases). On 2 cores (`taskset -c 0,1`) the earlier
+release took 1,933 s (32.2 minutes), with 1,707 s of simulator CPU, and this content, which adds about
+130 s of simulator CPU, has not been measured on 2 cores. The run writes up to 3 GB into its clone. The
+figures and what was run are in `doc/verification.rst`.
 
 ## Known issues
 
