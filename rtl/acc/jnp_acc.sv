@@ -30,13 +30,8 @@ module jnp_acc
     logic [DRAIN_LANES-1:0][ACC_W-1:0] values;
     logic                              write;
     logic                              half1;     // lanes 8 to 15 hold valid outputs
-    logic [DRAIN_LANES-1:0]            used;      // lanes that carry outputs
     logic [ROTATE_W-1:0]               rotate;
     logic                              tile_end;
-    logic                              combine;   // lower passes added to the stored top pass
-    logic                              direct;    // combined sums go to the output queue
-    beat_flags_t                       flags;
-    logic [ERR_ADDR_W-1:0]             err_addr;
   } write_entry_t;
 
   typedef struct packed {
@@ -82,11 +77,7 @@ module jnp_acc
   logic                                                    p1_emit;
   logic                                                    p1_tile_end;
   logic                                                    p1_half1;
-  logic         [          DRAIN_LANES-1:0]                p1_used;
   logic         [             ROTATE_W-1:0]                p1_rotate;
-  logic                                                    p1_combine;
-  logic                                                    p1_direct;
-  logic         [           ERR_ADDR_W-1:0]                p1_err_addr;
   logic         [               SLOT_W-1:0]                p1_slot;
   out_beat_t                                               p1_beat;
 
@@ -136,9 +127,6 @@ module jnp_acc
   logic                                                    rd_grant;
   logic                                                    sram_rd_valid;
   logic                                                    sram_rd_grant;
-  logic         [            ACC_BANKS-1:0][ACC_ROW_W-1:0] sram_rd_rows;
-  logic         [             ROTATE_W-1:0]                sram_rd_rotate;
-  logic         [           HALF_LANES-1:0]                sram_rd_lanes;
   logic                                                    rd_beat_done;
   read_meta_t                                              meta_in;
   logic                                                    meta_valid;
@@ -148,8 +136,6 @@ module jnp_acc
 
   // SRAM RETURN
   logic                                                    ret_valid;
-  logic                                                    ret_tag;  // a combine read
-  logic                                                    out_ret_valid;
   logic         [           HALF_LANES-1:0][    ACC_W-1:0] ret_data;
   logic                                                    ret_high;
   logic         [           HALF_LANES-1:0][    ACC_W-1:0] ret_low;
@@ -164,47 +150,12 @@ module jnp_acc
   out_beat_t                                               out_in;
   logic         [          OUT_COUNT_W-1:0]                out_count;
 
-  // COMBINE
-  logic                                                    combine_in;
-  logic                                                    combine_pop;
-  logic                                                    combine_rd_valid;
-  logic                                                    combine_rd_grant;
-  logic         [            ACC_ROW_W-1:0]                combine_rd_row;
-  logic         [             ROTATE_W-1:0]                combine_rd_rotate;
-  logic         [           HALF_LANES-1:0]                combine_rd_lanes;
-  logic                                                    combine_wb_valid;
-  logic                                                    combine_wb_grant;
-  logic         [            ACC_ROW_W-1:0]                combine_wb_row;
-  logic         [             ROTATE_W-1:0]                combine_wb_rotate;
-  logic         [           HALF_LANES-1:0][    ACC_W-1:0] combine_wb_data;
-  logic                                                    combine_commit;
-  logic                                                    combine_fail;
-  logic         [           ERR_ADDR_W-1:0]                combine_fail_addr;
-  logic                                                    combine_busy;
-  logic                                                    combine_direct_end;
-  logic                                                    direct_go;
-  logic                                                    sum_valid;
-  logic                                                    sum_high;
-  logic                                                    sum_last;
-  logic         [             PE_IDX_W-1:0]                sum_pe;
-  logic                                                    sum_upper;
-  logic         [           HALF_LANES-1:0][    ACC_W-1:0] sum_data;
-  beat_flags_t                                             sum_flags;
-  logic         [                      2:0]                sums_owed;
-  logic         [           HALF_LANES-1:0][    ACC_W-1:0] sum_low;
-  logic                                                    direct_push;
-  logic                                                    direct_hold;
-  out_beat_t                                               direct_beat;
-
   // RESIDUE AND ERRORS
   logic                                                    fail_valid;
   logic         [           ERR_ADDR_W-1:0]                fail_addr;
   logic                                                    residue_busy;
-  logic                                                    residue_fail;
-  logic         [           ERR_ADDR_W-1:0]                residue_addr;
   logic                                                    residue_pending;
   logic         [           ERR_ADDR_W-1:0]                pending_addr;
-  logic                                                    pending_extra;
 
   assign flush = ctl.flush;
 
@@ -249,11 +200,11 @@ module jnp_acc
   // A mode A tile passes straight to the post-processor unless an earlier tile is still in the
   // SRAM or the output queue is full when its first beat arrives. Then the whole tile goes
   // through the SRAM. A mode W tile drains by channel and leaves by pixel, so it is always
-  // transposed in the SRAM. A high-first tile drains twice, its top pass and then its lower
-  // passes, and the second round is added to the first in the SRAM. A mode A high-first tile is
-  // direct, so the combined sums of its second round leave for the post-processor at once.
+  // transposed in the SRAM. A high-first tile drains twice, and its first round, the top-pass
+  // partial sums, serves only the decision and the residue check. The second round holds the
+  // whole sums and is routed like any other tile.
   logic [DRAIN_LANES-1:0] beat_pixels;  // mode W pixels of the beat inside the output
-  logic [DRAIN_LANES-1:0] beat_used;
+  logic [DRAIN_LANES-1:HALF_LANES] beat_used_high;
 
   assign meta = beat_meta(
       rec.tile.y0,
@@ -268,24 +219,24 @@ module jnp_acc
   );
   assign beat_pixels = beat.upper ? rec.pixel_mask[PIXELS_W-1:DRAIN_LANES] :
       rec.pixel_mask[DRAIN_LANES-1:0];
-  assign beat_used = rec.tile.mode_w ? beat_pixels : meta.lane_valid;
+  assign beat_used_high = rec.tile.mode_w ? beat_pixels[DRAIN_LANES-1:HALF_LANES] :
+      meta.lane_valid[DRAIN_LANES-1:HALF_LANES];
   assign emits = rec.tile.pe_active[beat.pe] &&
       (rec.tile.mode_w ? beat_pixels != '0 : meta.lane_valid != '0);
 
   assign start_sram = region_count != '0 || region_push || rd_active || meta_count != '0 ||
-      !out_credit || rec.tile.mode_w || rec.tile.high_first;
+      !out_credit || rec.tile.mode_w;
   assign route_sram = tile_started ? tile_sram : start_sram;
 
-  // A direct tile reads only while no readout tag is queued, and readout starts only after the
-  // tile's last sum, so the two counts share one term of the credit.
-  assign out_reserved = CREDIT_W'(out_count) + CREDIT_W'(meta_count | sums_owed) +
+  assign out_reserved = CREDIT_W'(out_count) + CREDIT_W'(meta_count) +
       CREDIT_W'(p1_valid && !p1_sram && p1_emit);
   assign out_credit = out_reserved < CREDIT_W'(OUT_DEPTH);
 
   always_comb begin
     beat_pop = 1'b0;
     if (beat_valid && rec_valid && !flush && !spec_hold) begin
-      if (!route_sram) beat_pop = out_credit || !emits;
+      if (beat.top_pass) beat_pop = 1'b1;
+      else if (!route_sram) beat_pop = out_credit || !emits;
       else
         beat_pop = write_count + 2'(p1_valid && p1_sram) < 2'(WRITE_DEPTH) &&
           (tile_started ||
@@ -302,8 +253,8 @@ module jnp_acc
       tile_region  <= '0;
       tile_emitted <= '0;
       region_next  <= '0;
-    end else if (beat_pop) begin
-      tile_started <= !(beat.tile_last && !beat.top_pass);
+    end else if (beat_pop && !beat.top_pass) begin
+      tile_started <= !beat.tile_last;
       if (!tile_started) begin
         tile_sram   <= start_sram;
         tile_region <= region_next;
@@ -317,19 +268,15 @@ module jnp_acc
   // STAGE P1
   always_ff @(posedge clk) begin
     if (!rst_n || flush) p1_valid <= 1'b0;
-    else p1_valid <= beat_pop;
+    else p1_valid <= beat_pop && !beat.top_pass;
   end
 
   always_ff @(posedge clk) begin
     if (beat_pop) begin
       p1_sram <= route_sram;
       p1_emit <= emits;
-      p1_tile_end <= beat.tile_last && !beat.top_pass;
-      p1_combine <= rec.tile.high_first && !beat.top_pass;
-      p1_direct <= rec.tile.high_first && !rec.tile.mode_w;
-      p1_err_addr <= rec.err_addr;
-      p1_half1 <= beat_used[DRAIN_LANES-1:HALF_LANES] != '0;
-      p1_used <= beat_used;
+      p1_tile_end <= beat.tile_last;
+      p1_half1 <= beat_used_high != '0;
       p1_rotate <= rec.tile.mode_w ? beat.pe[ROTATE_W-1:0] : '0;
       p1_slot <= {tile_started ? tile_region : region_next, beat.pe, beat.upper};
       p1_beat <= meta;
@@ -346,7 +293,7 @@ module jnp_acc
   // to keep the beat decision off the queue's head register. The pending push counts as taken.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) region_push <= 1'b0;
-    else region_push <= beat_pop && !tile_started && start_sram;
+    else region_push <= beat_pop && !beat.top_pass && !tile_started && start_sram;
   end
 
   always_ff @(posedge clk) begin
@@ -375,20 +322,13 @@ module jnp_acc
   assign write_push = p1_valid && p1_sram && (p1_emit || p1_tile_end);
 
   always_comb begin
-    write_in                  = '0;
-    write_in.slot             = p1_slot;
-    write_in.values           = p1_beat.values;
-    write_in.write            = p1_emit;
-    write_in.half1            = p1_half1;
-    write_in.used             = p1_used;
-    write_in.rotate           = p1_rotate;
-    write_in.tile_end         = p1_tile_end;
-    write_in.combine          = p1_combine;
-    write_in.direct           = p1_direct;
-    write_in.flags.tile_first = p1_beat.tile_first;
-    write_in.flags.tile_last  = p1_beat.tile_last;
-    write_in.flags.layer_last = p1_beat.layer_last;
-    write_in.err_addr         = p1_err_addr;
+    write_in          = '0;
+    write_in.slot     = p1_slot;
+    write_in.values   = p1_beat.values;
+    write_in.write    = p1_emit;
+    write_in.half1    = p1_half1;
+    write_in.rotate   = p1_rotate;
+    write_in.tile_end = p1_tile_end;
   end
 
   jnp_fifo #(
@@ -407,24 +347,10 @@ module jnp_acc
       .count    (write_count)
   );
 
-  // Plain writes wait while a combine is in flight, so that tiles are committed in order. A direct
-  // tile combines only at the head of the region queue once every older beat has returned, and
-  // against output credit.
-  //
-  // The beat that ends the layer is read only after the tile's last drained beat, because the
-  // post-processor then ends the layer and the next start frees the bias banks. Later beats of
-  // PEs outside the output would otherwise wait for a bank that is never loaded.
-  logic direct_draining;  // the write head's tile still has beats to take
-
-  assign direct_draining = tile_started && tile_region == write_head.slot[SLOT_W-1-:REGION_W];
-  assign direct_go = region_valid && meta_count == '0 && out_credit &&
-      region_head.region == write_head.slot[SLOT_W-1-:REGION_W] &&
-      !(write_head.flags.layer_last && direct_draining);
-  assign combine_in = write_valid && write_head.combine && (!write_head.direct || direct_go);
-  assign buffer_wr_valid = write_valid && !write_head.combine && write_head.write && !combine_busy;
-  assign write_pop = combine_in ? combine_pop : write_valid && !combine_busy &&
+  assign buffer_wr_valid = write_valid && write_head.write;
+  assign write_pop = write_valid &&
       (!write_head.write || (buffer_wr_grant && (write_half || !write_head.half1)));
-  assign commit = write_pop && !write_head.combine && write_head.tile_end || combine_commit;
+  assign commit = write_pop && write_head.tile_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) write_half <= 1'b0;
@@ -432,61 +358,12 @@ module jnp_acc
     else if (buffer_wr_grant) write_half <= 1'b1;
   end
 
-  // COMBINE
-  jnp_acc_combine #(
-      .SLOT_W(SLOT_W)
-  ) u_combine (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .in_valid   (combine_in),
-      .in_write   (write_head.write),
-      .in_slot    (write_head.slot),
-      .in_values  (write_head.values),
-      .in_half1   (write_head.half1),
-      .in_used    (write_head.used),
-      .in_rotate  (write_head.rotate),
-      .in_tile_end(write_head.tile_end),
-      .in_addr    (write_head.err_addr),
-      .in_direct  (write_head.direct),
-      .in_flags   (write_head.flags),
-      .in_pop     (combine_pop),
-      .rd_valid   (combine_rd_valid),
-      .rd_grant   (combine_rd_grant),
-      .rd_row     (combine_rd_row),
-      .rd_rotate  (combine_rd_rotate),
-      .rd_lanes   (combine_rd_lanes),
-      .ret_valid  (ret_valid && ret_tag),
-      .ret_data   (ret_data),
-      .wb_valid   (combine_wb_valid),
-      .wb_grant   (combine_wb_grant),
-      .wb_row     (combine_wb_row),
-      .wb_rotate  (combine_wb_rotate),
-      .wb_data    (combine_wb_data),
-      .sum_valid  (sum_valid),
-      .sum_high   (sum_high),
-      .sum_last   (sum_last),
-      .sum_pe     (sum_pe),
-      .sum_upper  (sum_upper),
-      .sum_data   (sum_data),
-      .sum_flags  (sum_flags),
-      .sums_owed  (sums_owed),
-      .commit     (combine_commit),
-      .direct_end (combine_direct_end),
-      .fail       (combine_fail),
-      .fail_addr  (combine_fail_addr),
-      .busy       (combine_busy)
-  );
-
   // READOUT
   // Tiles leave the SRAM in order, and a tile is read only after its last write. A mode A tile
-  // is read by PE and a mode W tile by pixel, each with up to four beats of 16 channels. A direct
-  // tile is never read out, and its record leaves with its last sum.
+  // is read by PE and a mode W tile by pixel, each with up to four beats of 16 channels.
   logic rd_pop;
-  logic head_direct;
 
-  assign rd_mode_w   = region_head.rec.tile.mode_w;
-  assign head_direct = region_head.rec.tile.high_first && !rd_mode_w;
+  assign rd_mode_w = region_head.rec.tile.mode_w;
 
   always_comb begin
     rd_pe = '0;
@@ -518,13 +395,13 @@ module jnp_acc
   assign rd_start_mask = rd_mode_w ? NUM_PE'(region_head.rec.pixel_mask) :
       region_head.rec.tile.pe_active;
   assign rd_empty_last = rd_start_mask == '0 && region_head.rec.tile.layer_last;
-  assign rd_start = !rd_active && region_valid && !head_direct && committed != '0 &&
+  assign rd_start = !rd_active && region_valid && committed != '0 &&
       !(p1_valid && !p1_sram) && (!rd_empty_last || meta_count == '0 && out_credit);
   assign empty_push = rd_start && rd_empty_last;
   assign rd_valid = rd_active && (rd_half || out_credit);
   assign rd_beat_done = rd_grant && (rd_half || !rd_half1);
   assign rd_pop = rd_beat_done && rd_beat_last || rd_start && rd_start_mask == '0;
-  assign region_pop = rd_pop || combine_direct_end && !direct_hold;
+  assign region_pop = rd_pop;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -581,26 +458,14 @@ module jnp_acc
   );
 
   // ACCUMULATOR SRAM
-  // Write-backs of a combine own the write port, and readout reads come before combine reads.
-  assign wr_valid = combine_wb_valid || buffer_wr_valid;
-  assign combine_wb_grant = wr_grant && combine_wb_valid;
-  assign buffer_wr_grant = wr_grant && !combine_wb_valid;
-  assign wr_row = combine_wb_valid ? combine_wb_row : {write_head.slot, write_half};
-  assign wr_rotate = combine_wb_valid ? combine_wb_rotate : write_head.rotate;
-
-  always_comb begin
-    if (combine_wb_valid) wr_data = combine_wb_data;
-    else if (write_half) wr_data = write_head.values[DRAIN_LANES-1:HALF_LANES];
-    else wr_data = write_head.values[HALF_LANES-1:0];
-  end
-
-  assign sram_rd_valid = rd_valid || combine_rd_valid;
-  assign rd_grant = sram_rd_grant && rd_valid;
-  assign combine_rd_grant = sram_rd_grant && !rd_valid;
-  assign sram_rd_rows = rd_valid ? rd_rows : {ACC_BANKS{combine_rd_row}};
-  assign sram_rd_rotate = rd_valid ? rd_rotate : combine_rd_rotate;
-  assign sram_rd_lanes = rd_valid ? rd_lanes : combine_rd_lanes;
-  assign out_ret_valid = ret_valid && !ret_tag;
+  assign wr_valid = buffer_wr_valid;
+  assign buffer_wr_grant = wr_grant;
+  assign wr_row = {write_head.slot, write_half};
+  assign wr_rotate = write_head.rotate;
+  assign wr_data = write_half ? write_head.values[DRAIN_LANES-1:HALF_LANES] :
+      write_head.values[HALF_LANES-1:0];
+  assign sram_rd_valid = rd_valid;
+  assign rd_grant = sram_rd_grant;
 
   // READ ROWS
   // A mode W value of channel p and pixel i sits in bank (i + p) mod 8, so that both the
@@ -636,12 +501,10 @@ module jnp_acc
       .wr_data  (wr_data),
       .rd_valid (sram_rd_valid),
       .rd_grant (sram_rd_grant),
-      .rd_rows  (sram_rd_rows),
-      .rd_rotate(sram_rd_rotate),
-      .rd_lanes (sram_rd_lanes),
-      .rd_tag   (!rd_valid),
+      .rd_rows  (rd_rows),
+      .rd_rotate(rd_rotate),
+      .rd_lanes (rd_lanes),
       .ret_valid(ret_valid),
-      .ret_tag  (ret_tag),
       .ret_data (ret_data),
       .ce_count (ce_count),
       .ded_valid(ded_valid),
@@ -651,48 +514,15 @@ module jnp_acc
   );
 
   // READ ASSEMBLY
-  assign meta_pop = out_ret_valid && meta_valid && (ret_high || !meta_head.half1);
+  assign meta_pop = ret_valid && meta_valid && (ret_high || !meta_head.half1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) ret_high <= 1'b0;
-    else if (out_ret_valid) ret_high <= !meta_pop;
+    else if (ret_valid) ret_high <= !meta_pop;
   end
 
   always_ff @(posedge clk) begin
-    if (out_ret_valid && !ret_high) ret_low <= ret_data;
-  end
-
-  // DIRECT BEATS
-  // A double-bit error holds every later direct sum and the direct tile's record until the flush,
-  // because the sum of a damaged top-pass word would otherwise reach the post-processor. The
-  // report and the sum of the same read come out of the SRAM together, so the hold is in time.
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) direct_hold <= 1'b0;
-    else if (ded_valid) direct_hold <= 1'b1;
-  end
-
-  assign direct_push = sum_valid && sum_last && !direct_hold;
-
-  always_ff @(posedge clk) begin
-    if (sum_valid && !sum_high) sum_low <= sum_data;
-  end
-
-  always_comb begin
-    direct_beat = beat_meta(
-      region_head.rec.tile.y0,
-      region_head.rec.tile.x0,
-      region_head.rec.tile.width_log2,
-      region_head.rec.tile.c0,
-      region_head.rec.lanes,
-      sum_pe,
-      {
-        1'b0, sum_upper
-      }
-    );
-    direct_beat.values = sum_high ? {sum_data, sum_low} : {(HALF_LANES * ACC_W)'(0), sum_data};
-    direct_beat.tile_first = sum_flags.tile_first;
-    direct_beat.tile_last = sum_flags.tile_last;
-    direct_beat.layer_last = sum_flags.layer_last;
+    if (ret_valid && !ret_high) ret_low <= ret_data;
   end
 
   // OUTPUT QUEUE
@@ -711,9 +541,6 @@ module jnp_acc
       out_in.tile_first = 1'b1;
       out_in.tile_last  = 1'b1;
       out_in.layer_last = 1'b1;
-    end else if (direct_push) begin
-      out_push = 1'b1;
-      out_in   = direct_beat;
     end else if (p1_valid && !p1_sram && p1_emit) begin
       out_push = 1'b1;
     end
@@ -746,7 +573,7 @@ module jnp_acc
       .in_lane   (beat.lane_res),
       .in_wrap   (beat.wrap_res),
       .in_fault  (beat.res_fault),
-      .in_last   (beat.tile_last && !beat.top_pass),
+      .in_last   (beat.tile_last),
       .in_addr   (rec.err_addr),
       .fail_valid(fail_valid),
       .fail_addr (fail_addr),
@@ -755,11 +582,8 @@ module jnp_acc
 
   // ERROR REPORT
   // A double-bit error wins a cycle shared with a residue failure, which follows one cycle later.
-  // The tile check comes before the combine check when both fail together. A flush does not
-  // clear the report, because a detection made before or in its first cycle still counts.
-  assign residue_fail = fail_valid || combine_fail;
-  assign residue_addr = fail_valid ? fail_addr : combine_fail_addr;
-
+  // A flush does not clear the report, because a detection made before or in its first cycle
+  // still counts.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.valid       <= 1'b0;
@@ -767,32 +591,28 @@ module jnp_acc
       err.addr        <= '0;
       err.extra       <= '0;
       residue_pending <= 1'b0;
-      pending_extra   <= 1'b0;
     end else begin
-      err.valid <= ded_valid || residue_fail || residue_pending;
+      err.valid <= ded_valid || fail_valid || residue_pending;
       if (ded_valid) begin
         err.code  <= ERR_ACC_DED;
         err.addr  <= AXI_ADDR_W'(ded_index);
         err.extra <= ded_extra;
-        if (residue_fail && !residue_pending) begin
-          residue_pending <= 1'b1;
-          pending_extra   <= fail_valid && combine_fail;
-        end
+        if (fail_valid && !residue_pending) residue_pending <= 1'b1;
       end else if (residue_pending) begin
         err.code        <= ERR_RESIDUE;
         err.addr        <= AXI_ADDR_W'(pending_addr);
-        err.extra       <= 4'(pending_extra) + 4'(residue_fail) + 4'(fail_valid && combine_fail);
+        err.extra       <= 4'(fail_valid);
         residue_pending <= 1'b0;
-      end else if (residue_fail) begin
+      end else if (fail_valid) begin
         err.code  <= ERR_RESIDUE;
-        err.addr  <= AXI_ADDR_W'(residue_addr);
-        err.extra <= 4'(fail_valid && combine_fail);
+        err.addr  <= AXI_ADDR_W'(fail_addr);
+        err.extra <= '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ded_valid && residue_fail && !residue_pending) pending_addr <= residue_addr;
+    if (ded_valid && fail_valid && !residue_pending) pending_addr <= fail_addr;
   end
 
   // COUNTERS
@@ -834,7 +654,7 @@ module jnp_acc
   assign ctl.acc_idle = !intake_busy && beat_count == '0 && !tile_started && !p1_valid &&
       write_count == '0 && region_count == '0 && !region_push && !rd_active && meta_count == '0 &&
       !sram_busy && out_count == '0 && !residue_busy && !ded_valid && !err.valid &&
-      !residue_pending && !combine_busy;
+      !residue_pending;
 
   // BACKDOOR
 `ifndef SYNTHESIS

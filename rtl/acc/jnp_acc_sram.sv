@@ -20,9 +20,7 @@ module jnp_acc_sram
     input  logic [ ACC_BANKS-1:0][ACC_ROW_W-1:0] rd_rows,    // own row per bank
     input  logic [  ROTATE_W-1:0]                rd_rotate,  // lane l comes from bank l + rotate
     input  logic [HALF_LANES-1:0]                rd_lanes,   // lanes that carry outputs
-    input  logic                                 rd_tag,     // returned with the data
     output logic                                 ret_valid,
-    output logic                                 ret_tag,
     output logic [HALF_LANES-1:0][    ACC_W-1:0] ret_data,
 
     // ERROR EVENTS
@@ -43,12 +41,10 @@ module jnp_acc_sram
   logic                                  r1_valid;
   logic [ ACC_BANKS-1:0][ ACC_ROW_W-1:0] r1_rows;
   logic [  ROTATE_W-1:0]                 r1_rotate;
-  logic                                  r1_tag;
   logic [HALF_LANES-1:0]                 r1_lanes;
   logic                                  r2_valid;
   logic [ ACC_BANKS-1:0][ ACC_ROW_W-1:0] r2_rows;
   logic [  ROTATE_W-1:0]                 r2_rotate;
-  logic                                  r2_tag;
   logic [ ACC_BANKS-1:0]                 r2_checked;
   logic [ ACC_BANKS-1:0][ACC_CODE_W-1:0] r2_code;
   logic [ ACC_BANKS-1:0][     ACC_W-1:0] decoded;
@@ -135,20 +131,17 @@ module jnp_acc_sram
     if (rd_grant) begin
       r1_rows   <= rd_rows;
       r1_rotate <= rd_rotate;
-      r1_tag    <= rd_tag;
       r1_lanes  <= rd_lanes;
     end
     if (r1_valid) begin
       r2_rows   <= r1_rows;
       r2_rotate <= r1_rotate;
-      r2_tag    <= r1_tag;
       r2_code   <= bank_rdata;
       for (int b = 0; b < ACC_BANKS; b++) r2_checked[b] <= r1_lanes[ROTATE_W'(b)-r1_rotate];
     end
     if (r2_valid) begin
       for (int l = 0; l < HALF_LANES; l++) ret_data[l] <= decoded[ROTATE_W'(l)+r2_rotate];
       ded_index <= {ded_bank, r2_rows[ded_bank]};
-      ret_tag   <= r2_tag;
     end
   end
 

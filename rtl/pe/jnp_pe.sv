@@ -88,6 +88,7 @@ module jnp_pe
   logic [1:0] bank_held;  // closed, waiting for the pipeline and the drain
   logic group_open;
   logic top_pass;  // a high-first group is still in its top pass
+  logic snap_wait;  // top pass ended, its copy waits for the other bank
   logic skip;  // lower passes of a dropped group, freed without work
   logic rows_ended;  // a skipping group has freed its last row
   logic [1:0] undecided;  // groups past their top pass without a decision
@@ -132,6 +133,7 @@ module jnp_pe
   logic close;
   logic pass_end;  // the head word ends a pass over the reduction
   logic close_top;
+  logic snap;  // the top-pass sums are copied into the other bank
   logic [RING_IDX_W-1:0] read_index;
   slice_t [LANES-1:0] operand_next;
   logic [LANES-1:0][1:0] res_next;
@@ -329,7 +331,7 @@ module jnp_pe
 
   // Rows are freed in order, at most two a cycle, and only after they have arrived.
   // The clear is left out, because it clears every register that a pop or a finished word sets.
-  assign can_run = head_valid && !bank_held[acc_bank];
+  assign can_run = head_valid && !bank_held[acc_bank] && !snap_wait;
   assign pop_ahead = !in_first;
   assign pop = can_run && (in_first ? ring_count >= COUNT_W'(1) :
       in_second && ring_count >= COUNT_W'(2));
@@ -356,14 +358,16 @@ module jnp_pe
   assign read_index = ring_rptr + RING_IDX_W'(pop_ahead);
 
   // TOP PASS
-  // The end of the top pass closes the bank like a group end, so its partial sums drain while the
-  // lower passes accumulate into the other bank.
+  // The end of the top pass copies the bank into the other one, which drains the partial sums
+  // while the lower passes go on adding to the same bank. The copy needs the other bank free, so
+  // the group stops at the end of its top pass until the bank has drained.
   always_comb begin
     if (free_second) pass_end = pass_ends[ring_rptr+1'b1];
     else if (free_first) pass_end = pass_ends[ring_rptr];
     else pass_end = pass_ends[ring_rptr-1'b1];
   end
   assign close_top = word_done && high_first && top_pass && pass_end && !head.group_last;
+  assign snap = (close_top || snap_wait) && !bank_held[!acc_bank];
 
   // DROPPED GROUP
   // A dropped group pops no slice, but its words still pass the head register to return their
@@ -408,15 +412,17 @@ module jnp_pe
       bank_held  <= '0;
       group_open <= 1'b0;
       top_pass   <= 1'b1;
+      snap_wait  <= 1'b0;
     end else begin
       if (word_done) word_row <= '0;
       else word_row <= word_row + CURSOR_W'(rows_freed);
-      if (close || close_top) acc_bank <= ~acc_bank;
+      if (close) acc_bank <= ~acc_bank;
+      snap_wait <= (close_top || snap_wait) && !snap;
       if (word_done) group_open <= !head.group_last;
       if (close) top_pass <= 1'b1;
       else if (close_top) top_pass <= 1'b0;
       for (int b = 0; b < 2; b++) begin
-        if ((close || close_top) && acc_bank == 1'(b)) bank_held[b] <= 1'b1;
+        if (close && acc_bank == 1'(b) || snap && acc_bank != 1'(b)) bank_held[b] <= 1'b1;
         else if (bank_release[b]) bank_held[b] <= 1'b0;
       end
     end
@@ -493,8 +499,8 @@ module jnp_pe
       s1_fault <= 1'b0;
     end else begin
       s1_valid <= pop;
-      s1_close <= close || close_top;
-      s1_top   <= close_top;
+      s1_close <= close || snap;
+      s1_top   <= snap;
       s1_fault <= word_done && head_fault;
     end
   end
@@ -517,7 +523,7 @@ module jnp_pe
   end
 
   always_ff @(posedge clk) begin
-    if (pop || word_done) begin
+    if (pop || word_done || snap) begin
       s1_bank      <= acc_bank;
       s1_ring_bank <= read_index[0];
       s1_shift     <= high_first ? head.position : slice_first[1:0] & step_mask;

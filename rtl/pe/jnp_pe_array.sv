@@ -77,11 +77,9 @@ module jnp_pe_array
   logic pick_last;
   logic pick_upper;
   logic pick_top;
-  logic pick_drop;
   logic [NUM_PE-1:0] take_hot;  // PE in flight
   logic [NUM_PE-1:0] take_hot_q;  // PE taken in the cycle before
   logic [NUM_PE-1:0] take_pin;  // copy of take_hot for the PE's pin
-  logic [NUM_PE-1:0] take_kept;  // taken PE whose values count
   logic grant;
   logic grant_tile_last;
   logic take_valid;
@@ -89,7 +87,6 @@ module jnp_pe_array
   logic take_upper;
   logic take_pe_last;
   logic take_tile_last;
-  logic take_zero;  // beat of a dropped group drains as zeros
   pe_drain_t [NUM_PE-1:0] pe_drain;
 
   // COLUMN STAGE
@@ -109,7 +106,6 @@ module jnp_pe_array
     logic                last;
     logic                upper;
     logic                top;
-    logic                drop;
   } pick_node_t;
 
   // SPECULATION
@@ -117,8 +113,6 @@ module jnp_pe_array
   logic [NUM_PE-1:0] decision_q;  // one copy a PE
   logic [NUM_PE-1:0] drop_q;
   logic decision_wait;  // top round drained, decision not yet in
-  logic lower_round;  // lower round of a decided tile
-  logic [NUM_PE-1:0] lower_drop;
 
   // OUTPUT QUEUE
   logic [OUT_COUNT_W-1:0] out_count;
@@ -273,8 +267,7 @@ module jnp_pe_array
           index: PE_IDX_W'(p),
           last: last_q[p],
           upper: upper_q[p],
-          top: top_q[p],
-          drop: lower_drop[p]
+          top: top_q[p]
       };
     end
     for (int level = 0; level < PE_IDX_W; level++) begin
@@ -289,7 +282,6 @@ module jnp_pe_array
     pick_last  = node[0].last;
     pick_upper = node[0].upper;
     pick_top   = node[0].top;
-    pick_drop  = node[0].drop;
   end
 
   assign grant = eligible != '0 && !decision_wait &&
@@ -336,7 +328,6 @@ module jnp_pe_array
       take_upper     <= pick_upper;
       take_pe_last   <= pick_last;
       take_tile_last <= grant_tile_last;
-      take_zero      <= lower_round && pick_drop;
     end
   end
 
@@ -344,23 +335,14 @@ module jnp_pe_array
   // The beat is selected in two registered steps so that no path converges from all 64 PEs in
   // one cycle. In the cycle after the grant each column of eight PEs (PE p in column p mod 8)
   // gives the values of its taken PE by AND-OR with take_hot, and in the next cycle the column of
-  // the taken PE is picked. A beat of a dropped group drains as zeros, which the column select
-  // forms, because one flop gating every bit of the beat in front of the output queue was late.
-  // The top flag passes in either case.
-  assign pe_take   = take_pin;
-  assign take_kept = take_zero ? '0 : take_hot;
+  // the taken PE is picked.
+  assign pe_take = take_pin;
 
   always_comb begin
     for (int c = 0; c < COLUMNS; c++) begin
       column_next[c] = '0;
       for (int r = 0; r < ROWS; r++) begin
-        if (take_kept[r*COLUMNS+c]) begin
-          column_next[c].values |= pe_drain[r*COLUMNS+c].values;
-          column_next[c].lane_res |= pe_drain[r*COLUMNS+c].lane_res;
-          column_next[c].wrap_res |= pe_drain[r*COLUMNS+c].wrap_res;
-          column_next[c].res_fault |= pe_drain[r*COLUMNS+c].res_fault;
-        end
-        if (take_hot[r*COLUMNS+c]) column_next[c].top |= pe_drain[r*COLUMNS+c].top;
+        if (take_hot[r*COLUMNS+c]) column_next[c] |= pe_drain[r*COLUMNS+c];
       end
     end
   end
@@ -417,13 +399,13 @@ module jnp_pe_array
   );
 
   // SPECULATION
-  // The lower round of a high-first tile is held until the decision arrives, because a PE may
-  // have finished the lower passes of a dropped group before it learns of the drop. The accumulator
-  // unit decides on every high-first tile, so the hold always ends.
+  // The lower round of a high-first tile is held until the decision arrives, because the end of
+  // the tile frees the magnitude sums and the bias window that the decision reads. The
+  // accumulator unit decides on every high-first tile, so the hold always ends.
   //
   // A tile whose groups all drop is cut short by the sequencer, so a group that holds no output
   // and keeps its lower passes would see a broken stream. Every group of such a tile is dropped
-  // here. Its zeros leave the combine and the residue sums consistent.
+  // here, and each drains the sums it has reached.
   //
   // The decision is registered at the array's input, each PE's copy beside it, because it reaches
   // all 64 PEs. The hold of the lower round reads the registered decision too, so the PEs and the
@@ -444,23 +426,9 @@ module jnp_pe_array
   always_ff @(posedge clk) drop_q <= pe_drop;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      decision_wait <= 1'b0;
-      lower_round   <= 1'b0;
-    end else if (drop_valid_q) begin
-      decision_wait <= 1'b0;
-      lower_round   <= 1'b1;
-    end else if (grant && grant_tile_last) begin
-      decision_wait <= pick_top;
-      lower_round   <= 1'b0;
-    end
-  end
-
-  // The drop flags are read only in a lower round, so the end of a round leaves them as they are
-  // and the grant does not fan out to them.
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) lower_drop <= '0;
-    else if (drop_valid_q) lower_drop <= drop_q;
+    if (!rst_n || flush) decision_wait <= 1'b0;
+    else if (drop_valid_q) decision_wait <= 1'b0;
+    else if (grant && grant_tile_last) decision_wait <= pick_top;
   end
 
   // IDLE

@@ -6,21 +6,21 @@ module jnp_pe_mac
     input logic clear, // registered reset or flush of the PE
 
     // POPPED SLICE, in the cycle after the ring read
-    input logic                       in_valid,
-    input logic                       in_bank,
-    input logic                       in_ring_bank,
-    input logic      [      1:0]      in_shift,
-    input slice_t    [LANES-1:0]      in_operand,
-    input logic      [LANES-1:0][1:0] in_res,
-    input logic      [      1:0]      in_row_lg,
-    input logic                       in_close,
-    input logic                       in_top,        // the close ends a top pass
-    input logic                       in_fault,
+    input logic in_valid,
+    input logic in_bank,
+    input logic in_ring_bank,
+    input logic [1:0] in_shift,
+    input slice_t [LANES-1:0] in_operand,
+    input logic [LANES-1:0][1:0] in_res,
+    input logic [1:0] in_row_lg,
+    input logic in_close,
+    input logic in_top,  // the close ends a top pass and copies the bank
+    input logic in_fault,
     // verilator lint_off UNUSEDSIGNAL
     // The row flags are not read here. Groups end by the queue words, and the scheduler keeps its
     // own copy of the pass ends.
-    input ring_row_t                  even_rdata,    // valid only in the cycle after the read
-    input ring_row_t                  odd_rdata,
+    input ring_row_t even_rdata,  // valid only in the cycle after the read
+    input ring_row_t odd_rdata,
     // verilator lint_on UNUSEDSIGNAL
 
     // BANKS AND DRAIN
@@ -65,6 +65,7 @@ module jnp_pe_mac
   logic s3_top;
   logic s3_bank;
   (* dont_touch *) logic [LANES-1:0] s3_lane_bank;  // copies of s3_bank, one per lane
+  (* dont_touch *) logic [LANES-1:0] s3_lane_copy;
   logic s3_wide;
   logic [1:0] s3_shift;
   term_t [LANES-1:0] s3_term;
@@ -76,6 +77,7 @@ module jnp_pe_mac
   logic s4_top;
   logic s4_bank;
   (* dont_touch *) logic [LANES-1:0] s4_lane_bank;
+  (* dont_touch *) logic [LANES-1:0] s4_lane_copy;
   logic s4_wide;
   logic [LANES-1:0][HALF_W-1:0] s4_addend_high;
   logic [LANES-1:0] s4_carry;  // carry out of the low half
@@ -104,6 +106,11 @@ module jnp_pe_mac
   logic [1:0] bank_top;
   logic drain_bank;
   logic drain_beat;
+  logic [1:0] lane_next;
+  logic [1:0] wrap_next;
+  logic fault_next;
+  logic final_bank;
+  logic [1:0] final_left;  // closed banks not released in this cycle
 
   // COMBINATIONAL STAGE RESULTS
   logic [RES_PARTS-1:0][1:0] res_part;
@@ -136,6 +143,16 @@ module jnp_pe_mac
       s5_valid <= s4_valid;
       s5_close <= s4_close;
       s6_close <= s5_close;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      s3_lane_copy <= '0;
+      s4_lane_copy <= '0;
+    end else begin
+      s3_lane_copy <= {LANES{s2_close && s2_top}};
+      s4_lane_copy <= {LANES{s3_close && s3_top}};
     end
   end
 
@@ -197,12 +214,15 @@ module jnp_pe_mac
       s3_lane_bank <= {LANES{s2_bank}};
       s3_wide      <= s2_row_lg == 2'd0;
       s3_shift     <= s2_shift;
-      s3_term      <= term;
+      s3_term      <= s2_valid ? term : '0;
       s3_res       <= mod3_sum((2 * LANES)'(s2_res));
     end
   end
 
   // ACCUMULATE
+  // The close of a top pass writes the bank's sums into the other bank as well, so the lower passes
+  // go on adding to the top-pass sums while the copy drains. A close without a pop adds a zero
+  // term, which the stage 3 register forms.
   // The accumulate takes two stages, the low half of every accumulator in the first and the high
   // half with the low carry in the second. Each half is written only in its own stage, so
   // back-to-back adds into one accumulator need no forwarding. A 32-bit add in one stage behind
@@ -252,8 +272,12 @@ module jnp_pe_mac
       for (int g = 0; g < LANES; g++) begin
         if (clear || bank_release[b]) acc[b][g] <= '0;
         else begin
-          if (s3_valid && s3_lane_bank[g] == 1'(b)) acc[b][g][HALF_W-1:0] <= low_sum[g][HALF_W-1:0];
-          if (s4_valid && s4_lane_bank[g] == 1'(b)) acc[b][g][ACC_W-1:HALF_W] <= high_sum[g];
+          if (s3_valid && s3_lane_bank[g] == 1'(b) || s3_lane_copy[g]) begin
+            acc[b][g][HALF_W-1:0] <= low_sum[g][HALF_W-1:0];
+          end
+          if (s4_valid && s4_lane_bank[g] == 1'(b) || s4_lane_copy[g]) begin
+            acc[b][g][ACC_W-1:HALF_W] <= high_sum[g];
+          end
         end
       end
     end
@@ -278,6 +302,15 @@ module jnp_pe_mac
   end
 
   // BANK STATE
+  // The residue lane, the wrap count and the fault flag of a bank are copied with its sums at the
+  // close of a top pass, each in the stage that updates it. The copy ends the top pass, so it is
+  // the bank that turns final then.
+  assign lane_next  = s3_valid ? mod3_add(lane_res[s3_bank], s3_res) : lane_res[s3_bank];
+  assign wrap_next  = mod3_add(wrap_res[s5_bank], mod3_sum(s5_wrap));
+  assign fault_next = res_fault[in_bank] || in_fault;
+  assign final_bank = s6_top ? !s6_bank : s6_bank;
+  assign final_left = bank_final & ~bank_release;
+
   always_ff @(posedge clk) begin
     if (clear) begin
       lane_res   <= '0;
@@ -286,8 +319,6 @@ module jnp_pe_mac
       bank_final <= '0;
       bank_wide  <= '0;
       bank_top   <= '0;
-      drain_bank <= 1'b0;
-      drain_beat <= 1'b0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (bank_release[b]) begin
@@ -296,20 +327,31 @@ module jnp_pe_mac
           res_fault[b]  <= 1'b0;
           bank_final[b] <= 1'b0;
         end else begin
-          if (s3_valid && s3_bank == 1'(b)) lane_res[b] <= mod3_add(lane_res[b], s3_res);
-          if (s5_valid && s5_bank == 1'(b)) wrap_res[b] <= mod3_add(wrap_res[b], mod3_sum(s5_wrap));
-          if (in_fault && in_bank == 1'(b)) res_fault[b] <= 1'b1;
-          if (s6_close && s6_bank == 1'(b)) begin
+          if (s3_valid && s3_bank == 1'(b) || s3_close && s3_top) lane_res[b] <= lane_next;
+          if (s5_valid && s5_bank == 1'(b) || s5_close && s5_top) wrap_res[b] <= wrap_next;
+          if (in_fault && in_bank == 1'(b) || in_close && in_top) res_fault[b] <= fault_next;
+          if (s6_close && final_bank == 1'(b)) begin
             bank_final[b] <= 1'b1;
             bank_wide[b]  <= s6_wide;
             bank_top[b]   <= s6_top;
           end
         end
       end
-      if (drain_take) begin
-        drain_beat <= !drain_last;
-        if (drain_last) drain_bank <= ~drain_bank;
-      end
+    end
+  end
+
+  // DRAIN ORDER
+  // Banks drain in the order they closed. A top-pass copy and the lower passes of its group close
+  // in either bank, so the order is kept rather than alternated.
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      drain_bank <= 1'b0;
+      drain_beat <= 1'b0;
+    end else begin
+      if (final_left == 2'b01) drain_bank <= 1'b0;
+      else if (final_left == 2'b10) drain_bank <= 1'b1;
+      else if (final_left == 2'b00 && s6_close) drain_bank <= final_bank;
+      if (drain_take) drain_beat <= !drain_last;
     end
   end
 

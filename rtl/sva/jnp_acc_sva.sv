@@ -22,11 +22,10 @@ module jnp_acc_sva
     input logic                   ded_valid,
     input logic                   bypass_push,
     input logic                   sram_push,
-    input logic                   direct_push,
-    input logic                   meta_pending,    // readout beats in flight
-    input logic                   sums_pending,    // direct sums in flight
-    input logic                   direct_last,     // direct sum that ends the layer
-    input logic                   head_draining,   // the head region's tile has beats to take
+    input logic                   drain_in,        // beat accepted from the PE array
+    input logic                   drain_in_top,
+    input logic                   drain_in_last,
+    input logic                   decision,
     input logic                   out_push,
     input logic                   out_space,
     input logic                   write_push,
@@ -42,6 +41,7 @@ module jnp_acc_sva
 );
 
   logic in_tile;
+  logic [3:0] top_rounds;  // top rounds accepted, less the decisions sent
 
   default clocking cb @(posedge clk);
   endclocking
@@ -123,27 +123,25 @@ module jnp_acc_sva
   end
 
   a_one_source :
-  assert property ($onehot0({bypass_push, sram_push, direct_push}))
+  assert property (!(bypass_push && sram_push))
   else begin
     jnp_sva_pkg::failures++;
-    $error("bypass, SRAM and direct beats pushed in the same cycle");
+    $error("bypass and SRAM beats pushed in the same cycle");
   end
 
-  // The output credit counts readout beats and direct sums in one term.
-  a_credit_shared :
-  assert property (!(meta_pending && sums_pending))
-  else begin
-    jnp_sva_pkg::failures++;
-    $error("readout beats and direct sums in flight together");
+  // DECISION ORDER
+  // The end of a tile frees the magnitude sums and the bias window of its decision, so no beat
+  // after a top round arrives before that round's decision has been sent.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) top_rounds <= '0;
+    else top_rounds <= top_rounds + 4'(drain_in && drain_in_top && drain_in_last) - 4'(decision);
   end
 
-  // The post-processor ends the layer on layer_last, and the next start frees the bias banks
-  // that a held beat of a high-first tile may still wait for.
-  a_direct_last :
-  assert property (direct_last |-> !head_draining)
+  a_decided_first :
+  assert property (drain_in && !drain_in_top |-> top_rounds == '0)
   else begin
     jnp_sva_pkg::failures++;
-    $error("a direct tile sent layer_last before its last drained beat");
+    $error("a beat after a top round arrived before the round's decision");
   end
 
   // QUEUES WITHOUT BACKPRESSURE
@@ -259,47 +257,6 @@ module jnp_acc_sram_sva
 
 endmodule
 
-module jnp_acc_combine_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       flush,
-    input logic       ret_valid,
-    input logic       pending_valid,
-    input logic [2:0] halves_out,
-    input logic       wb_valid,
-    input logic       in_valid,
-    input logic       in_write,
-    input logic       commit
-);
-
-  default clocking cb @(posedge clk);
-  endclocking
-  default disable iff (!rst_n || flush);
-
-  // Reads are issued against room for their write-backs, so the write-back queue never overflows.
-  a_halves_bound :
-  assert property (halves_out <= 3'd4)
-  else begin
-    jnp_sva_pkg::failures++;
-    $error("%0d combine halves in flight", halves_out);
-  end
-
-  a_return_has_entry :
-  assert property (ret_valid |-> pending_valid)
-  else begin
-    jnp_sva_pkg::failures++;
-    $error("combine read returned without its pending beat");
-  end
-
-  // A tile end without a write commits only once every earlier write-back has landed.
-  a_commit_after_writes :
-  assert property (commit && in_valid && !in_write |-> !wb_valid && halves_out == '0)
-  else begin
-    jnp_sva_pkg::failures++;
-    $error("combined tile committed with write-backs outstanding");
-  end
-
-endmodule
 
 // Assertions on the speculation decisions.
 module jnp_acc_spec_sva
@@ -491,11 +448,10 @@ bind jnp_acc jnp_acc_sva u_acc_sva (
     .ded_valid     (ded_valid),
     .bypass_push   (p1_valid && !p1_sram && p1_emit),
     .sram_push     (meta_pop),
-    .direct_push   (direct_push),
-    .meta_pending  (meta_count != '0),
-    .sums_pending  (sums_owed != '0),
-    .direct_last   (direct_push && sum_flags.layer_last),
-    .head_draining (tile_started && tile_region == region_head.region),
+    .drain_in      (drain.valid && drain.ready),
+    .drain_in_top  (drain.beat.top_pass),
+    .drain_in_last (drain.beat.tile_last),
+    .decision      (spec.drop_valid),
     .out_push      (out_push),
     .out_space     (u_out.in_ready),
     .write_push    (write_push),
@@ -508,19 +464,6 @@ bind jnp_acc jnp_acc_sva u_acc_sva (
     .tile_space    (u_intake.u_queue.in_ready),
     .rec_pop       (rec_pop),
     .rec_valid     (rec_valid)
-);
-
-bind jnp_acc_combine jnp_acc_combine_sva u_combine_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (flush),
-    .ret_valid    (ret_valid),
-    .pending_valid(pending_valid),
-    .halves_out   (halves_out),
-    .wb_valid     (wb_valid),
-    .in_valid     (in_valid),
-    .in_write     (in_write),
-    .commit       (commit)
 );
 
 bind jnp_acc_sram jnp_acc_sram_sva u_sram_sva (

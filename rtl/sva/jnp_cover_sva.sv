@@ -163,24 +163,40 @@ bind jnp_monitor jnp_monitor_cover u_monitor_cover (
 module jnp_pe_array_cover (
     input logic clk,
     input logic rst_n,
-    input logic decision_wait,
-    input logic zero_take
+    input logic decision_wait
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n); c_decision_wait :
   cover property (decision_wait);
-  c_zero_beat :
-  cover property (zero_take);
 
 endmodule
 
 bind jnp_pe_array jnp_pe_array_cover u_array_cover (
     .clk          (clk),
     .rst_n        (rst_n),
-    .decision_wait(decision_wait),
-    .zero_take    (take_valid && take_zero)
+    .decision_wait(decision_wait)
+);
+
+// Top-pass copy of a PE.
+module jnp_pe_cover (
+    input logic clk,
+    input logic clear,
+    input logic snap_wait
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (clear); c_copy_wait :
+  cover property (snap_wait);
+
+endmodule
+
+bind jnp_pe jnp_pe_cover u_pe_cover (
+    .clk      (clk),
+    .clear    (clear),
+    .snap_wait(snap_wait)
 );
 
 // Speculation decisions and the magnitude sum queue.

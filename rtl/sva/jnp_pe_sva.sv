@@ -228,6 +228,9 @@ module jnp_pe_mac_sva
     input logic [LANES-1:0][ACC_W-1:0] addend,
     input logic [      1:0]            add_res,
     input logic [      1:0]            bank_final,
+    input logic                        copy,         // top-pass sums written to both banks
+    input logic                        close_final,  // a closed bank turns final
+    input logic                        final_bank,
     input logic                        drain_req,
     input logic                        drain_take
 );
@@ -239,6 +242,20 @@ module jnp_pe_mac_sva
   else begin
     jnp_sva_pkg::failures++;
     $error("accumulate into a bank that is already final");
+  end
+
+  a_copy_into_free :
+  assert property (copy |-> bank_final == '0 || bank_final == 2'(1 << add_bank))
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("top-pass copy into bank %0d, which is final", !add_bank);
+  end
+
+  a_final_once :
+  assert property (close_final |-> !bank_final[final_bank])
+  else begin
+    jnp_sva_pkg::failures++;
+    $error("bank %0d closed again before it drained", final_bank);
   end
 
   // The multipliers read the ring macros in every cycle, read or not, so a stage without a pop
@@ -276,8 +293,6 @@ module jnp_pe_array_sva
     input logic drain_ready,
     input drain_beat_t drain_beat,
     input logic drop_valid,
-    input logic [NUM_PE-1:0] drop,
-    input logic tile_dropped,
     input logic pe_idle,
     input logic pes_idle,  // every PE idle
     input logic idle_request,  // an idle PE requests a drain
@@ -460,26 +475,13 @@ module jnp_pe_array_sva
   end
 
   // SPECULATION
-  // The decision follows the top round of a high-first tile, and the lower round that comes
-  // after it drains every dropped group as zeros, and every group of an all-dropped tile.
-  logic              await_decision;
-  logic              decided;
-  logic [NUM_PE-1:0] dropped;
+  // The decision follows the top round of a high-first tile, and the lower round waits for it.
+  logic await_decision;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      await_decision <= 1'b0;
-      decided        <= 1'b0;
-      dropped        <= '0;
-    end else if (drop_valid) begin
-      await_decision <= 1'b0;
-      decided        <= 1'b1;
-      dropped        <= drop | {NUM_PE{tile_dropped}};
-    end else if (accept && drain_beat.tile_last) begin
-      await_decision <= drain_beat.top_pass;
-      decided        <= 1'b0;
-      dropped        <= '0;
-    end
+    if (!rst_n || flush) await_decision <= 1'b0;
+    else if (drop_valid) await_decision <= 1'b0;
+    else if (accept && drain_beat.tile_last) await_decision <= drain_beat.top_pass;
   end
 
   a_decision_after_top :
@@ -489,13 +491,11 @@ module jnp_pe_array_sva
     $error("drop decision outside the gap after a top round");
   end
 
-  a_drop_zeros :
-  assert property (accept && decided && dropped[drain_beat.pe] |->
-      drain_beat.values == '0 && drain_beat.lane_res == '0 && drain_beat.wrap_res == '0 &&
-      !drain_beat.res_fault)
+  a_lower_after_decision :
+  assert property (accept |-> !await_decision)
   else begin
     jnp_sva_pkg::failures++;
-    $error("dropped group of PE %0d drained a nonzero beat", drain_beat.pe);
+    $error("beat of PE %0d drained before the decision on the top round", drain_beat.pe);
   end
 
 endmodule
@@ -539,15 +539,18 @@ bind jnp_pe jnp_pe_sva u_pe_sva (
 );
 
 bind jnp_pe_mac jnp_pe_mac_sva u_mac_sva (
-    .clk       (clk),
-    .clear     (clear),
-    .add_valid (s3_valid),
-    .add_bank  (s3_bank),
-    .addend    (addend),
-    .add_res   (s3_res),
-    .bank_final(bank_final),
-    .drain_req (drain_req),
-    .drain_take(drain_take)
+    .clk        (clk),
+    .clear      (clear),
+    .add_valid  (s3_valid),
+    .add_bank   (s3_bank),
+    .addend     (addend),
+    .add_res    (s3_res),
+    .bank_final (bank_final),
+    .copy       (s3_close && s3_top),
+    .close_final(s6_close),
+    .final_bank (final_bank),
+    .drain_req  (drain_req),
+    .drain_take (drain_take)
 );
 
 // PE ARRAY
@@ -566,8 +569,6 @@ bind jnp_pe_array jnp_pe_array_sva #(
     .drain_ready  (drain.ready),
     .drain_beat   (drain.beat),
     .drop_valid   (spec.drop_valid),
-    .drop         (spec.drop),
-    .tile_dropped (spec.tile_dropped),
     .pe_idle      (ctl.pe_idle),
     .pes_idle     (&pe_idle),
     .idle_request ((pe_idle & pe_req) != '0),
