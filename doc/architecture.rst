@@ -269,12 +269,13 @@ once per pass against once per tile. For INT16 activations against INT8 weights 
 ``k``, so neither port carries more than ``k`` times its merged words. Each pass also does no more slices
 of work than the merged tile, so the feed paths keep high-first order within ``k`` times the merged cycles,
 the margin that the specification states for these operands. The sparser the activations, the closer a
-port-bound layer comes to it, because merged order speeds up and the passes do not. The drain is covered
-only by measurement. A mode A high-first tile takes four half-beat accesses of the accumulator SRAM for
-each output beat (two writes of the top round and two combine reads), where a merged tile bypasses the
-SRAM at a beat a cycle, so a layer whose merged order ran at that bypass rate would sit at the margin
-itself. The drain-bound 1x1 layer of 16 input channels in ``top_modes_high_first_bound`` takes 2.41 times
-merged order. In mode W a layer that holds its weights
+port-bound layer comes to it, because merged order speeds up and the passes do not. The drain takes two
+rounds where merged order takes one, and each leaves the PE array at a beat a cycle, because the top round
+only feeds the decision and the residue check and the lower round is routed like a merged tile. A mode A
+layer bound by the drain therefore takes about twice its merged cycles, and a mode W layer less, because
+the SRAM transposes only the lower round. The drain-bound 1x1 layer of 16 input channels in
+``top_modes_high_first_bound`` takes 1.63 times merged order, and the 32x32-pixel matrix multiply of two
+input channels in ``top_modes_high_first_drain`` @DRAIN@ times. In mode W a layer that holds its weights
 fetches them once per super-tile in merged order but once per tile in high-first order, which is ``2c``
 cycles a super-tile at one word a cycle. For INT16 activations the row port keeps merged order at ``c/2`` or
 more, so the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measures the ratio of
@@ -484,8 +485,8 @@ fused and ``P + b + R <= 0``, or when max pooling is fused and in every window h
 of the channel satisfies ``P + b + R <= P' + b - R'``. The rule is applied only when the channel's multiplier
 is positive, the activation is ReLU or none, the window lies inside the output's PE group, and the worst-case accumulator
 magnitude plus ``|b|`` is below 2^31, so neither the accumulator nor the bias add can wrap. Under these
-conditions the stored top-pass partial produces the same output bits as the full sum, so dropping the rest
-of the group is exact. The exact rule, ties included, is in the specification, and the reference model
+conditions any partial sum between ``P - R`` and ``P + R`` produces the same output bits as the full sum,
+so stopping the group at its decision is exact. The exact rule, ties included, is in the specification, and the reference model
 counts GROUPS_DROPPED with it (``jnp_spec_groups_dropped``).
 
 The magnitude sums start in the recoder, which adds the magnitudes of every element of a word. The
@@ -547,9 +548,10 @@ carries all 32 lanes. The first beat carries none.
 ``drop_valid`` pulses once for every high-first tile, in issue order, in every layer, with ``drop`` 0 where
 the layer does not allow speculation. ``tile_dropped`` is set with it when every group that holds an
 output is dropped and at least one is. The count goes to GROUPS_DROPPED and the vector to the PE array.
-The PE array holds the lower drain round of a high-first tile until the decision,
-stops the lower passes of dropped groups, frees their queue words and ring rows, and drains them as zeros,
-which makes the stored top-pass partial the committed value with no change to the combine (``pe_spec_*``).
+The PE array holds the lower drain round of a high-first tile until the decision, because the end of the
+tile frees the magnitude sums and the bias window that the decision reads. It stops the lower passes of
+dropped groups and frees their queue words and ring rows. A dropped group drains the sum it has reached,
+the top-pass partial plus the lower-pass words added before the decision came (``pe_spec_*``).
 
 The decisions are checked against a computation in 64-bit integers in the testbench by ``make test
 T="acc_spec_fixed acc_spec_random acc_spec_ahead acc_spec_pool_a acc_spec_pool_w acc_spec_bias
@@ -641,11 +643,15 @@ In high-first order a queue word holds the slices of one position for up to 32 e
 row, and the PE shifts every product by the word's position instead of by the slice index. The PE keeps the
 ``pass_last`` flag of every ring row in flops beside the ring, because a pass can end on a row whose slices
 are all zero, and such a row is freed without being read. When the head word ends the top pass, the PE
-closes its accumulator bank as it does at a group end, accumulates the lower passes in its other bank and
-closes that one at the group end. The drain arbiter still takes one drain from every PE per round, so a
-high-first tile reaches the accumulator unit as two rounds, the top-pass partial sums (``top_pass`` set)
-and then the sums of the lower passes, each ending with ``tile_last``. PEs keep skipping at their own pace
-and meet only at these drains.
+copies its accumulator bank, with the residue lane, the wrap count and the fault flag, into its other bank,
+which closes and drains. The lower passes go on adding into the first bank, which closes at the group end.
+The copy is the write of the last top-pass word into both banks, or of a zero term when that word has
+already been added, so it costs write enables and no data path. It needs the other bank free, so a PE whose
+other bank still holds an undrained group stops at the end of its top pass until that bank has drained.
+Banks drain in the order they closed. The drain arbiter still takes one drain from every PE per round, so a
+high-first tile reaches the accumulator unit as two rounds, the top-pass partial sums (``top_pass`` set) and
+then the whole sums, each ending with ``tile_last``. PEs keep skipping at their own pace and meet only at
+these drains.
 
 The sparsity monitor counts zero slices of both operands per super-tile (64 pixels by 64 channels) and
 estimates the merged-order cycles of mode A and mode W from them. Each port counts both operands by the
@@ -759,29 +765,12 @@ to four beats of sixteen channels each, and pixels outside the output are skippe
 go through the SRAM as well, which keeps the output order. The residue check works on the drained beats and
 is the same in both modes.
 
-A high-first tile also goes through the SRAM. Its top round is written like any SRAM tile but is not
-committed. For each beat of the lower round the combine (``jnp_acc_combine``) reads the stored top-pass
-words and adds them, with up to four half beats in flight.
-
-* In mode A the tile is direct. Its sums go to the output queue in drain order, as the beats of a bypassed
-  tile do, and the tile is never read out. A direct tile combines only when its region record is at the head
-  of the queue, so every older tile has been read, and each beat reserves its place in the output queue
-  before its first read. The record leaves with the last sum. The sum that ends the layer waits until every
-  beat of its tile has been drained, also those of PEs outside the output, because the next layer's start
-  frees the bias banks that a waiting lower round may still need.
-* In mode W the sums are written back, and the tile is committed and read out by pixel like any other.
-
-Readout of older tiles comes before combine reads, and plain writes wait while a combine is in flight, so
-tiles leave in order and the tiles behind a high-first tile wait in the write buffer and the SRAM. A direct
-tile thus takes four half-beat accesses for each output beat and drains each round at a beat every two cycles,
-and a mode W high-first tile takes eight accesses a beat. The residue check of a high-first tile sums the
-values, wrap counts and residue lanes of both rounds and compares them at the end of the lower round. Every
-combining add is also checked on its own. The residues of its two operands must equal the residue of the
-stored sum plus its wrap count, and a mismatch is reported as RESIDUE with the tile's address. A double-bit
-error in a stored top-pass word is found by the combine read and reported as ACC_DED, and the flush that
-follows drops the tile together with every combine in flight. From an ACC_DED report until that flush no
-direct sum leaves and the direct tile keeps its record, so the sum of a damaged word never reaches the
-post-processor.
+A high-first tile drains twice. Its top round goes only to the speculation unit and the residue check,
+at a beat a cycle, and is neither written nor sent on. Its lower round holds the whole sums and is routed
+like any tile, so in mode A it passes the SRAM at a beat a cycle unless an earlier tile is still there, and
+in mode W it is transposed in the SRAM. The residue check compares each round on its own, because the PE
+copies its residue lane and wrap count with the top-pass sums and keeps them running through the lower
+passes.
 
 When several banks find an uncorrectable word in one read, the lowest bank's address is reported and the
 other banks are counted in ``err.extra``.
@@ -1140,12 +1129,11 @@ synthesis of ``jnp_dist``. The plan settles in its shape state, several cycles a
 first block step, so the registers hold their values before any step moves the block.
 
 The drain grant of the PE array finds the lowest eligible PE with a prefix OR in six levels, and the index
-and the flags of that PE (last beat, upper half, top pass, dropped group) with a tree of 2:1 steps, instead
+and the flags of that PE (last beat, upper half, top pass) with a tree of 2:1 steps, instead
 of a priority loop and a 64-way mux on the encoded index. The PE in flight takes its beat from the one-hot
 take register, so no index is decoded on the way to the PEs. The end of a drain round is found without the
 pick, because once 63 PEs have drained only the last one can be eligible. It flips a round bit instead of
-clearing 64 done flags, since each PE keeps the parity of the rounds it has drained, and it leaves the drop
-flags of the lower round as they are, because they are read only in a lower round. In the timing of the
+clearing 64 done flags, since each PE keeps the parity of the rounds it has drained. In the timing of the
 whole block the priority chain from the drain requests to the done flags and the grant registers missed
 the clock by 27 ps on 320 endpoints. No cycle moves.
 

@@ -668,16 +668,13 @@ order is not. The block guarantees that a layer of INT16
 activations and INT8 weights takes at most 4.0 times the cycles of the same layer in merged order, in
 either skip mode (the passes of a streamed operand of ``k`` slices cost at most ``k`` times merged order).
 
-In high-first order the residue check also covers the add that combines the top pass with the lower
-passes, and a mismatch there is reported as RESIDUE with the tile's ERR_ADDR.
-
 Speculation
 ~~~~~~~~~~~
 
 Speculation works on high-first tiles. After the top pass the accumulator unit knows a partial sum of every
 output of the tile and a bound on what the lower passes can still add. An output group whose outputs are
-all irrelevant to the result is dropped: its lower passes are not computed, and the top-pass partial
-stands in for the full sum. The outputs stay bit-exact, because a dropped output either gives 0 after ReLU
+all irrelevant to the result is dropped: its lower passes are not computed, or only in part, and the
+partial sum reached stands in for the full sum. The outputs stay bit-exact, because a dropped output either gives 0 after ReLU
 whatever its lower passes add, or never decides the maximum of a pooling window.
 
 Speculation is applied to a tile when all of the following hold. In every other tile nothing is dropped.
@@ -727,8 +724,8 @@ output that does not qualify is never irrelevant, and it never decides another o
 
 An output is irrelevant when one of the following holds.
 
-* ReLU. RELU_EN is 1, the output qualifies and ``P + b + R <= 0``. The full sum plus ``b`` and the
-  stand-in ``P + b`` are then both at most 0, so both give 0.
+* ReLU. RELU_EN is 1, the output qualifies and ``P + b + R <= 0``. The full sum and the stand-in both
+  lie in ``[P - R, P + R]``, so both plus ``b`` are at most 0 and both give 0.
 * Max pooling. POOL_MODE is 1, the output qualifies, and either it lies in no pooling window, or every
   window that holds it lies wholly inside the output's PE group (defined below) and holds another output
   ``o'`` of the same channel such that ``o'`` qualifies and ``P' - R' >= P + R``. The bias is the same on
@@ -754,8 +751,10 @@ The decision is made per PE output group. In mode A a group is one pixel of the 
 channels of the tile that lie below OUT_C, and in mode W it is one channel below OUT_C with the pixels of
 the tile that lie inside the output. A mode A group holds a single pixel, so in mode A the max-pooling
 rule drops only outputs that lie in no window. A group is dropped when it holds at least one output and
-every output it holds is irrelevant. The post-processor then receives the 32-bit top-pass partial ``P`` in place of the
-accumulator of every output of the group, and the output words are the same as without speculation. A
+every output it holds is irrelevant. In place of the accumulator of every output of the group the
+post-processor then receives ``P`` plus the lower-pass terms computed before the drop took effect. This
+stand-in lies in ``[P - R, P + R]`` and within ``M``, and the output words are the same as without
+speculation. A
 tile whose groups are all dropped can end before its lower passes are complete. Its lower-pass words
 after the decision may then be missing, except those of the last input-channel block (mode A) or weight
 word (mode W) of the final pass, which are always sent. A mode W tile of a layer that holds its weights
