@@ -432,9 +432,9 @@ failed before its fix.
        accesses of the accumulator SRAM (top round written, lower round read and written, then read out).
      - medium
      - A high-first tile of a layer that holds its patch sends its top pass once and a marker for every
-       unit of its lower passes, and the patch buffer repacks the held words for each marker. A mode A
-       high-first tile sends its combined sums straight to the output queue in drain order, which halves
-       its SRAM accesses. The layer takes 2.05 times, and 2.41 with 16 input channels.
+       unit of its lower passes, and the patch buffer repacks the held words for each marker. The drain is
+       fixed as in the row of the 32x32-pixel matrix multiply below. The layer takes 1.98 times, and 1.63
+       with 16 input channels.
      - ``top_modes_high_first_bound``, ``feed_high_first_perf``, ``top_modes_high_first``,
        ``acc_high_first``, ``acc_ded_hf``
    * - A random ring, seed 101: a mode A high-first 1x1 convolution with speculation on, 43 output channels
@@ -442,9 +442,21 @@ failed before its fix.
        of PEs outside the output still waited, the next layer's start freed both bias banks, and the
        waiting lower round held its beats for a bank for ever. The job hung.
      - high
-     - A direct tile sends the end of its layer only after every beat of the tile has been drained. A
-       checker fails a direct layer end that leaves before its tile's last beat.
+     - The lower round of a high-first tile is never held for the speculation unit, whose bias window
+       served only the top round, so its beats pass after the layer's end as well.
      - ``top_random_ring_s1``, ``acc_sparse_hf``, ``acc_high_first``
+   * - A matrix multiply of 32x32 pixels, 2 to 64 channels, INT16 activations and INT8 weights, on
+       resident data, SKIP_MODE 1: 4,346 cycles in merged order and 17,575 in high-first order, 4.04
+       times, and 4.15 times at 48x48 pixels. Merged order passed the accumulator SRAM at a beat a cycle,
+       while a mode A high-first tile wrote its top round into the SRAM and read it back for every beat of
+       its lower round, four half-beat accesses a beat, so a drain-bound layer could not stay within 4.0.
+     - medium
+     - At the end of its top pass a PE copies its bank into the other bank, which drains the top round,
+       and the lower passes go on adding to the same bank, so the lower round holds the whole sums. The
+       top round feeds only the decision and the residue check, and the lower round is routed like a merged
+       tile. A dropped group drains the partial sum it has reached, which lies within the bound. The layer
+       takes @D1@ times, and @D2@ at 48x48 pixels.
+     - ``top_modes_high_first_drain``, ``acc_hf_rate``, ``pe_high_first_copy_wait``, ``pe_spec_*``
    * - The layout of ``jnp_pe_array`` with its 64 PEs as blocks of the PE's own layout. Its single-cycle
        paths across the array (``ring_ok`` through ``row_valid`` and ``ring_room``, the idle reduction, the
        queue words, the drain select and the drain pick) missed by 507 to 1,647 ps of setup at WC after

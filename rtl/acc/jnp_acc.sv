@@ -46,6 +46,7 @@ module jnp_acc
 
   logic                                                    flush;
   logic                                                    spec_hold;  // magnitude sums are late
+  logic                                                    lower_round;
 
   // TILE QUEUE
   logic                                                    rec_valid;
@@ -232,9 +233,14 @@ module jnp_acc
       CREDIT_W'(p1_valid && !p1_sram && p1_emit);
   assign out_credit = out_reserved < CREDIT_W'(OUT_DEPTH);
 
+  // The lower round of a high-first tile is never held for the speculation unit, whose sums and
+  // bias window served the top round. Its last beat may come after the layer's last output, and
+  // the next layer's start frees the bias banks.
+  assign lower_round = rec.tile.high_first && !beat.top_pass;
+
   always_comb begin
     beat_pop = 1'b0;
-    if (beat_valid && rec_valid && !flush && !spec_hold) begin
+    if (beat_valid && rec_valid && !flush && (!spec_hold || lower_round)) begin
       if (beat.top_pass) beat_pop = 1'b1;
       else if (!route_sram) beat_pop = out_credit || !emits;
       else
