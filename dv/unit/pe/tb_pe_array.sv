@@ -27,10 +27,13 @@ module tb_pe_array;
 
   logic [NUM_PE-1:0] skipping;
   logic [NUM_PE-1:0] lower_open;  // the PE is in the lower passes of its oldest undecided group
+  logic [NUM_PE-1:0] copy_waiting;
+  logic [NUM_PE-1:0] copy_waiting_q;
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_skip
-    assign skipping[p]   = u_dut.g_pe[p].u_pe.skip;
-    assign lower_open[p] = !u_dut.g_pe[p].u_pe.top_pass && u_dut.g_pe[p].u_pe.undecided == 2'd1;
+    assign skipping[p]     = u_dut.g_pe[p].u_pe.skip;
+    assign lower_open[p]   = !u_dut.g_pe[p].u_pe.top_pass && u_dut.g_pe[p].u_pe.undecided == 2'd1;
+    assign copy_waiting[p] = u_dut.g_pe[p].u_pe.snap_wait;
   end
 
   // SCENARIO
@@ -60,7 +63,8 @@ module tb_pe_array;
   longint tile_exact[$];  // (tile * NUM_PE + pe) * OUTPUTS + output
   bit tile_fault[$];  // tile * NUM_PE + pe
   bit tile_top[$];  // the tile is the top-pass round of a high-first group
-  bit tile_drop[$];  // tile * NUM_PE + pe, the group drains as zeros
+  int tile_top_round[$];  // top-pass round of a lower round, or -1
+  bit tile_drop[$];  // tile * NUM_PE + pe, the group stops at the decision
   int tiles_checked;
   int beats_seen;
   bit pe_seen[NUM_PE];
@@ -101,6 +105,24 @@ module tb_pe_array;
   int phase_count[3];
   int decided_open;  // groups still in their lower passes when the decision came
   int decided_closed;
+
+  // LOWER-PASS TERMS
+  // Each nonzero lower-pass slice of a high-first group adds the terms of one entry, in the order
+  // the PE pops them. A dropped group drains its top-pass sums plus a prefix of these terms.
+  longint lower_weight[$];  // (weight_first[tile] + entry) * OUTPUTS + output
+  int weight_first[int];
+  longint term_scale[$];  // digit times the weight of its position
+  int term_entry[$];
+  int term_first[$];  // tile * NUM_PE + pe
+  int term_count[$];
+  bit prefix_fit[NUM_PE][$];  // prefix lengths that match the beats drained so far
+  int prefix_none;  // dropped groups that drained their top-pass sums alone
+  int prefix_part;
+  int prefix_whole;
+
+  // COPY WAIT
+  int copy_waits;  // top passes that ended with the other bank still held
+  int copy_wait_cycles;
 
   // ELEMENT ARITHMETIC
   function automatic int slices_of(input int prec);
@@ -220,10 +242,13 @@ module tb_pe_array;
     base = tile_outputs.size() * NUM_PE;
     tile_outputs.push_back(outputs);
     tile_top.push_back(1'b0);
+    tile_top_round.push_back(-1);
     for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
     for (int p = 0; p < NUM_PE; p++) begin
       tile_fault.push_back(1'b0);
       tile_drop.push_back(1'b0);
+      term_first.push_back(term_scale.size());
+      term_count.push_back(0);
     end
     for (int p = 0; p < NUM_PE; p++) active[p] = $urandom_range(9, 0) != 0;
     fault_pe = inject_fault ? int'($urandom_range(NUM_PE - 1, 0)) : -1;
@@ -302,8 +327,8 @@ module tb_pe_array;
   endtask
 
   // High-first group: the reduction of entries is passed once per slice position of the streamed
-  // operand, highest first. The top pass drains as a round of its own, the lower passes as the
-  // next one.
+  // operand, highest first. The top pass drains as a round of its own, and the next round holds the
+  // whole sums.
   task automatic add_tile_hf(input int row_prec, input int queue_prec, input int entries,
                              input int style_max);
     /*verilator no_inline_task*/
@@ -324,20 +349,26 @@ module tb_pe_array;
     top_base = tile_outputs.size() * NUM_PE;
     tile_outputs.push_back(outputs);
     tile_top.push_back(kq > 1);
+    tile_top_round.push_back(-1);
     for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
     for (int p = 0; p < NUM_PE; p++) begin
       tile_fault.push_back(1'b0);
       tile_drop.push_back(1'b0);
+      term_first.push_back(term_scale.size());
+      term_count.push_back(0);
     end
     rest_base = top_base;
     if (kq > 1) begin
       rest_base = tile_outputs.size() * NUM_PE;
       tile_outputs.push_back(outputs);
       tile_top.push_back(1'b0);
+      tile_top_round.push_back(top_base / NUM_PE);
       for (int i = 0; i < NUM_PE * OUTPUTS; i++) tile_exact.push_back(0);
       for (int p = 0; p < NUM_PE; p++) begin
         tile_fault.push_back(1'b0);
         tile_drop.push_back(1'b0);
+        term_first.push_back(0);
+        term_count.push_back(0);
       end
     end
     for (int p = 0; p < NUM_PE; p++) active[p] = $urandom_range(9, 0) != 0;
@@ -353,10 +384,12 @@ module tb_pe_array;
     // A cut tile still sends the last rows of pass 0, as many as a closing broadcast word holds.
     closing_rows = $urandom_range(entries < LANES ? entries : LANES, 1);
     weight = new[entries];
+    if (lower >= 0) weight_first[lower] = lower_weight.size() / OUTPUTS;
     for (int e = 0; e < entries; e++) begin
       int style;
       style = $urandom_range(style_max, 1);
       for (int g = 0; g < OUTPUTS; g++) weight[e][g] = g < outputs ? make_elem(row_prec, style) : 0;
+      if (lower >= 0) for (int g = 0; g < OUTPUTS; g++) lower_weight.push_back(weight[e][g]);
     end
     for (int q = kq - 1; q >= 0; q--) begin
       for (int e = 0; e < entries; e++) begin
@@ -378,6 +411,7 @@ module tb_pe_array;
         elem[e] = active[p] ?
             make_elem(queue_prec, $urandom_range(style_max + 1, 1) % (style_max + 1)) : 0;
       end
+      if (lower >= 0) term_first[rest_base+p] = term_scale.size();
       for (int q = kq - 1; q >= 0; q--) begin
         for (int first = 0; first < entries; first += LANES) begin
           queue_word_t word;
@@ -391,7 +425,13 @@ module tb_pe_array;
             for (int g = 0; g < outputs; g++) begin
               longint part;
               part = longint'(digit[q]) * (64'sd1 <<< (4 * q)) * weight[first+i][g];
-              tile_exact[((q==kq-1?top_base : rest_base)+p)*OUTPUTS+g] += part;
+              if (q == kq - 1) tile_exact[(top_base+p)*OUTPUTS+g] += part;
+              if (kq > 1) tile_exact[(rest_base+p)*OUTPUTS+g] += part;
+            end
+            if (q < kq - 1 && digit[q] != 0) begin
+              term_scale.push_back(longint'(digit[q]) * (64'sd1 <<< (4 * q)));
+              term_entry.push_back(first + i);
+              term_count[rest_base+p]++;
             end
           end
           word.rows            = 6'(entries - first < LANES ? entries - first : LANES);
@@ -556,6 +596,7 @@ module tb_pe_array;
     int p;
     int outputs;
     int base;
+    bit dropped;
     int wrap_sum;
     int lane_sum;
     p = int'(beat.pe);
@@ -566,6 +607,7 @@ module tb_pe_array;
     end
     outputs = tile_outputs[tiles_checked];
     base = (tiles_checked * NUM_PE + p) * OUTPUTS;
+    dropped = tile_drop[tiles_checked*NUM_PE+p];
     if (pe_seen[p]) begin
       $error("tile %0d: pe %0d drained twice", tiles_checked, p);
       errors++;
@@ -580,12 +622,12 @@ module tb_pe_array;
              upper_due[p]);
       errors++;
     end
-    for (int j = 0; j < DRAIN_LANES; j++) begin
+    if (dropped) check_prefix(beat);
+    for (int j = 0; j < DRAIN_LANES && !dropped; j++) begin
       int     g;
       longint expect_value;
       g = int'(beat.upper) * DRAIN_LANES + j;
       expect_value = g < outputs ? wrap_bits(tile_exact[base+g], ACC_W) : 0;
-      if (tile_drop[tiles_checked*NUM_PE+p]) expect_value = 0;
       if ($signed(beat.values[j]) != expect_value) begin
         $error("tile %0d pe %0d output %0d: got %0d, expected %0d", tiles_checked, p, g,
                $signed(beat.values[j]), expect_value);
@@ -606,20 +648,17 @@ module tb_pe_array;
     wrap_sum = 0;
     lane_sum = 0;
     for (int g = 0; g < outputs; g++) begin
-      longint exact;
-      exact = tile_drop[tiles_checked*NUM_PE+p] ? 0 : tile_exact[base+g];
-      lane_sum += mod3(exact);
-      wrap_sum += mod3((exact - wrap_bits(exact, ACC_W)) >>> 32);
+      lane_sum += mod3(tile_exact[base+g]);
+      wrap_sum += mod3((tile_exact[base+g] - wrap_bits(tile_exact[base+g], ACC_W)) >>> 32);
     end
     // A corrupted residue on a diagonal step also reaches the lane, so only res_fault is checked.
-    if (!tile_fault[tiles_checked*NUM_PE+p] &&
+    if (!tile_fault[tiles_checked*NUM_PE+p] && !dropped &&
         (int'(beat.lane_res) != lane_sum % 3 || int'(beat.wrap_res) != wrap_sum % 3)) begin
       $error("tile %0d pe %0d: lane_res %0d wrap_res %0d, expected %0d %0d", tiles_checked, p,
              beat.lane_res, beat.wrap_res, lane_sum % 3, wrap_sum % 3);
       errors++;
     end
-    if (beat.res_fault != (tile_fault[tiles_checked*NUM_PE+p] &&
-                           !tile_drop[tiles_checked*NUM_PE+p])) begin
+    if (beat.res_fault != tile_fault[tiles_checked*NUM_PE+p]) begin
       $error("tile %0d pe %0d: res_fault %0b", tiles_checked, p, beat.res_fault);
       errors++;
     end
@@ -635,12 +674,94 @@ module tb_pe_array;
     end
   endtask
 
+  // DROPPED GROUP CHECK
+  // The group must drain its top-pass sums plus one prefix of its lower-pass terms, the same
+  // prefix for every output and for the residues, so the lengths that fit are narrowed beat by
+  // beat. A group whose lower words were held back until the decision has added none of them.
+  task automatic check_prefix(input drain_beat_t beat);
+    /*verilator no_inline_task*/
+    int     p;
+    int     group;
+    int     top_base;
+    int     outputs;
+    int     first_output;
+    int     value_fits;
+    int     res_fits;
+    int     first_fit;
+    bit     held_back;
+    longint sum          [OUTPUTS];
+    p = int'(beat.pe);
+    group = tiles_checked * NUM_PE + p;
+    top_base = (tile_top_round[tiles_checked] * NUM_PE + p) * OUTPUTS;
+    outputs = tile_outputs[tiles_checked];
+    first_output = int'(beat.upper) * DRAIN_LANES;
+    held_back = tile_phase.exists(tiles_checked) && tile_phase[tiles_checked] == PHASE_BEFORE;
+    if (!beat.upper) begin
+      prefix_fit[p].delete();
+      for (int k = 0; k <= term_count[group]; k++) prefix_fit[p].push_back(k == 0 || !held_back);
+    end
+    for (int g = 0; g < OUTPUTS; g++) sum[g] = tile_exact[top_base+g];
+    value_fits = 0;
+    res_fits   = 0;
+    first_fit  = -1;
+    for (int k = 0; k < prefix_fit[p].size(); k++) begin
+      if (k > 0) begin
+        int term;
+        int row;
+        term = term_first[group] + k - 1;
+        row  = (weight_first[tiles_checked] + term_entry[term]) * OUTPUTS;
+        for (int g = 0; g < outputs; g++) sum[g] += term_scale[term] * lower_weight[row+g];
+      end
+      if (!prefix_fit[p][k]) continue;
+      for (int j = 0; j < DRAIN_LANES; j++) begin
+        int g;
+        g = first_output + j;
+        if ($signed(beat.values[j]) != (g < outputs ? wrap_bits(sum[g], ACC_W) : 0)) begin
+          prefix_fit[p][k] = 1'b0;
+        end
+      end
+      if (!prefix_fit[p][k]) continue;
+      value_fits++;
+      if (beat.pe_last && !tile_fault[group]) begin
+        int lane_sum;
+        int wrap_sum;
+        lane_sum = 0;
+        wrap_sum = 0;
+        for (int g = 0; g < outputs; g++) begin
+          lane_sum += mod3(sum[g]);
+          wrap_sum += mod3((sum[g] - wrap_bits(sum[g], ACC_W)) >>> 32);
+        end
+        if (int'(beat.lane_res) != lane_sum % 3 || int'(beat.wrap_res) != wrap_sum % 3) begin
+          prefix_fit[p][k] = 1'b0;
+          continue;
+        end
+      end
+      res_fits++;
+      if (first_fit < 0) first_fit = k;
+    end
+    if (value_fits == 0) begin
+      longint top_value;
+      top_value = wrap_bits(tile_exact[top_base+first_output], ACC_W);
+      $error("tile %0d pe %0d output %0d: got %0d, top-pass sum %0d, no prefix of %0d terms fits%s",
+             tiles_checked, p, first_output, $signed(beat.values[0]), top_value, term_count[group],
+             held_back ? " (words held back)" : "");
+      errors++;
+    end else if (res_fits == 0) begin
+      $error("tile %0d pe %0d: dropped group lane_res %0d wrap_res %0d fit no prefix of its sums",
+             tiles_checked, p, beat.lane_res, beat.wrap_res);
+      errors++;
+    end else if (beat.pe_last) begin
+      if (first_fit == 0) prefix_none++;
+      else if (first_fit == term_count[group]) prefix_whole++;
+      else prefix_part++;
+    end
+  endtask
+
   // DECISION
   // The accumulator unit decides a few cycles after it takes the last beat of a top round, and the
   // delay here is drawn wide enough that some dropped groups are still in their lower passes and
   // others have already closed. An all-dropped decision clears the bit of a few groups, as the
-  // accumulator unit does for groups that hold no output, and the array must drain those as zeros
-  // too.
+  // accumulator unit does for groups that hold no output, and the array must stop those too.
   task automatic plan_decision();
     /*verilator no_inline_task*/
     if (decision_tile >= 0 || cut_tile >= 0) begin
@@ -762,7 +883,14 @@ module tb_pe_array;
     tile_exact.delete();
     tile_fault.delete();
     tile_top.delete();
+    tile_top_round.delete();
     tile_drop.delete();
+    lower_weight.delete();
+    weight_first.delete();
+    term_scale.delete();
+    term_entry.delete();
+    term_first.delete();
+    term_count.delete();
     decision_at = -1;
     cycle_bound = 0;
   endtask
@@ -783,6 +911,15 @@ module tb_pe_array;
     count = 0;
     for (int p = 0; p < NUM_PE; p++) count += int'(skipping[p]);
     skip_cycles <= skip_cycles + count;
+  end
+
+  // COPY WAIT COVERAGE
+  always @(posedge clk) begin
+    copy_waiting_q <= rst_n ? copy_waiting : '0;
+    if (rst_n) begin
+      copy_waits <= copy_waits + $countones(copy_waiting & ~copy_waiting_q);
+      copy_wait_cycles <= copy_wait_cycles + $countones(copy_waiting);
+    end
   end
 
   // WATCHDOG
@@ -814,6 +951,11 @@ module tb_pe_array;
     decided_open = 0;
     decided_closed = 0;
     groups_dropped = 0;
+    prefix_none = 0;
+    prefix_part = 0;
+    prefix_whole = 0;
+    copy_waits = 0;
+    copy_wait_cycles = 0;
     single_position = 0;
     cycle_bound = 0;
     two_rows = $test$plusargs("two_rows");
@@ -954,6 +1096,22 @@ module tb_pe_array;
         add_tile(1, 1, 1'b0, 2, 2, 1'b0);
         run_streams(0);
       end
+      // Short top passes behind banks that drain slowly, so that PEs end a top pass while the
+      // other bank still holds a closed tile or the lower round before.
+      "copy_wait": begin
+        for (int i = 0; i < 8; i++) begin
+          int rp;
+          rp = $urandom_range(2, 0);
+          add_tile(rp, 1 + i % 2, 1'b0, 1 + $urandom_range(1, 0), 2, 1'b0);
+          add_tile_hf(rp, 1 + i % 2, $urandom_range(8, 1), 2);
+          add_tile_hf(rp, 2 - i % 2, $urandom_range(12, 1), 4);
+        end
+        run_streams(0);
+        if (copy_waits == 0) begin
+          $error("no PE ended a top pass while its other bank was held");
+          errors++;
+        end
+      end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
@@ -967,6 +1125,10 @@ module tb_pe_array;
           phase_count[PHASE_AFTER]);
       $display("decisions met %0d groups in their lower passes and %0d already closed",
                decided_open, decided_closed);
+      $display("dropped groups drained %0d top-pass sums alone, %0d partial and %0d whole sums",
+               prefix_none, prefix_part, prefix_whole);
+      $display("%0d top-pass copies waited for the other bank, %0d PE cycles in all", copy_waits,
+               copy_wait_cycles);
       if ($test$plusargs("expect_skip") && (groups_dropped == 0 || skip_cycles == 0)) begin
         $error("no dropped group was stopped in its lower passes");
         errors++;
