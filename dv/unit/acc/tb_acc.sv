@@ -66,6 +66,11 @@ module tb_acc;
   int errors_seen;
   int extra_error;  // index of the error report that counts one further bank
   int beat_limit;  // drained beats stop here when not negative
+  int tops_closed;  // top rounds taken since the last flush
+  int top_fail_tile;  // high-first tile with a damaged top-round value
+  bit value_fail;  // the lane failure tile carries a damaged value instead of a damaged lane
+  int mode_w_chunks;  // channel chunks of the next layer in mode W, in order, or negative
+  bit drain_after_sums;  // drained beats wait for the first set of magnitude sums
   bit flush_q;  // flush was high at the last clock edge
   logic mag_ready_q;
   int bias_requests = 0;
@@ -90,6 +95,13 @@ module tb_acc;
   int bypass_tiles;
   int skip_values_pe;  // beats of this PE in out_tile are not compared
   int skip_values_tile;
+  int ded_tile;  // tile of the damaged SRAM word, which must not finish before the flush
+
+  // RATE
+  int top_first;
+  int top_last;
+  int lower_first;
+  int out_end;
 
   // LAYER
   int out_h;
@@ -132,6 +144,7 @@ module tb_acc;
     int tile_h;
     int width_log2;
     int pixels_w;
+    int chunk_count;
     if (aprec < 0) aprec = wprec;
     pixels_w = elems_of(aprec);
     out_h    = height;
@@ -144,10 +157,15 @@ module tb_acc;
     width_log2 = rows_of_64 ? 6 : 3;
     tile_w = 1 << width_log2;
     tile_h = 64 / tile_w;
+    chunk_count = 0;
     for (int ty = 0; ty < height; ty += tile_h) begin
       for (int tx = 0; tx < width; tx += tile_w) begin
         for (int chunk = 0; chunk < channels; chunk += NUM_PE) begin
-          if (w_pct > 0 && int'($urandom_range(99, 0)) < w_pct) begin
+          bit chunk_w;
+          if (mode_w_chunks >= 0) chunk_w = chunk_count < mode_w_chunks;
+          else chunk_w = w_pct > 0 && int'($urandom_range(99, 0)) < w_pct;
+          chunk_count++;
+          if (chunk_w) begin
             for (int s = 0; s < NUM_PE / pixels_w; s++) begin
               int y0;
               int x0;
@@ -186,6 +204,10 @@ module tb_acc;
             end
             ti.first  = expected.size();
             ti.active = t.pe_active;
+            if (t.high_first && tiles.size() == top_fail_tile) begin
+              error_code.push_back(ERR_RESIDUE);
+              error_addr.push_back(tile_addr(t));
+            end
             if (tiles.size() == lane_fail_tile || tiles.size() == fault_tile) begin
               residue_fail.push_back(tiles.size());
               error_code.push_back(ERR_RESIDUE);
@@ -213,12 +235,14 @@ module tb_acc;
                   g = upper * 16 + j;
                   b.values[j] = g < group ? ACC_W'($urandom) : '0;
                   value_res += mod3(longint'($signed(b.values[j])));
+                  if (value_fail && tiles.size() == lane_fail_tile && p == fail_pe && g == 0)
+                    b.values[j][0] = ~b.values[j][0];
                 end
                 b.pe_last = upper == (group > 16 ? 1 : 0);
                 if (b.pe_last) begin
                   b.wrap_res = 2'($urandom_range(2, 0));
                   b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
-                  if (tiles.size() == lane_fail_tile && p == fail_pe)
+                  if (!value_fail && tiles.size() == lane_fail_tile && p == fail_pe)
                     b.lane_res = 2'((b.lane_res + 1) % 3);
                   if (tiles.size() == fault_tile && p == fail_pe) b.res_fault = 1'b1;
                 end
@@ -244,7 +268,7 @@ module tb_acc;
             end
             ti.count = beat_count;
             info.push_back(ti);
-            if (t.high_first) split_high_first(first_beat, tiles.size() == lane_fail_tile);
+            if (t.high_first) split_high_first(first_beat, tiles.size() == top_fail_tile);
             info[info.size()-1].beat_end = beats.size();
             tiles.push_back(t);
           end
@@ -289,6 +313,10 @@ module tb_acc;
     for (int p = 0; p < NUM_PE; p++) t.pe_active[p] = p < int'(t.channels) && c0 + p < out_c;
     ti.first  = expected.size();
     ti.active = t.pe_active;
+    if (t.high_first && tiles.size() == top_fail_tile) begin
+      error_code.push_back(ERR_RESIDUE);
+      error_addr.push_back(tile_addr(t));
+    end
     if (tiles.size() == lane_fail_tile || tiles.size() == fault_tile) begin
       residue_fail.push_back(tiles.size());
       error_code.push_back(ERR_RESIDUE);
@@ -314,14 +342,17 @@ module tb_acc;
           int i;
           i = upper * DRAIN_LANES + j;
           b.values[j] = i < pixels ? ACC_W'($urandom) : '0;
-          values[p][i] = b.values[j];
           value_res += mod3(longint'($signed(b.values[j])));
+          if (value_fail && tiles.size() == lane_fail_tile && p == fail_pe && i == 0)
+            b.values[j][0] = ~b.values[j][0];
+          values[p][i] = b.values[j];
         end
         b.pe_last = upper == uppers - 1;
         if (b.pe_last) begin
           b.wrap_res = 2'($urandom_range(2, 0));
           b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
-          if (tiles.size() == lane_fail_tile && p == fail_pe) b.lane_res = 2'((b.lane_res + 1) % 3);
+          if (!value_fail && tiles.size() == lane_fail_tile && p == fail_pe)
+            b.lane_res = 2'((b.lane_res + 1) % 3);
           if (tiles.size() == fault_tile && p == fail_pe) b.res_fault = 1'b1;
         end
         b.tile_last = n == NUM_PE - 1 && b.pe_last;
@@ -358,47 +389,45 @@ module tb_acc;
     end
     ti.count = beat_count;
     info.push_back(ti);
-    if (t.high_first) split_high_first(first_beat, tiles.size() == lane_fail_tile);
+    if (t.high_first) split_high_first(first_beat, tiles.size() == top_fail_tile);
     info[info.size()-1].beat_end = beats.size();
     tiles.push_back(t);
   endtask
 
-  // A high-first tile drains twice in the same PE order: random top-pass partial sums, then the
-  // lower passes that complete them to the final values. Each round has residue lanes of its own.
-  task automatic split_high_first(input int first, input bit corrupt_lane);
+  // A high-first tile drains twice in the same PE order. The top round holds the top-pass sums P
+  // and the lower round the whole sums P + L, which are the tile's outputs. Each round carries
+  // residue lanes of its own, and those of the lower round cover the whole group.
+  task automatic split_high_first(input int first, input bit corrupt_top);
     /*verilator no_inline_task*/
-    drain_beat_t final_beats[$];
-    logic [DRAIN_LANES-1:0][ACC_W-1:0] top[$];
-    while (beats.size() > first) final_beats.push_front(beats.pop_back());
-    for (int round = 0; round < 2; round++) begin
-      int value_res;
-      bit corrupted;
-      value_res = 0;
-      corrupted = 1'b0;
-      for (int n = 0; n < final_beats.size(); n++) begin
-        drain_beat_t b;
-        b = final_beats[n];
-        if (round == 0) begin
-          for (int j = 0; j < DRAIN_LANES; j++) b.values[j] = ACC_W'($urandom);
-          top.push_back(b.values);
-        end else begin
-          for (int j = 0; j < DRAIN_LANES; j++) b.values[j] = final_beats[n].values[j] - top[n][j];
-        end
-        for (int j = 0; j < DRAIN_LANES; j++) value_res += mod3(longint'($signed(b.values[j])));
-        b.top_pass  = round == 0;
-        b.tile_last = n == final_beats.size() - 1;
-        if (b.pe_last) begin
-          b.wrap_res = 2'($urandom_range(2, 0));
-          b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
-          if (corrupt_lane && round == 0 && !corrupted) begin
-            b.lane_res = 2'((b.lane_res + 1) % 3);
-            corrupted  = 1'b1;
-          end
-          value_res = 0;
-        end
-        beats.push_back(b);
+    drain_beat_t lower     [$];
+    int          value_res;
+    int          fail_beat;
+    while (beats.size() > first) lower.push_front(beats.pop_back());
+    fail_beat = corrupt_top ? int'($urandom_range(lower.size() - 1, 0)) : -1;
+
+    // top round
+    value_res = 0;
+    foreach (lower[n]) begin
+      drain_beat_t b;
+      b = lower[n];
+      for (int j = 0; j < DRAIN_LANES; j++) begin
+        b.values[j] = lower[n].values[j] - ACC_W'($urandom);
+        value_res += mod3(longint'($signed(b.values[j])));
       end
+      // damaged after its residue is counted
+      if (n == fail_beat) b.values[0][0] = ~b.values[0][0];
+      b.top_pass  = 1'b1;
+      b.res_fault = 1'b0;
+      if (b.pe_last) begin
+        b.wrap_res = 2'($urandom_range(2, 0));
+        b.lane_res = 2'(mod3(value_res + int'(b.wrap_res)));
+        value_res  = 0;
+      end
+      beats.push_back(b);
     end
+
+    // lower round
+    foreach (lower[n]) beats.push_back(lower[n]);
   endtask
 
   // OUTPUT CHECK
@@ -479,23 +508,30 @@ module tb_acc;
 
   // DRIVERS
   // Descriptors run ahead of the drained beats, as the sequencer sends them before the tile drains.
+  // The PE array holds every beat after a top round until the unit has sent that round's decision.
   always @(posedge clk) begin
     #1;
     if (rst_n) begin
       if (tile_if.valid && tile_ready_q) tile_sent++;
-      if (drain_if.valid && drain_ready_q) beat_sent++;
+      if (drain_if.valid && drain_ready_q) begin
+        if (drain_if.beat.top_pass && drain_if.beat.tile_last) tops_closed++;
+        beat_sent++;
+      end
       if (!(tile_if.valid && !tile_ready_q)) begin
         tile_if.valid = tile_sent < tiles.size() && $urandom_range(3, 0) != 0;
         if (tile_sent < tiles.size()) tile_if.tile = tiles[tile_sent];
       end
       if (!(drain_if.valid && !drain_ready_q)) begin
         drain_if.valid = beat_sent < beats.size() && $urandom_range(99, 0) < drain_pct &&
-            (beat_limit < 0 || beat_sent < beat_limit);
+            (beat_limit < 0 || beat_sent < beat_limit) &&
+            (beats[beat_sent].top_pass || tops_closed == decisions) &&
+            (!drain_after_sums || mag_sets > 0);
         if (beat_sent < beats.size()) drain_if.beat = beats[beat_sent];
       end
       if (flush_q) begin
         tile_if.valid  = 1'b0;
         drain_if.valid = 1'b0;
+        tops_closed    = 0;
       end
       out_if.ready = !hold_out && $urandom_range(99, 0) < out_ready_pct;
     end
@@ -540,6 +576,15 @@ module tb_acc;
         owed_waits++;
       if (u_acc.u_spec.sums_owed == 2'd3) full_cycles++;
       drain_ready_q = drain_if.ready;
+      if (drain_if.valid && drain_if.ready) begin
+        if (drain_if.beat.top_pass && lower_first < 0) begin
+          if (top_first < 0) top_first = cycle;
+          top_last = cycle;
+        end else if (!drain_if.beat.top_pass && lower_first < 0) begin
+          lower_first = cycle;
+        end
+      end
+      if (out_if.valid && out_if.ready && out_if.beat.tile_last && out_end < 0) out_end = cycle;
       if (out_if.valid && out_if.ready) check_out(out_if.beat);
       ce_total += int'(stats_if.acc_ce);
       if (err_if.valid) begin
@@ -553,7 +598,7 @@ module tb_acc;
           errors++;
         end
       end
-      if (u_acc.beat_pop && !u_acc.tile_started) begin
+      if (u_acc.beat_pop && !u_acc.beat.top_pass && !u_acc.tile_started) begin
         if (u_acc.start_sram) sram_tiles++;
         else bypass_tiles++;
       end
@@ -592,6 +637,16 @@ module tb_acc;
     errors_seen      = 0;
     extra_error      = -1;
     beat_limit       = -1;
+    tops_closed      = 0;
+    top_fail_tile    = -1;
+    value_fail       = 1'b0;
+    mode_w_chunks    = -1;
+    drain_after_sums = 1'b0;
+    ded_tile         = 0;
+    top_first        = -1;
+    top_last         = -1;
+    lower_first      = -1;
+    out_end          = -1;
     ce_total         = 0;
     sram_tiles       = 0;
     bypass_tiles     = 0;
@@ -666,14 +721,30 @@ module tb_acc;
         out_ready_pct = 70;
         drain_pct = 80;
       end
+      // Tile 2 has a damaged value in its lower round, tile 5 a fault flag in its lower round and
+      // tile 7 a damaged value in its top round.
       "residue_hf": begin
+        value_fail    = 1'b1;
+        top_fail_tile = 7;
         add_layer(9, 9, 40, 0, 1, 1'b0, 1'b1, 2, 5, 1, 30, 100);
         out_ready_pct = 50;
       end
-      // Tile 0 stops after its top round, or in the middle of its lower round, and is flushed.
+      // Tile 0 stops after its top round and is flushed, then in the middle of its lower round.
+      // With a damaged SRAM word, the first block is in mode W and the second in mode A, and the
+      // output is held until every tile is in the SRAM.
       "abort_hf": begin
+        if ($test$plusargs("ded")) begin
+          mode_w_chunks = 1;
+          hold_out      = 1'b1;
+        end else begin
+          beat_limit = NUM_PE;
+        end
         add_layer(8, 16, 16, 1, 1, 1'b0, 1'b1, -1, -1, 1, 0, 100);
-        beat_limit = $test$plusargs("ded") ? NUM_PE : NUM_PE + 20;
+      end
+      // One mode A high-first tile of 64 PEs with two beats each, drained once its sums are in.
+      "rate_hf": begin
+        drain_after_sums = 1'b1;
+        add_layer(8, 8, 32, 0, 1, 1'b0, 1'b1, -1, -1, 1, 0, 100);
       end
       "residue_w": begin
         add_layer(9, 9, 80, 1, 1, 1'b0, 1'b1, 1, 4, 0, 100);
@@ -750,77 +821,109 @@ module tb_acc;
     end
 
     if (scenario == "abort_hf") begin
-      int pe;
-      int half_row;
+      int word;
       int waited;
-      while (beat_sent < beat_limit) @(posedge clk);
-      repeat (60) @(posedge clk);
-      if ($test$plusargs("ded")) begin
-        // a double-bit error in a stored top-pass word, found by the combine read
-        pe = 0;
-        while (!tiles[0].pe_active[pe]) pe++;
-        half_row = pe << 2;
-        u_acc.backdoor_flip(3 * BANK_ROWS + half_row, 4);
-        u_acc.backdoor_flip(3 * BANK_ROWS + half_row, 20);
-        error_code.push_back(ERR_ACC_DED);
-        error_addr.push_back(40'(3 * BANK_ROWS + half_row));
-        beat_limit = -1;
-        waited = 0;
-        if ($test$plusargs("ded_at_flush")) begin
-          // The flush rises in the cycle after the combine read decodes the damaged word, and the
-          // detection must still be reported.
-          do begin
-            @(negedge clk);
-            waited++;
-          end while (!(u_acc.u_sram.r2_valid && u_acc.u_sram.uncorrectable != '0) && waited < 2000);
-          if (waited >= 2000) begin
-            $error("the combine read never decoded the damaged word");
+      for (int stop = 0; stop < ($test$plusargs("ded") ? 1 : 2); stop++) begin
+        if (stop > 0) begin
+          add_layer(8, 16, 16, 1, 1, 1'b0, 1'b1, -1, -1, 1, 0, 100);
+          beat_limit = NUM_PE + 20;
+        end
+        if ($test$plusargs("ded")) begin
+          while (beat_sent < beats.size()) @(posedge clk);
+          repeat (60) @(posedge clk);
+          if (sram_tiles != tiles.size()) begin
+            $error("%0d of %0d tiles went to the SRAM", sram_tiles, tiles.size());
             errors++;
           end
-          @(posedge clk);
-          #1;
-          ctl_if.flush = 1'b1;
-          repeat (8) @(posedge clk);
+
+          // A double-bit error in a stored lower-round word. Tile 0 has four beats in the held
+          // output queue, so its pixel 4 is still unread. A mode W value of channel c and pixel i
+          // lies in bank (i + c) mod 8, row {region, c, i / 16, i / 8 mod 2}, and a mode A value of
+          // PE p and channel c in bank c mod 8, row {region, p, c / 16, c / 8 mod 2}.
+          if ($test$plusargs("ded_at_flush")) begin
+            ded_tile       = 4;
+            word           = 3 * BANK_ROWS + (4 << 8);
+            skip_values_pe = int'(tiles[4].y0) * 1000 + int'(tiles[4].x0);
+          end else begin
+            ded_tile       = 0;
+            word           = (4 + 5) % ROW_BANKS * BANK_ROWS + (5 << 2);
+            skip_values_pe = int'(tiles[0].y0) * 1000 + int'(tiles[0].x0) + 4;
+          end
+          skip_values_tile = ded_tile;
+          u_acc.backdoor_flip(word, 4);
+          u_acc.backdoor_flip(word, 20);
+          error_code.push_back(ERR_ACC_DED);
+          error_addr.push_back(40'(word));
+          hold_out = 1'b0;
+          waited   = 0;
+          if ($test$plusargs("ded_at_flush")) begin
+            // The flush rises in the cycle after the read decodes the damaged word, and the
+            // detection must still be reported.
+            do begin
+              @(negedge clk);
+              waited++;
+            end while (!(u_acc.u_sram.r2_valid && u_acc.u_sram.uncorrectable != '0) &&
+                       waited < 2000);
+            if (waited >= 2000) begin
+              $error("the readout never decoded the damaged word");
+              errors++;
+            end
+            @(posedge clk);
+            #1;
+            ctl_if.flush = 1'b1;
+            repeat (8) @(posedge clk);
+          end
+          while (errors_seen == 0 && waited < 2000) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (errors_seen == 0) begin
+            $error("no ACC_DED report from the readout");
+            errors++;
+          end
+        end else begin
+          while (beat_sent < beat_limit) @(posedge clk);
+          repeat (60) @(posedge clk);
         end
-        while (errors_seen == 0 && waited < 2000) begin
-          @(posedge clk);
-          waited++;
-        end
-        if (errors_seen == 0) begin
-          $error("no ACC_DED report from the combine read");
+        if (out_tile > ded_tile) begin
+          $error("tile %0d finished before the flush", ded_tile);
           errors++;
         end
-      end
-      if (out_tile != 0) begin
-        $error("%0d tiles left before the flush", out_tile);
-        errors++;
+
+        // flush
+        @(posedge clk);
+        #1;
+        ctl_if.flush = 1'b1;
+        repeat (4) @(posedge clk);
+        #1;
+        if (!ctl_if.acc_idle) begin
+          $error("acc_idle low while flushing");
+          errors++;
+        end
+        ctl_if.flush = 1'b0;
+        tiles.delete();
+        beats.delete();
+        expected.delete();
+        matched.delete();
+        info.delete();
+        residue_fail.delete();
+        error_code.delete();
+        error_addr.delete();
+        tile_sent        = 0;
+        beat_sent        = 0;
+        out_tile         = 0;
+        out_in_tile      = 0;
+        errors_seen      = 0;
+        beat_limit       = -1;
+        mag_sets         = 0;
+        mag_count        = 0;
+        sram_tiles       = 0;
+        bypass_tiles     = 0;
+        skip_values_tile = -1;
       end
 
-      // flush, then a clean layer
-      @(posedge clk);
-      #1;
-      ctl_if.flush = 1'b1;
-      repeat (4) @(posedge clk);
-      #1;
-      if (!ctl_if.acc_idle) begin
-        $error("acc_idle low while flushing");
-        errors++;
-      end
-      ctl_if.flush = 1'b0;
-      tiles.delete();
-      beats.delete();
-      expected.delete();
-      matched.delete();
-      info.delete();
-      residue_fail.delete();
-      error_code.delete();
-      error_addr.delete();
-      tile_sent   = 0;
-      beat_sent   = 0;
-      out_tile    = 0;
-      out_in_tile = 0;
-      errors_seen = 0;
-      beat_limit  = -1;
+      // a clean layer
+      mode_w_chunks = -1;
       add_layer(9, 11, 40, 0, 1, 1'b0, 1'b1, -1, -1, 1, 40, 60);
     end
 
@@ -832,6 +935,21 @@ module tb_acc;
     if (scenario != "ecc" && ce_total != 0) begin
       $error("acc_ce counted %0d corrections without an injected error", ce_total);
       errors++;
+    end
+    // The top round is taken at a beat a cycle, 128 cycles. The lower round leaves at a beat a
+    // cycle too, behind the drain queue, stage P1 and the output queue, so its last output beat
+    // is taken 128 + 3 cycles after its first beat entered. One cycle of slack gives 132.
+    if (scenario == "rate_hf") begin
+      $display("top round %0d cycles, lower round to the last output beat %0d cycles",
+               top_last - top_first + 1, out_end - lower_first + 1);
+      if (top_first < 0 || top_last - top_first + 1 > 128) begin
+        $error("top round of 128 beats took %0d cycles", top_last - top_first + 1);
+        errors++;
+      end
+      if (lower_first < 0 || out_end < 0 || out_end - lower_first + 1 > 132) begin
+        $error("lower round of 128 beats left in %0d cycles, bound 132", out_end - lower_first + 1);
+        errors++;
+      end
     end
     if (scenario == "backpressure" && (sram_tiles == 0 || bypass_tiles == 0)) begin
       $error("routes not both taken: %0d through the SRAM, %0d bypassed", sram_tiles, bypass_tiles);
