@@ -637,12 +637,14 @@ task automatic test_spec_errors();
   case_clean_run(layer, "clean speculative layer after a watchdog expiry");
 
   // accumulator double-bit error, from flips of every word each cycle
-  put_layer(0, ring_head[0], layer);
+  // Mode W tiles pass the accumulator SRAM, where mode A tiles of this layer go straight to the
+  // post-processor.
+  put_layer(0, ring_head[0], with_modes(layer, SKIP_MODE_W, ORDER_HIGH_FIRST));
   expected = expect_error(ERR_ACC_DED, 0, 1'b0);
   expected.detect_cycle = DETECT_FAULT;
   start_job(0, (ring_head[0] + 1) % ring_size[0]);
   fork
-    acc_flip_from(0, doorbell_cycle[0] + case_first_tile + case_tile_cycles / 4);
+    acc_flip_from(0, doorbell_cycle[0] + case_first_tile, 5000);
     wait_job(0, expected, outcome, "accumulator double-bit error inside a speculative tile");
   join
   if (outcome.err_addr >= ACC_WORDS)

@@ -50,6 +50,8 @@ module tb_acc;
   int drain_pct;
   bit hold_out;
   bit all_tiles;  // issue the mode W tiles that lie wholly past the output, as the sequencer does
+  int late_starts = 0;  // layer ends taken before the tile's last drained beat
+  int starts_sent = 0;
   bit random_sram;  // start every SRAM word from a random code, as silicon powers up
   logic tile_ready_q;
   logic drain_ready_q;
@@ -493,18 +495,22 @@ module tb_acc;
       errors++;
     end
 
-    // The post-processor may start the next layer on layer_last, so a high-first tile must have
-    // taken every drained beat by then.
+    // The post-processor may start the next layer on layer_last while beats of PEs outside the
+    // output still drain. The start frees the bias banks, and the rest of the tile must still pass.
     if (o.layer_last && tiles[out_tile].high_first && beat_sent < info[out_tile].beat_end) begin
-      $error("tile %0d: layer_last after %0d of %0d drained beats", out_tile, beat_sent,
-             info[out_tile].beat_end);
-      errors++;
+      late_starts++;
     end
     if (out_in_tile == info[out_tile].count) begin
       out_tile++;
       out_in_tile = 0;
     end
   endtask
+
+  // NEXT LAYER START
+  always @(posedge clk) begin
+    ctl_if.start <= late_starts != starts_sent;
+    starts_sent  <= late_starts;
+  end
 
   // DRIVERS
   // Descriptors run ahead of the drained beats, as the sequencer sends them before the tile drains.
@@ -651,7 +657,6 @@ module tb_acc;
     sram_tiles       = 0;
     bypass_tiles     = 0;
     ctl_if.cfg       = '0;
-    ctl_if.start     = 1'b0;
     ctl_if.flush     = 1'b0;
     tile_if.valid    = 1'b0;
     tile_if.tile     = '0;
@@ -967,6 +972,11 @@ module tb_acc;
              bypass_tiles, cycle);
     $display("%0d cycles of high-first beats held for sets owed to ended tiles", owed_waits);
     $display("%0d cycles with three ended tiles owing their sets", full_cycles);
+    $display("%0d next-layer starts before the last drained beat", late_starts);
+    if (scenario == "sparse_hf" && late_starts == 0) begin
+      $error("no layer end came before its tile's last drained beat");
+      errors++;
+    end
     if ($test$plusargs("expect_full") && full_cycles == 0) begin
       $error("no three ended tiles owed their sets at once");
       errors++;
