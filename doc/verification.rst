@@ -148,7 +148,7 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        modes)
    * - speculation cases
      - ``top_spec_review``, ``top_spec_bias_wrap``, ``top_spec_pool_tie``, ``top_spec_cycles``,
-       ``top_spec_cycles_two_blocks``, ``top_spec_errors``
+       ``top_spec_cycles_two_blocks``, ``top_spec_cycles_two_blocks_random``, ``top_spec_errors``
      - the design-review case and its tie, a bias that wraps, max-pooling bounds that tie in mode W and the
        same data in mode A, the cycles saved by dropped groups, and an abort, a watchdog expiry and an
        accumulator double-bit error inside a speculative tile (see Speculation cases below)
@@ -352,6 +352,11 @@ the tile. Three more data sets of the same layer drop another 10 tiles. Their in
 channels 0 to 31 have the bias -2^29, channels 32 to 47 the bias -R, which ties in the upper output block,
 and channels 48 to 63 the bias +1, so GROUPS_DROPPED is 640 by hand and in the model. Every data set is
 checked like the others.
+
+``top_spec_cycles_two_blocks_random`` runs five more data sets of this kind, drawn from the seeds 3901 to
+3905 with the multiplier 1 and the shift 0 on every channel. The generator is seeded again before each data
+set. Each data set must drop exactly 640 groups, match the reference model and take fewer cycles with
+SPEC_EN 1 than with SPEC_EN 0.
 
 With ``make test T="top_spec_cycles top_spec_cycles_two_blocks"`` the first layer of ``top_spec_cycles``
 takes 16,694 cycles with SPEC_EN 1 against 19,939 (16.3% fewer, 4,608 lower-pass cycles in its 4 dropped

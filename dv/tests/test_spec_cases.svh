@@ -453,7 +453,7 @@ endfunction
 // Input rows 0 to 8 are zero, so every output of the upper block has P = 0. Channels 0 to 31 have the bias
 // -2^29 and drop in every tile, channels 32 to 47 have the bias -R = -8 * S and tie in the upper block, and
 // channels 48 to 63 have the bias +1. So exactly 10 of the 16 tiles drop whole, 640 groups.
-function automatic void case_upper_zero_operands(layer_t layer);
+function automatic void case_upper_zero_operands(layer_t layer, int shift);
   int taps = int'(layer.kernel_h) * int'(layer.kernel_w);
 
   hand_clear();
@@ -470,7 +470,7 @@ function automatic void case_upper_zero_operands(layer_t layer);
       hand_wgt.push_back(w);
       sum += hand_abs(w);
     end
-    hand_quant(o < 32 ? -(1 << 29) : (o < 48 ? -int'(8 * sum) : 1), 1, 12);
+    hand_quant(o < 32 ? -(1 << 29) : (o < 48 ? -int'(8 * sum) : 1), 1, shift);
   end
 endfunction
 
@@ -549,9 +549,28 @@ task automatic test_spec_cycles_two_blocks();
   for (int data_set = 0; data_set < CASE_UPPER_ZERO_SETS; data_set++) begin
     layer_t layer = case_cycle_layer(16, 16, 32, 64);
 
-    case_upper_zero_operands(layer);
+    case_upper_zero_operands(layer, 12);
     case_cycle_compare(layer, 10, 640, $sformatf(
                        "spec_relu_two_blocks_upper_zero, data set %0d", data_set), saved);
+  end
+endtask
+
+// The same layer with every shift 0, on five data sets drawn from fixed seeds. The generator is seeded again
+// before each data set, so a data set does not change when the draws before it do.
+localparam int CASE_RANDOM_SEEDS[5] = '{3901, 3902, 3903, 3904, 3905};
+
+task automatic test_spec_cycles_two_blocks_random();
+  longint saved;
+
+  cycle_limit = 2_000_000;
+  foreach (CASE_RANDOM_SEEDS[data_set]) begin
+    layer_t layer = case_cycle_layer(16, 16, 32, 64);
+
+    process::self().srandom(CASE_RANDOM_SEEDS[data_set]);
+    case_upper_zero_operands(layer, 0);
+    case_cycle_compare(layer, 10, 640, $sformatf(
+                       "spec_relu_two_blocks_random, seed %0d", CASE_RANDOM_SEEDS[data_set]),
+                       saved);
   end
 endtask
 
@@ -700,7 +719,7 @@ endtask
 function automatic bit spec_case_test(string name);
   case (name)
     "top_spec_review", "top_spec_bias_wrap", "top_spec_pool_tie", "top_spec_cycles", "top_spec_errors",
-        "top_spec_hold", "top_spec_cycles_two_blocks":
+        "top_spec_hold", "top_spec_cycles_two_blocks", "top_spec_cycles_two_blocks_random":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -716,6 +735,7 @@ task automatic run_spec_case_test(string name);
     "top_spec_cycles": test_spec_cycles();
     "top_spec_hold": test_spec_hold();
     "top_spec_cycles_two_blocks": test_spec_cycles_two_blocks();
+    "top_spec_cycles_two_blocks_random": test_spec_cycles_two_blocks_random();
     default: test_spec_errors();
   endcase
 endtask

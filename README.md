@@ -93,6 +93,7 @@ architecture's budget where that is said.
 | Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,694 against 19,939 cycles (16.3% fewer) | `make test T=top_spec_cycles` |
 | Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 15,468 against 19,942 cycles (22.4% fewer) | `make test T=top_spec_cycles` |
 | Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 10,195 against 10,201 cycles, and 10,186 to 10,187 against 10,187 to 10,194 on the three data sets whose upper input rows are zero (1 to 8 fewer) | `make test T=top_spec_cycles_two_blocks` |
+| Same layer with zero upper input rows and shift 0, five data sets from fixed seeds | fewer cycles than without | 10,104 against 10,104 cycles on one data set (fails, known issues), and 10,100 to 10,106 against 10,105 to 10,110 on the other four (1 to 5 fewer) | `make test T=top_spec_cycles_two_blocks_random` |
 | DMA read, contiguous, 300-cycle memory | at least 10 GB/s | 12.5 GB/s | `make test T=top_perf_dma_read` |
 | DMA store, contiguous, 300-cycle memory | reported only | 10.3 GB/s | `make test T=top_perf_dma_store` |
 | DMA read, 256-byte rows at a 1 KiB pitch | reported only | 7.56 GB/s | `make test T=dma_bandwidth` |
@@ -189,6 +190,11 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   1 to 8 cycles of about 10,190. One cycle more in the drain of the PE array makes two of its four data
   sets fail (-1 and 0 cycles). A change of a few cycles in the drain of the PE array or in the sequencer's
   timing can fail it without any loss in what speculation saves.
+- `top_spec_cycles_two_blocks_random` fails. It runs the same layer on five data sets of the kind with zero
+  upper input rows, drawn from fixed seeds with the shift 0 on every channel. Each drops exactly 640 groups
+  and matches the reference model, but the data set of seed 3901 takes 10,104 cycles both with and without
+  speculation. The other four save 1 to 5 cycles. Its tiles do not wait for their decisions, as in
+  `top_spec_cycles_two_blocks`, so what they save comes down to a few cycles of drain timing.
 - The PE holds a closed accumulator bank for one cycle after its last add only to keep the drain latency of
   the earlier PE pipeline. With the drain a cycle earlier, an earlier design took 14 cycles more on the
   layer of `top_spec_cycles_two_blocks` with speculation than without, so the gain of that layer depends
