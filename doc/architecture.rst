@@ -275,7 +275,7 @@ only feeds the decision and the residue check and the lower round is routed like
 layer bound by the drain therefore takes about twice its merged cycles, and a mode W layer less, because
 the SRAM transposes only the lower round. The drain-bound 1x1 layer of 16 input channels in
 ``top_modes_high_first_bound`` takes 1.63 times merged order, and the 32x32-pixel matrix multiply of two
-input channels in ``top_modes_high_first_drain`` @DRAIN@ times. In mode W a layer that holds its weights
+input channels in ``top_modes_high_first_drain`` 2.13 times. In mode W a layer that holds its weights
 fetches them once per super-tile in merged order but once per tile in high-first order, which is ``2c``
 cycles a super-tile at one word a cycle. For INT16 activations the row port keeps merged order at ``c/2`` or
 more, so the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measures the ratio of

@@ -455,8 +455,8 @@ failed before its fix.
        and the lower passes go on adding to the same bank, so the lower round holds the whole sums. The
        top round feeds only the decision and the residue check, and the lower round is routed like a merged
        tile. A dropped group drains the partial sum it has reached, which lies within the bound. The layer
-       takes @D1@ times, and @D2@ at 48x48 pixels.
-     - ``top_modes_high_first_drain``, ``acc_hf_rate``, ``pe_high_first_copy_wait``, ``pe_spec_*``
+       takes 2.13 times, and 2.17 at 48x48 pixels.
+     - ``top_modes_high_first_drain``, ``acc_rate_hf``, ``pe_high_first_copy_wait``, ``pe_spec_*``
    * - The layout of ``jnp_pe_array`` with its 64 PEs as blocks of the PE's own layout. Its single-cycle
        paths across the array (``ring_ok`` through ``row_valid`` and ``ring_room``, the idle reduction, the
        queue words, the drain select and the drain pick) missed by 507 to 1,647 ps of setup at WC after

@@ -873,8 +873,9 @@ more (``c_flush``, ``c_success``, ``c_doorbell`` and ``c_abort``).
    * - ``c_choice_mode_a``, ``c_choice_mode_w``, ``c_choice_high_first``, ``c_choice_switch``
      - the monitor's choice for a super-tile is taken in mode A, in mode W, in high-first order, and in
        a mode other than the one before it in the same layer
-   * - ``c_decision_wait``, ``c_zero_beat``
-     - the PE array waits for a speculation decision, and drains a dropped group as zeros
+   * - ``c_decision_wait``, ``c_copy_wait``
+     - the PE array waits for a speculation decision, and a PE ends its top pass while its other bank
+       still waits to drain
    * - ``c_group_dropped``, ``c_tile_dropped``, ``c_bias_wait``
      - a decision drops some groups of a tile, drops the whole tile, and a tile waits for its bias window
    * - ``c_sums_full``
@@ -1202,8 +1203,8 @@ stage, drain pick and idle flag depend on:
   upper and top flags only in a cycle in which it is taken, so the registered copies that the pick reads
   stay valid;
 - ``a_take_matches_pick``: the PE taken requests a drain and shows the last and upper flags of the pick;
-- the drain handshake, round, group, upper-half, tile-end, decision and drop checks (``a_drain_held``
-  to ``a_drop_zeros``).
+- the drain handshake, round, group, upper-half, tile-end and decision checks (``a_drain_held`` to
+  ``a_lower_after_decision``), the last of which holds every beat after a top round until its decision.
 
 The post-processor bench (``vpu``) flushes conv, elementwise and pooled layers at several points and runs a
 clean layer after each flush. It counts the cycles in which a flush meets a request still waiting for its
