@@ -145,7 +145,10 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        random start state, and each must end DONE with FAULT_STATUS and ACC_CE_COUNT 0.
        ``top_modes_high_first_bound`` holds high-first order to 4.0 times merged order on INT16 x INT8 1x1
        layers of 64 pixels on resident data (matrix multiply and convolution, K 16, 64 and 256, both skip
-       modes)
+       modes). ``top_modes_high_first_drain`` does the same on drain-bound layers of 32x32 and 48x48 pixels
+       over 2 and 8 input channels, after a job of the layer itself that loads its operands, and the
+       double-bit error of ``top_modes_high_first_errors`` hits a mode W high-first layer, whose tiles pass
+       through the accumulator SRAM
    * - speculation cases
      - ``top_spec_review``, ``top_spec_bias_wrap``, ``top_spec_pool_tie``, ``top_spec_cycles``,
        ``top_spec_cycles_two_blocks``, ``top_spec_errors``

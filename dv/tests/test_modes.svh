@@ -580,11 +580,14 @@ task automatic test_modes_high_first_errors();
   wait_job(0, expected, outcome, "abort inside a high-first tile");
   clean_job(0, "clean job after an abort in high-first order");
 
-  // accumulator double-bit error, found by the read of a stored top-pass partial sum
+  // accumulator double-bit error
+  // The layer runs in mode W, because its high-first tiles always pass through the accumulator SRAM.
+  // A mode A high-first tile hands its sums straight to the post-processor unless it queues behind
+  // another tile, so the flips could miss every word it reads.
   layer = layout::conv_layer(32, 32, 16, 32, 1, 1, 0);
   layer.out_prec = PREC_INT16;
   load_operands(0, layer, place_default());
-  layer = with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST);
+  layer = with_modes(layer, SKIP_MODE_W, ORDER_HIGH_FIRST);
   layer.last = 1'b1;
   put_layer(0, ring_head[0], layer);
   expected = expect_error(ERR_ACC_DED, 0, 1'b0);
@@ -684,27 +687,13 @@ task automatic test_modes_w_partial_group();
 endtask
 
 // HIGH-FIRST BOUND ON 1X1 LAYERS OF RESIDENT DATA
-// INT16 activations against INT8 weights, 64 pixels, loaded once and then computed in merged and in
-// high-first order. The bound of 4.0 times merged order covers every such layer in either skip mode.
-task automatic high_first_bound_run(int layer_type, int in_c, int skip_mode);
-  layer_t layer = layout::conv_layer(8, 8, in_c, 64, 1, 1, 0);
-  string what = $sformatf(
-      "%s K %0d int16 x int8 mode %s",
-      layer_type == TYPE_MATMUL ? "matmul" : "conv 1x1",
-      in_c,
-      skip_mode == SKIP_MODE_W ? "W" : "A"
-  );
+// INT16 activations against INT8 weights, computed from the scratchpad in merged and then in high-first
+// order. The bound of 4.0 times merged order covers every such layer in either skip mode.
+task automatic compare_high_first(layer_t layer, int skip_mode, string what);
   mode_counts_t merged;
   mode_counts_t high_first;
   longint allowed;
 
-  layer.layer_type = layer_type;
-  layer.act_prec   = PREC_INT16;
-  layer.wgt_prec   = PREC_INT8;
-  layer.out_prec   = PREC_INT8;
-  port(0).random_mode();
-  load_operands(0, layer, place_default());
-  port(0).fixed_mode(20);
   compute_mode_layer(0, with_modes(layer, skip_mode, ORDER_MERGED), {what, " merged"}, merged);
   compute_mode_layer(0, with_modes(layer, skip_mode, ORDER_HIGH_FIRST), {what, " high-first"},
                      high_first);
@@ -723,6 +712,38 @@ task automatic high_first_bound_run(int layer_type, int in_c, int skip_mode);
          ));
 endtask
 
+function automatic layer_t bound_layer(int layer_type, int size, int in_c);
+  layer_t layer = layout::conv_layer(size, size, in_c, 64, 1, 1, 0);
+
+  layer.layer_type = layer_type;
+  layer.act_prec   = PREC_INT16;
+  layer.wgt_prec   = PREC_INT8;
+  layer.out_prec   = PREC_INT8;
+  return layer;
+endfunction
+
+function automatic string bound_text(int layer_type, int size, int in_c, int skip_mode);
+  string shape = "";
+
+  if (size != 8) shape = $sformatf(" %0dx%0d", size, size);
+  return $sformatf(
+      "%s%s K %0d int16 x int8 mode %s",
+      layer_type == TYPE_MATMUL ? "matmul" : "conv 1x1",
+      shape,
+      in_c,
+      skip_mode == SKIP_MODE_W ? "W" : "A"
+  );
+endfunction
+
+task automatic high_first_bound_run(int layer_type, int in_c, int skip_mode);
+  layer_t layer = bound_layer(layer_type, 8, in_c);
+
+  port(0).random_mode();
+  load_operands(0, layer, place_default());
+  port(0).fixed_mode(20);
+  compare_high_first(layer, skip_mode, bound_text(layer_type, 8, in_c, skip_mode));
+endtask
+
 task automatic test_modes_high_first_bound();
   cycle_limit = 2_000_000;
   high_first_bound_run(TYPE_MATMUL, 64, SKIP_MODE_A);
@@ -731,4 +752,33 @@ task automatic test_modes_high_first_bound();
   high_first_bound_run(TYPE_MATMUL, 256, SKIP_MODE_A);
   high_first_bound_run(TYPE_MATMUL, 64, SKIP_MODE_W);
   high_first_bound_run(TYPE_CONV, 64, SKIP_MODE_W);
+endtask
+
+// DRAIN-BOUND 1X1 LAYERS
+// Many pixels over few input channels, so the output drain rather than the operand fetch bounds the
+// layer. The first job is the layer itself in mode A and merged order, the shortest run, and loads its
+// operands. The two timed jobs then compute from the scratchpad.
+task automatic high_first_drain_run(int layer_type, int size, int in_c, int skip_mode);
+  layer_t layer = bound_layer(layer_type, size, in_c);
+  string what = bound_text(layer_type, size, in_c, skip_mode);
+  place_t place = place_default();
+  mode_counts_t counts;
+
+  port(0).fixed_mode(20);
+  place.store_out = 1'b0;
+  place_layer(0, layer, place);
+  run_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), {what, " with loads"}, counts);
+  compare_spad(0, layer.out_base, out_words(layer), {what, " with loads"});
+  layer.xfer = '0;
+  compare_high_first(layer, skip_mode, what);
+endtask
+
+task automatic test_modes_high_first_drain();
+  cycle_limit = 2_000_000;
+  high_first_drain_run(TYPE_MATMUL, 32, 2, SKIP_MODE_A);
+  high_first_drain_run(TYPE_MATMUL, 32, 8, SKIP_MODE_A);
+  high_first_drain_run(TYPE_CONV, 32, 2, SKIP_MODE_A);
+  high_first_drain_run(TYPE_MATMUL, 48, 2, SKIP_MODE_A);
+  high_first_drain_run(TYPE_MATMUL, 32, 2, SKIP_MODE_W);
+  high_first_drain_run(TYPE_CONV, 32, 2, SKIP_MODE_W);
 endtask

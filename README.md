@@ -89,6 +89,7 @@ architecture's budget where that is said.
 | Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles (95.4% in auto mode) | `make test T=feed_mode_w_perf` |
 | High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.11 times | `make test T=top_modes_high_first` |
 | High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | at most 4.0 times | matrix multiply of 64 channels 2.04 times and 1x1 conv 2.05, 16 channels 2.42, 256 channels 3.92; 1.77 times in mode W | `make test T=top_modes_high_first_bound` |
+| High-first against merged order, INT16 x INT8 1x1 layers of 32x32 and 48x48 pixels over 2 or 8 input channels to 64, drain-bound, data in the scratchpad | at most 4.0 times | 2.13 times at 32x32 (9,249 against 4,345 cycles) and 2.17 at 48x48 in mode A, and 1.34 times in mode W | `make test T=top_modes_high_first_drain` |
 | Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | at most 4.0 times | 2.58 times (10,022 against 3,892 cycles) | `make test T=top_modes_high_first_spec_w` |
 | Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,694 against 19,939 cycles (16.3% fewer) | `make test T=top_spec_cycles` |
 | Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 15,468 against 19,942 cycles (22.4% fewer) | `make test T=top_spec_cycles` |
