@@ -274,6 +274,7 @@ module jnp_acc_spec_sva
     input logic              sums_empty,
     input logic              beat_take,
     input logic              beat_hold,
+    input logic              lower_take,    // a beat of a high-first tile's lower round
     input logic              drop_valid,
     input logic [NUM_PE-1:0] drop,
     input logic [       6:0] dropped,
@@ -306,8 +307,9 @@ module jnp_acc_spec_sva
     $error("tile ended without magnitude sums");
   end
 
+  // The lower round does not read the sums or the bias window.
   held_take :
-  assert property (beat_take |-> !beat_hold)
+  assert property (beat_take && !lower_take |-> !beat_hold)
   else begin
     jnp_sva_pkg::failures++;
     $error("beat taken while its sums were missing");
@@ -357,6 +359,7 @@ bind jnp_acc_spec jnp_acc_spec_sva u_spec_sva (
     .sums_empty  (!sums_complete[sums_read]),
     .beat_take   (beat_take),
     .beat_hold   (beat_hold),
+    .lower_take  (tile.high_first && !beat.top_pass),
     .drop_valid  (drop_valid),
     .drop        (drop),
     .dropped     (dropped),
