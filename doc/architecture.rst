@@ -594,11 +594,20 @@ round, so only tiles whose passes hold several blocks are shortened. The 3x3 lay
 
 The walkers also wait for the decision on some tiles. A high-first tile of a layer that allows speculation
 is predicted at issue, and the prediction travels in the tile record. It is predicted to drop when the
-latest decision of the layer dropped its tile, and the first such tile of a layer always is. A predicted
-tile waits only when its lower passes take at least 512 dense cycles (``HOLD_MIN_CYCLES`` of ``jnp_seq``),
-by the rule of the interface specification (section Speculation), because a wait idles the array for the
-drain of the top round and the decision pipeline. The sequencer forms the two products of that rule, one
-for each mode, from the plan fields, which settle in the plan's first state, two cycles later. Both
+latest decision of the layer dropped its tile. A mode A tile follows the latest decision of its channel
+slot (``c0`` modulo 64) instead once the slot has one, because the biases of its channels decide most
+drops, while the latest decision of the layer is about two tiles old at issue. In a layer whose drops
+repeat with the four tiles of a super-tile that older decision belongs to the other half and is wrong for
+every tile. The sequencer keeps the slot of every undecided tile in a table of 64 entries addressed by the
+issue count, and the decision count reads it back.
+
+A predicted tile waits only when its lower passes without the last block of the final pass take at least
+128 dense cycles (``HOLD_MIN_CYCLES`` of ``jnp_seq``), by the rule of the interface specification (section
+Speculation), because a wait idles the array for the drain of the top round and the decision pipeline,
+about 110 cycles, and a dropped tile still sends that last block. Before the first decision of a layer a
+tile is predicted to drop only when those cycles come to 512 (``HOLD_EAGER_CYCLES``), because a wrong wait
+costs as much as a short tile saves. The sequencer forms the products of that rule, one for each mode, from
+the plan fields, which settle in the plan's first state, three cycles later. Both
 walkers stop after the last unit of a waiting tile's top pass. When the decision arrives, a dropped tile
 skips straight to the last block of pass 0, and any other tile walks its lower passes. Because both
 walkers read the same record, they wait on the same tiles and resume at the same unit, and the late cut
@@ -627,15 +636,24 @@ issued while both walkers wait. ``make test T=top_spec_hold`` runs a 1x1 INT16 x
 whose tiles drop and stay in turn, so that waiting tiles follow undecided ones (see the verification notes).
 
 The fetch ports are idle while the walkers wait, so a waiting tile costs the latency of the top round's
-drain and of the decision pipeline, and the wait pays off only when the skipped blocks take longer. In the
-8x16x128 layers of ``make test T=top_spec_cycles`` (eight blocks a pass, 1,152 dense lower-pass cycles a
-tile) every predicted tile waits, and the layer takes 15,445 cycles against 19,931 without speculation
-(22.5% fewer) with 6 tiles dropped and 16,666 against 19,927 (16.4% fewer) with 4. The wait costs about 300
-cycles a tile there. In the 16x16x32 layer (two blocks a pass, 288 cycles a tile) a wait of every predicted
-tile took 12,351 cycles against 10,430 in an earlier design, so no tile of it waits. Its dropped tiles then
-save only a few cycles, because the decision comes after the sequencer has left the tile. A tile order that
-runs the next tile's top pass while a tile waits for its decision would keep the array busy, and has not been
-built.
+drain and of the decision pipeline, and the wait pays off only when the skipped blocks take longer. The
+decision arrives about 107 cycles after the walkers finish the top pass: 25 to 33 cycles until the PEs end
+it, 63 to 71 for the drain of its 64 beats and 11 for the decision pipeline. In the 8x16x128 layers of
+``make test T=top_spec_cycles`` (eight blocks a pass, 1,008 dense cycles a dropped tile leaves out) every
+predicted tile waits. The layer takes 14,331 cycles against 19,853 without speculation (27.8% fewer) with 6
+tiles dropped and 16,471 against 19,850 (17.0% fewer) with 4. In the second of these its second super-tile
+keeps every tile while the channel slots still predict the drops of the first, so four tiles wait in vain
+where the latest decision of the layer made two, which costs 227 cycles.
+
+In the 16x16x32 layer of ``make test T=top_spec_cycles_two_blocks`` (two blocks a pass) a dropped tile
+leaves out one block, which the walkers take 153 cycles to send, so a correct wait saves about 46 cycles
+and a wrong one costs about 107. The layer takes 9,972 to 9,979 cycles against 10,104 to 10,115 without
+speculation on its four data sets (132 to 137 fewer), and 130 to 139 fewer on five more data sets of the
+upper-zero kind. Before tiles of this size waited and were predicted by channel slot, each decision came in
+the middle of the first lower block, too late for the sequencer to cut the tile, and the layer took 1 to 8
+cycles fewer than without speculation on three of its four data sets and 6 more on the fourth. A tile
+order that runs the next tile's top pass while a tile waits for its decision would keep the array busy,
+and has not been built.
 
 In high-first order a queue word holds the slices of one position for up to 32 entries, one slice per ring
 row, and the PE shifts every product by the word's position instead of by the slice index. The PE keeps the

@@ -152,8 +152,8 @@ Each is fixed in the design and the specification.
        wrong outputs.
      - high
      - A walker leaves the wait only when the decision count is exactly one past its own tile.
-     - ``top_spec_relu_a`` and ``top_spec_hold``. Tiles of 24 channels no longer wait, so no test now
-       reaches a waiting tile behind an undecided one (known issue).
+     - ``top_spec_relu_a`` and ``top_spec_hold``. No test is known to reach a waiting tile behind an
+       undecided one now (known issue).
    * - A mode W layer in merged order that holds its weights and has a second channel range. A tile that
        reuses the held weights waits for a scratchpad ready while its walker still shows a fetch, and the
        job hangs. The feed bench's scratchpad model gave ready without a request and hid it.

@@ -768,15 +768,17 @@ arrived. A tile waits when all of the following hold:
 * its layer allows speculation and it runs in high-first order;
 * it runs in mode A, or in mode W in a layer that does not hold its weights;
 * it is predicted to drop;
-* its lower passes take at least 512 cycles on dense operands, which is ``32 * U * K * (N - 1) / N`` for
-  ``U = B`` input-channel blocks in mode A or ``U = W`` weight words in mode W (see Sparsity monitor),
-  ``K`` taps and ``N`` slice positions of the streamed operand.
+* its lower passes without the last block of the final pass take at least 128 cycles on dense operands,
+  which is ``32 * K * (U * (N - 1) - 1) / N`` for ``U = B`` input-channel blocks in mode A or ``U = W``
+  weight words in mode W (see Sparsity monitor), ``K`` taps and ``N`` slice positions of the streamed
+  operand.
 
-A tile is predicted to drop when the latest
-decision of its layer at the time the tile is issued dropped its tile, and the first high-first tile of a
-layer is always predicted to drop. A waiting tile that is dropped ends right after its top pass, and of its
-lower passes only the last block of the final pass is sent. A waiting tile that is not dropped sends every
-word. No other tile waits, and a flush ends the wait.
+A tile is predicted to drop when the latest decision of its layer at the time the tile is issued dropped
+its tile. A mode A tile follows instead the latest decision on a mode A tile of its layer whose first
+channel ``c0`` is the same modulo 64, once there is one. Before the first decision of its layer a tile is
+predicted to drop when the cycles above come to at least 512. A waiting tile that is dropped ends right
+after its top pass, and of its lower passes only the last block of the final pass is sent. A waiting tile
+that is not dropped sends every word. No other tile waits, and a flush ends the wait.
 
 SKIP_ACT and SKIP_WGT of a job that drops a group depend on when the decision reaches the PEs. They lie
 between the count without the lower passes of the dropped groups and the count without speculation.

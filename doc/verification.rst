@@ -345,21 +345,20 @@ two more tiles whole, saves more cycles than the first. The specification lets a
 end before its lower passes are complete, so the test asks for no figure beyond these.
 
 ``top_spec_cycles_two_blocks`` runs the third layer of the table above on its own: a 16x16x32 input, so a
-pass holds two blocks, with the biases of the second layer, so 10 of its 16 tiles drop whole. Its tiles are
-too short to wait for their decisions (288 lower-pass cycles a tile, below the 512 at which the sequencer
-holds a tile), so it shows what speculation saves where every decision comes after the sequencer has left
-the tile. Three more data sets of the same layer drop another 10 tiles. Their input rows 0 to 8 are zero,
-channels 0 to 31 have the bias -2^29, channels 32 to 47 the bias -R, which ties in the upper output block,
-and channels 48 to 63 the bias +1, so GROUPS_DROPPED is 640 by hand and in the model. Every data set is
-checked like the others.
+pass holds two blocks, with the biases of the second layer, so 10 of its 16 tiles drop whole. A dropped
+tile can leave out only one block of its lower pass (144 dense cycles, just above the 128 at which the
+sequencer holds a tile predicted to drop), so it shows what the wait saves on short tiles. Three more data
+sets of the same layer drop another 10 tiles. Their input rows 0 to 8 are zero, channels 0 to 31 have the
+bias -2^29, channels 32 to 47 the bias -R, which ties in the upper output block, and channels 48 to 63 the
+bias +1, so GROUPS_DROPPED is 640 by hand and in the model. Every data set is checked like the others.
 
 With ``make test T="top_spec_cycles top_spec_cycles_two_blocks"`` the first layer of ``top_spec_cycles``
-takes 16,694 cycles with SPEC_EN 1 against 19,939 (16.3% fewer, 4,608 lower-pass cycles in its 4 dropped
-tiles), and the second 15,468 against 19,942 (22.4% fewer, 6,912 lower-pass cycles in 6 tiles). The layer of
-``top_spec_cycles_two_blocks`` takes 10,195 against 10,201, although the lower passes of its 10 dropped
-tiles take 2,880 cycles on dense operands, because its tiles do not wait and every decision comes after the
-sequencer has left the tile. Its three data sets with zero upper rows take 10,186 against 10,187, 10,187
-against 10,194 and 10,186 against 10,194 cycles.
+takes 16,471 cycles with SPEC_EN 1 against 19,850 (17.0% fewer, 4,608 lower-pass cycles in its 4 dropped
+tiles), and the second 14,331 against 19,853 (27.8% fewer, 6,912 lower-pass cycles in 6 tiles). The layer of
+``top_spec_cycles_two_blocks`` takes 9,977 against 10,110, although the lower passes of its 10 dropped tiles
+take 2,880 cycles on dense operands, because a wait costs about 107 cycles against the 153 that a dropped
+tile saves and two waits of each data set are wrong. Its three data sets with zero upper rows take 9,979
+against 10,115, 9,973 against 10,110 and 9,972 against 10,104 cycles.
 
 Speculation is always built. The unit benches ``tb_acc`` and ``tb_pe_array`` run every test with it,
 so the tests that only repeated a scenario on a bench with speculation built were folded into the tests of

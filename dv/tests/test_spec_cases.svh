@@ -536,7 +536,7 @@ task automatic test_spec_cycles();
          ));
 endtask
 
-// Passes of two input-channel blocks, whose tiles are too short to wait for their decisions. The first
+// Passes of two input-channel blocks, so a dropped tile can leave out only one block. The first
 // operands drop the upper left block of channels 0 to 31 and every block of channels 32 to 63, the
 // others every block of channels 0 to 31 and the upper block of channels 32 to 47.
 localparam int CASE_UPPER_ZERO_SETS = 3;

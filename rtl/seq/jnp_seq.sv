@@ -55,6 +55,7 @@ module jnp_seq
   logic [    DIM_W-1:0] pixel_x;
   logic [          1:0] order;
   logic [SPEC_ID_W-1:0] spec_issued;
+  logic [SPEC_ID_W-1:0] spec_decided;
 
   logic [    DIM_W-1:0] group;
   logic [    DIM_W-1:0] tile_height;
@@ -194,55 +195,121 @@ module jnp_seq
 
   // DROP PREDICTION
   // A high-first tile of a layer that allows speculation is predicted to drop when the
-  // latest decision of the layer dropped its tile, and the first one of a layer always is.
-  // The prediction is taken at issue, so both walkers see the same one.
+  // latest decision of the layer dropped its tile. Before the first decision of a layer only
+  // tiles with long lower passes are, because a wrong wait costs about as much as a short
+  // one saves. The prediction is taken at issue, so both walkers see the same one.
   logic spec_allowed;
+  logic layer_decided;
+  logic latest_dropped;
   logic predict_drop;
+  logic predict_tile;
+  logic eager;  // a tile of the layer would hold before any decision
 
   assign spec_allowed = (ctl.cfg.layer_type == LAYER_CONV || ctl.cfg.layer_type == LAYER_MATMUL)
       && ctl.cfg.spec_en && !ctl.cfg.table_en
       && (ctl.cfg.relu_en || ctl.cfg.pool_mode == POOL_MAX);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || state == SEQ_PLAN) predict_drop <= 1'b1;
-    else if (spec.drop_valid) predict_drop <= spec.tile_dropped;
+    if (!rst_n || flush || state == SEQ_PLAN) layer_decided <= 1'b0;
+    else if (spec.drop_valid) layer_decided <= 1'b1;
   end
 
-  // A held tile idles the array for the drain of its top round and the decision, so only
-  // tiles whose lower passes take at least HOLD_MIN_CYCLES dense cycles hold. These cycles are
-  // 32 (N - 1) / N a block (mode A) or weight word (mode W) and tap, so the product of units
-  // and taps is compared with a threshold per slice count. Both thresholds are below 64, so
-  // the units saturate at 63 and the multiply is 6 by 6 bits. The plan fields settle in its
-  // first state, and the two stages here are done well before it is ready.
-  localparam int HOLD_MIN_CYCLES = 512;
-  localparam int HOLD_FACTOR_W = 6;
-  localparam int HOLD_PRODUCT_W = 2 * HOLD_FACTOR_W;
-  localparam int HOLD_UNITS_FOUR = (HOLD_MIN_CYCLES + 23) / 24;  // four slice positions
-  localparam int HOLD_UNITS_FEWER = (HOLD_MIN_CYCLES + 15) / 16;
+  always_ff @(posedge clk) begin
+    if (spec.drop_valid) latest_dropped <= spec.tile_dropped;
+  end
 
-  logic [HOLD_PRODUCT_W-1:0] units_taps_a;
-  logic [HOLD_PRODUCT_W-1:0] units_taps_w;
+  assign predict_drop = layer_decided ? latest_dropped : eager;
+
+  // A mode A tile takes the latest decision on a mode A tile of the same channel slot
+  // (c0 mod 64 in steps of 8) instead, once there is one, because the channels' biases decide
+  // most drops. The latest decision of the layer is about two tiles old at issue, which never
+  // matches a layer whose drops repeat with the four tiles of a super-tile. The slot of every
+  // undecided tile is kept by its issue count, and the decision count reads it back.
+  localparam int SLOTS = NUM_PE / 8;
+  localparam int SLOT_W = $clog2(SLOTS);
+
+  logic [SLOT_W-1:0] issue_slot;
+  logic [SLOT_W-1:0] tile_slot    [2**SPEC_ID_W];
+  logic              tile_keyed   [2**SPEC_ID_W];  // a mode A tile
+  logic [ SLOTS-1:0] slot_decided;
+  logic [ SLOTS-1:0] slot_dropped;
+
+  assign issue_slot = c0[SLOT_W+2:3];
+  assign predict_tile = !mode_w && slot_decided[issue_slot] ? slot_dropped[issue_slot]
+      : predict_drop;
+
+  always_ff @(posedge clk) begin
+    if (emit && high_first) begin
+      tile_slot[spec_issued]  <= issue_slot;
+      tile_keyed[spec_issued] <= !mode_w;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || state == SEQ_PLAN) slot_decided <= '0;
+    else if (spec.drop_valid && tile_keyed[spec_decided])
+      slot_decided[tile_slot[spec_decided]] <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (spec.drop_valid && tile_keyed[spec_decided]) begin
+      slot_dropped[tile_slot[spec_decided]] <= spec.tile_dropped;
+    end
+  end
+
+  // A held tile idles the array for the drain of its top round and the decision, about 110
+  // cycles, and a dropped one still sends the last block of its final pass. So only tiles
+  // whose other lower-pass units take at least HOLD_MIN_CYCLES dense cycles hold, and before
+  // the first decision at least HOLD_EAGER_CYCLES. A unit (a block in mode A, a weight word in
+  // mode W) takes 32 / N dense cycles a tap, and a tile of U units a pass has U (N - 1) - 1 of
+  // them, so that count times the taps is compared with thresholds per slice count. Every
+  // threshold is below 128, so the counts saturate at 127 and the multiply is 7 by 6 bits.
+  // The plan fields settle in its first state, and the three stages here are done well before
+  // it is ready.
+  localparam int HOLD_MIN_CYCLES = 128;
+  localparam int HOLD_EAGER_CYCLES = 512;
+  localparam int HOLD_FACTOR_W = 7;
+  localparam int HOLD_PRODUCT_W = HOLD_FACTOR_W + 6;
+
+  logic [ HOLD_FACTOR_W-1:0] skipped_a;  // units a dropped tile leaves out
+  logic [ HOLD_FACTOR_W-1:0] skipped_w;
+  logic [HOLD_PRODUCT_W-1:0] skipped_taps_a;
+  logic [HOLD_PRODUCT_W-1:0] skipped_taps_w;
   logic                      worth_a;
   logic                      worth_w;
+  logic                      eager_a;
+  logic                      eager_w;
 
-  function automatic logic [HOLD_FACTOR_W-1:0] saturated(input logic [DIM_W-1:0] value);
-    return value > DIM_W'(2 ** HOLD_FACTOR_W - 1) ? '1 : HOLD_FACTOR_W'(value);
+  function automatic logic [HOLD_FACTOR_W-1:0] skipped_units(input logic [DIM_W-1:0] unit_count,
+                                                             input logic [2:0] streamed_elems_log2);
+    logic [DIM_W+1:0] count;
+    count = top_position(streamed_elems_log2) == 2'd3 ?
+        3 * (DIM_W + 2)'(unit_count) - 1'b1 : (DIM_W + 2)'(unit_count) - 1'b1;
+    return count > (DIM_W + 2)'(2 ** HOLD_FACTOR_W - 1) ? '1 : HOLD_FACTOR_W'(count);
   endfunction
 
-  function automatic logic lower_worth(input logic [HOLD_PRODUCT_W-1:0] units_taps,
-                                       input logic [2:0] streamed_elems_log2);
+  // Dense cycles are 8 a step with four slice positions and 16 with two.
+  function automatic logic skipped_at_least(input logic [HOLD_PRODUCT_W-1:0] skipped_taps,
+                                            input logic [2:0] streamed_elems_log2,
+                                            input int cycles);
     logic [HOLD_PRODUCT_W-1:0] threshold;
-    threshold = top_position(streamed_elems_log2) == 2'd3 ? HOLD_PRODUCT_W'(HOLD_UNITS_FOUR) :
-        HOLD_PRODUCT_W'(HOLD_UNITS_FEWER);
-    return units_taps >= threshold;
+    threshold = top_position(streamed_elems_log2) == 2'd3 ? HOLD_PRODUCT_W'((cycles + 7) / 8) :
+        HOLD_PRODUCT_W'((cycles + 15) / 16);
+    return skipped_taps >= threshold;
   endfunction
 
   always_ff @(posedge clk) begin
-    units_taps_a <= saturated(plan.blocks) * plan.taps;
-    units_taps_w <= saturated(plan.wgt_words) * plan.taps;
-    worth_a <= lower_worth(units_taps_a, plan.act_elems_log2);
-    worth_w <= lower_worth(units_taps_w, plan.wgt_elems_log2);
+    skipped_a <= skipped_units(plan.blocks, plan.act_elems_log2);
+    skipped_w <= skipped_units(plan.wgt_words, plan.wgt_elems_log2);
+    skipped_taps_a <= skipped_a * plan.taps;
+    skipped_taps_w <= skipped_w * plan.taps;
+    worth_a <= skipped_at_least(skipped_taps_a, plan.act_elems_log2, HOLD_MIN_CYCLES);
+    worth_w <= skipped_at_least(skipped_taps_w, plan.wgt_elems_log2, HOLD_MIN_CYCLES);
+    eager_a <= skipped_at_least(skipped_taps_a, plan.act_elems_log2, HOLD_EAGER_CYCLES);
+    eager_w <= skipped_at_least(skipped_taps_w, plan.wgt_elems_log2, HOLD_EAGER_CYCLES);
   end
+
+  assign eager = mode_w ? eager_w : eager_a;
 
   // TILE RECORDS
   tile_rec_t record;
@@ -269,7 +336,7 @@ module jnp_seq
     record.final_super = last_chunk && last_col && last_row;
     record.order = order;
     record.spec_id = spec_issued;
-    record.hold_lower = spec_allowed && high_first && predict_drop &&
+    record.hold_lower = spec_allowed && high_first && predict_tile &&
         (mode_w ? worth_w && !plan.hold_passes : worth_a);
   end
 
@@ -314,23 +381,22 @@ module jnp_seq
   // tile. A dropped tile is cut only while both walkers are still on it, and never when the
   // weight buffer replays its lower passes, because a replay sends every pass. Reset and flush
   // clear both counts, and they are equal at every job start because every tile is decided.
-  logic [SPEC_ID_W-1:0] spec_decided;
-  logic                 act_on_tile;
-  logic                 wgt_on_tile;
-  logic                 cut_match;
-  logic                 cut_start;
-  logic                 act_cut;
-  logic                 wgt_cut;
-  logic [   UNIT_W-1:0] act_unit;
-  logic [   UNIT_W-1:0] wgt_unit;
-  logic [   UNIT_W-1:0] cut_unit;
-  logic [   UNIT_W-1:0] cut_target;
-  logic                 act_walk_idle;
-  logic                 wgt_walk_idle;
-  logic                 act_decided;
-  logic                 wgt_decided;
-  logic                 act_waiting;
-  logic                 wgt_waiting;
+  logic              act_on_tile;
+  logic              wgt_on_tile;
+  logic              cut_match;
+  logic              cut_start;
+  logic              act_cut;
+  logic              wgt_cut;
+  logic [UNIT_W-1:0] act_unit;
+  logic [UNIT_W-1:0] wgt_unit;
+  logic [UNIT_W-1:0] cut_unit;
+  logic [UNIT_W-1:0] cut_target;
+  logic              act_walk_idle;
+  logic              wgt_walk_idle;
+  logic              act_decided;
+  logic              wgt_decided;
+  logic              act_waiting;
+  logic              wgt_waiting;
 
   assign act_on_tile = act_valid && !act_walk_idle && act_tile.high_first
       && act_tile.spec_id == spec_decided;
@@ -461,7 +527,7 @@ module jnp_seq
       .cut_target(cut_target),
       .unit      (act_unit),
       .decided   (act_decided),
-      .dropped   (predict_drop),
+      .dropped   (latest_dropped),
       .waiting   (act_waiting),
       .idle      (act_walk_idle)
   );
@@ -482,7 +548,7 @@ module jnp_seq
       .cut_target(cut_target),
       .unit      (wgt_unit),
       .decided   (wgt_decided),
-      .dropped   (predict_drop),
+      .dropped   (latest_dropped),
       .waiting   (wgt_waiting),
       .idle      (wgt_walk_idle)
   );

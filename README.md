@@ -90,9 +90,9 @@ architecture's budget where that is said.
 | High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.11 times | `make test T=top_modes_high_first` |
 | High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | at most 4.0 times | matrix multiply of 64 channels 2.04 times and 1x1 conv 2.05, 16 channels 2.42, 256 channels 3.92; 1.77 times in mode W | `make test T=top_modes_high_first_bound` |
 | Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | at most 4.0 times | 2.58 times (10,022 against 3,892 cycles) | `make test T=top_modes_high_first_spec_w` |
-| Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,694 against 19,939 cycles (16.3% fewer) | `make test T=top_spec_cycles` |
-| Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 15,468 against 19,942 cycles (22.4% fewer) | `make test T=top_spec_cycles` |
-| Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 10,195 against 10,201 cycles, and 10,186 to 10,187 against 10,187 to 10,194 on the three data sets whose upper input rows are zero (1 to 8 fewer) | `make test T=top_spec_cycles_two_blocks` |
+| Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,471 against 19,850 cycles (17.0% fewer) | `make test T=top_spec_cycles` |
+| Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 14,331 against 19,853 cycles (27.8% fewer) | `make test T=top_spec_cycles` |
+| Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 9,977 against 10,110 cycles, and 9,972 to 9,979 against 10,104 to 10,115 on the three data sets whose upper input rows are zero (132 to 137 fewer) | `make test T=top_spec_cycles_two_blocks` |
 | DMA read, contiguous, 300-cycle memory | at least 10 GB/s | 12.5 GB/s | `make test T=top_perf_dma_read` |
 | DMA store, contiguous, 300-cycle memory | reported only | 10.3 GB/s | `make test T=top_perf_dma_store` |
 | DMA read, 256-byte rows at a 1 KiB pitch | reported only | 7.56 GB/s | `make test T=dma_bandwidth` |
@@ -179,16 +179,16 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   its operand reads need three cycles later, but the scrubber's write-backs cannot be seen from it, and
   once its write queue is three quarters full it writes wherever the words go. The rate therefore depends
   on where the scrubber stands when the add begins, and a longer add loses more.
-- Speculation saves cycles only in layers whose tiles have long lower passes. A tile predicted to drop waits
-  for its decision only when its lower passes take at least 512 dense cycles, because the wait idles the
-  array for about 300 cycles. The 16x16x32 to 64 layer of `top_spec_cycles_two_blocks` drops 10 of its 16
-  tiles whole (2,880 lower-pass cycles) but saves only a few cycles on four data sets, because its
-  decisions arrive after the sequencer has left each tile, and holding its tiles made it 18.4% slower. Running
-  the next tile's top pass while a tile waits for its decision has not been built.
-- `top_spec_cycles_two_blocks` fails unless each data set is faster with SPEC_EN 1, and it passes by only
-  1 to 8 cycles of about 10,190. One cycle more in the drain of the PE array makes two of its four data
-  sets fail (-1 and 0 cycles). A change of a few cycles in the drain of the PE array or in the sequencer's
-  timing can fail it without any loss in what speculation saves.
+- Speculation saves few cycles in layers whose tiles have short lower passes. A waiting tile idles the
+  array for about 107 cycles, the drain of its top round and the decision, and a dropped one still sends
+  the last block of its final pass. A tile of two blocks a pass therefore gains about 46 cycles from a
+  correct wait and loses about 107 from a wrong one. The 16x16x32 to 64 layer of
+  `top_spec_cycles_two_blocks` drops 10 of its 16 tiles whole (2,880 lower-pass cycles) but saves only 132
+  to 137 cycles on its four data sets, two of its waits being wrong on each. Running the next tile's top
+  pass while a tile waits for its decision has not been built.
+- A mode A tile is predicted from the latest decision of its channel slot, which misses where the drops
+  change from one super-tile to the next. The first layer of `top_spec_cycles` keeps every tile of its
+  second super-tile, and takes 227 cycles more than with the prediction from the layer's latest decision.
 - The PE holds a closed accumulator bank for one cycle after its last add only to keep the drain latency of
   the earlier PE pipeline. With the drain a cycle earlier, an earlier design took 14 cycles more on the
   layer of `top_spec_cycles_two_blocks` with speculation than without, so the gain of that layer depends
@@ -209,7 +209,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   all lie outside the output would send no layer end. That should not occur, because pixel 0 of every block
   and channel c0 of every tile lie inside the output, but no assertion checks it.
 - No test is known to reach a tile that waits for its speculation decision behind an earlier tile that is
-  still undecided, because tiles with short lower passes no longer wait. `top_spec_hold` runs the wait.
+  still undecided. `top_spec_hold` runs the wait.
 - INT4 x INT4 tiles in mode A fetch the upper half of every weight group on the word port, but only the
   first tile of each super-tile is split this way (both tiles in the layer's last super-tile), so the word
   port can fetch the next patch while the second tile runs. The half-zero layer of `top_modes_int4_sparse`
