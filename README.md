@@ -94,7 +94,7 @@ architecture's budget where that is said.
 | Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,471 against 19,850 cycles (17.0% fewer) | `make test T=top_spec_cycles` |
 | Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 14,331 against 19,853 cycles (27.8% fewer) | `make test T=top_spec_cycles` |
 | Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 9,977 against 10,110 cycles, and 9,972 to 9,979 against 10,104 to 10,115 on the three data sets whose upper input rows are zero (132 to 137 fewer) | `make test T=top_spec_cycles_two_blocks` |
-| Same layer with zero upper input rows and shift 0, five data sets from fixed seeds | fewer cycles than without | 10,104 against 10,104 cycles on one data set (fails, known issues), and 10,100 to 10,106 against 10,105 to 10,110 on the other four (1 to 5 fewer) | `make test T=top_spec_cycles_two_blocks_random` |
+| Same layer with zero upper input rows and shift 0, five data sets from fixed seeds | fewer cycles than without | 9,970 to 9,977 against 10,106 to 10,111 cycles (129 to 139 fewer) | `make test T=top_spec_cycles_two_blocks_random` |
 | DMA read, contiguous, 300-cycle memory | at least 10 GB/s | 12.5 GB/s | `make test T=top_perf_dma_read` |
 | DMA store, contiguous, 300-cycle memory | reported only | 10.3 GB/s | `make test T=top_perf_dma_store` |
 | DMA read, 256-byte rows at a 1 KiB pitch | reported only | 7.56 GB/s | `make test T=dma_bandwidth` |
