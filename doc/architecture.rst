@@ -589,10 +589,7 @@ that follows.
 
 The unit is coarse in mode A, because the patch buffer turns one patch into the queue words of every tap.
 The walkers run ahead of the PEs by the rings and buffers, and the decision follows the drain of the top
-round, so only tiles whose passes hold several blocks are shortened. The 3x3 layer of 128 INT8 channels in
-``make test T=top_spec_cycles`` (eight blocks a pass) takes 16,512 cycles against
-20,179 without speculation when 6 of its 8 tiles drop whole (18.2% fewer), and 17,736 against 20,183 when
-4 drop (12.1% fewer).
+round, so only tiles whose passes hold several blocks are shortened.
 
 The walkers also wait for the decision on some tiles. A high-first tile of a layer that allows speculation
 is predicted at issue, and the prediction travels in the tile record. It is predicted to drop when the
@@ -651,10 +648,7 @@ In the 16x16x32 layer of ``make test T=top_spec_cycles_two_blocks`` (two blocks 
 leaves out one block, which the walkers take 153 cycles to send, so a correct wait saves about 46 cycles
 and a wrong one costs about 107. The layer takes 9,972 to 9,979 cycles against 10,104 to 10,115 without
 speculation on its four data sets (132 to 137 fewer), and 130 to 139 fewer on five more data sets of the
-upper-zero kind. Before tiles of this size waited and were predicted by channel slot, each decision came in
-the middle of the first lower block, too late for the sequencer to cut the tile, and the layer took 1 to 8
-cycles fewer than without speculation on three of its four data sets and 6 more on the fourth. A tile
-order that runs the next tile's top pass while a tile waits for its decision would keep the array busy,
+upper-zero kind. A tile order that runs the next tile's top pass while a tile waits for its decision would keep the array busy,
 and has not been built.
 
 In high-first order a queue word holds the slices of one position for up to 32 entries, one slice per ring

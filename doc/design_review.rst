@@ -363,8 +363,8 @@ failed before its fix.
      - medium
      - In a layer that holds its weights, mode W high-first tiles replay their lower passes from the
        weight buffer even where speculation is allowed. The sequencer never cuts them short or holds
-       them for their decision, and their dropped groups are zeroed at the drain. The layer now takes
-       10,010 cycles, 2.58 times merged order.
+       them for their decision, and their dropped groups drain the partial sums they reach. The layer
+       takes 9,996 cycles, 2.57 times merged order.
      - ``top_modes_high_first_spec_w``, ``feed_drop``, ``feed_drop_wait``, ``feed_high_first``,
        ``feed_mode_w``, ``top_spec_relu_w``, ``top_spec_pool_w``, ``top_spec_hold``,
        ``top_modes_high_first``, ``top_modes_types_w``

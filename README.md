@@ -87,10 +87,10 @@ architecture's budget where that is said.
 | INT4 x INT4 3x3 conv 16x8x64 to 64, mode A, activations with 50% zero slices | below the dense cycle count | 2,117 against 2,756 dense cycles (76.8%) | `make test T=top_modes_int4_sparse` |
 | Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 4,798 against 4,908 dense cycles | `make test T=top_modes_wgt_sparse` |
 | Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles (95.4% in auto mode) | `make test T=feed_mode_w_perf` |
-| High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.11 times | `make test T=top_modes_high_first` |
-| High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | at most 4.0 times | matrix multiply of 64 channels 2.04 times and 1x1 conv 2.05, 16 channels 2.42, 256 channels 3.92; 1.77 times in mode W | `make test T=top_modes_high_first_bound` |
+| High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.09 times (5,128 against 2,457 cycles) | `make test T=top_modes_high_first` |
+| High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | at most 4.0 times | matrix multiply of 64 channels 1.98 times and 1x1 conv 2.00, 16 channels 1.63, 256 channels 3.91; 1.72 times in mode W | `make test T=top_modes_high_first_bound` |
 | High-first against merged order, INT16 x INT8 1x1 layers of 32x32 and 48x48 pixels over 2 or 8 input channels to 64, drain-bound, data in the scratchpad | at most 4.0 times | 2.13 times at 32x32 (9,249 against 4,345 cycles) and 2.17 at 48x48 in mode A, and 1.34 times in mode W | `make test T=top_modes_high_first_drain` |
-| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | at most 4.0 times | 2.58 times (10,022 against 3,892 cycles) | `make test T=top_modes_high_first_spec_w` |
+| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | at most 4.0 times | 2.57 times (9,996 against 3,892 cycles) | `make test T=top_modes_high_first_spec_w` |
 | Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,471 against 19,850 cycles (17.0% fewer) | `make test T=top_spec_cycles` |
 | Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 14,331 against 19,853 cycles (27.8% fewer) | `make test T=top_spec_cycles` |
 | Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 9,977 against 10,110 cycles, and 9,972 to 9,979 against 10,104 to 10,115 on the three data sets whose upper input rows are zero (132 to 137 fewer) | `make test T=top_spec_cycles_two_blocks` |
@@ -199,17 +199,17 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   so a decision that arrives later no longer cuts them short, and only a tile that waits for its decision
   saves its lower passes. `feed_drop` now cuts one tile late where it cut seven, and no test cuts a held
   mode A tile late.
-- A mode A high-first tile takes four half-beat accesses of the accumulator SRAM for every output beat,
-  which equals the four passes of an INT16 streamed operand. A layer whose merged order drained at a beat
-  a cycle would therefore sit at the 4.0 times bound of high-first order with no margin. Every layer
-  measured drained at a beat every two cycles or slower in merged order, and the largest ratio measured is
-  3.92 (`top_modes_high_first_bound`, 256 input channels, bound by the word port).
-- A bypassed mode A tile sends the end of its layer before the beats of PEs outside the output have
-  drained, so the next layer's start and configuration reach the accumulator unit under those beats. This
-  is harmless only because bypassed tiles are never high-first or waiting for a speculation decision. The
-  bias unit frees its banks at a layer's start even while a tile still uses one. A direct tile whose beats
-  all lie outside the output would send no layer end. That should not occur, because pixel 0 of every block
-  and channel c0 of every tile lie inside the output, but no assertion checks it.
+- A high-first tile drains twice, its top round for the decision and then the whole sums, so a layer
+  bound by the drain takes about twice its merged cycles in mode A (2.17 times at 48x48 pixels in
+  `top_modes_high_first_drain`). The largest ratio measured is 3.91 (`top_modes_high_first_bound`, 256
+  input channels), where the word port bounds the layer.
+- A bypassed mode A tile, the lower round of a high-first tile included, sends the end of its layer before
+  the beats of PEs outside the output have drained, so the next layer's start and configuration reach the
+  accumulator unit under those beats. This is harmless only because those beats need neither, and the
+  lower round never waits for the bias window that the start frees (`acc_sparse_hf` starts a layer
+  there). A bypassed tile whose beats all lie outside the output would send no layer end. That should not
+  occur, because pixel 0 of every block and channel c0 of every tile lie inside the output, but no
+  assertion checks it.
 - No test is known to reach a tile that waits for its speculation decision behind an earlier tile that is
   still undecided. `top_spec_hold` runs the wait.
 - INT4 x INT4 tiles in mode A fetch the upper half of every weight group on the word port, but only the
@@ -241,7 +241,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   unless a table bank of the accumulator unit holds them, and bias reads go ahead of the post-processor's
   parameter fetches. Neither cost has been measured at the top level.
 - The PE array holds the lower drain round of every high-first tile until the decision, which costs a
-  drain-bound layer the decision latency once a tile (`pe_high_first_stall` drains in 18,950 cycles; the
+  drain-bound layer the decision latency once a tile (`pe_high_first_stall` drains in 19,894 cycles; the
   run without the hold was not measured again).
 - The PE multipliers take ring rows straight from the macros, so in the simulator the multiply stage
   computes on unknown values in cycles without a read. The PE checker requires every addend of an
