@@ -85,7 +85,11 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        residue and ECC errors, requantization corners, elementwise add. ``acc_random_sram`` fills the
        accumulator SRAM with random words and runs mode W tiles of 39 channels and partial mode A groups
        with no error report and no correction, and ``acc_sparse_hf`` runs high-first tiles with 4 of 64 PEs
-       inside the output and checks that the layer ends only after every beat of its last tile
+       inside the output and starts the next layer when the layer's end leaves before the last beat of its
+       tile, which must still pass. ``acc_rate_hf`` requires a mode A high-first tile of 128 beats to take
+       its top round in 128 cycles and its lower round in 132, and ``pe_high_first_copy_wait`` ends top
+       passes while the other bank still waits to drain. For a dropped group the PE bench requires the
+       top-pass partial plus the terms of one prefix of the group's lower-pass slices
    * - pooling
      - ``top_pool_int4``, ``top_pool_int8``, ``top_pool_int16``, ``top_pool_types``, ``top_layer_pool``,
        ``top_pool_narrow``
@@ -1885,9 +1889,9 @@ The cell models change a flop's output in the same time step as the clock edge, 
 clocked 0.2 ns after the testbench and its inputs arrive 0.5 ns after the testbench drives them. The
 testbench then samples settled outputs, as it does on the RTL. The cells have zero delay.
 
-``make gates`` ran on the netlist of the ``make synth`` run of the current RTL (2,645,697 cells, 541,791
+``make gates`` ran on the netlist of the ``make synth`` run of the current RTL (2,746,412 cells, 542,761
 registers; README, Measured results). All four runs passed: ``tb_gate`` at cycle 2,114, ``tb_ports`` in 3,138
-cycles with every stored byte and job register equal to the reference model (29.5 s of simulation CPU), and
+cycles with every stored byte and job register equal to the reference model (38.2 s of simulation CPU), and
 the two recovery runs in 3,724 cycles (``top_ports_recovery``) and 4,177 cycles
 (``top_ports_recovery_store``), each with the failed job and the convolution after it checked as above. On an
 earlier netlist of the block, a copy of the netlist with the inverter that drives bit 3 of ``m_axi_wdata``

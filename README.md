@@ -104,9 +104,9 @@ architecture's budget where that is said.
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,808 cycles with the youngest burst returned first. Behind a read latency of 2,500 cycles an abort took 2,607 cycles, within `L + 786` | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first top_axi_long_latency_abort"` |
-| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -108.6 ps before buffering on 113 endpoints (4,331.2 ps in all) and -36.0 ps with the layout estimate, so the target fails its own check (known issues); 2,645,697 cells, 541,791 registers, 739,717 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
+| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -41.7 ps before buffering on 128 endpoints (1,672.2 ps in all) and +5.0 ps with the layout estimate, so the target fails its own check (known issues); 2,746,412 cells, 542,761 registers, 745,074 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
 | Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets and hold offsets by interface, PE array in two levels | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | all 12 layouts pass, with at least 7.3 ps of setup slack (`jnp_vpu`, WC) and 3.6 ps of hold slack (`jnp_spad`, BC); the PE array with 94.6 ps of setup and 10.0 ps of hold slack | `make pnr PNR_UNITS=<unit>` |
-| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; on the netlist of the `make synth` run above `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed with every stored byte and job register equal to the reference model (3,138 cycles, 29.5 s of CPU). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on the same netlist (3,724 and 4,177 cycles) | `make gates` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; on the netlist of the `make synth` run above `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed with every stored byte and job register equal to the reference model (3,138 cycles, 38.2 s of CPU). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on the same netlist (3,724 and 4,177 cycles) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 21 of 21 tasks pass (FIFO at four depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 70 rows: 67 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -115,15 +115,15 @@ Area by unit, from the same `make synth` run:
 
 | Instance | Cells | Registers | Macros | Area (um2) | Share |
 |---|---|---|---|---|---|
-| `u_pe_array` | 1,754,886 | 349,470 | 640 | 301,425 | 40.7% |
-| `u_spad` | 100,521 | 20,575 | 64 | 228,997 | 31.0% |
-| `u_dist` | 150,783 | 32,256 | 198 | 75,573 | 10.2% |
-| `u_acc` | 197,324 | 43,785 | 16 | 57,484 | 7.8% |
-| `u_vpu` | 292,388 | 59,573 | 30 | 50,441 | 6.8% |
-| `u_dma` | 57,688 | 15,933 | 15 | 12,738 | 1.7% |
-| `u_cmd` | 28,237 | 7,915 | 6 | 4,678 | 0.6% |
-| `u_seq` | 21,926 | 4,797 | 0 | 3,147 | 0.4% |
-| other units and the top | 41,944 | 7,487 | 0 | 5,231 | 0.7% |
+| `u_pe_array` | 1,872,197 | 353,900 | 640 | 309,046 | 41.5% |
+| `u_spad` | 100,149 | 20,575 | 64 | 228,938 | 30.7% |
+| `u_dist` | 151,145 | 32,272 | 198 | 75,617 | 10.1% |
+| `u_acc` | 179,683 | 40,040 | 16 | 54,965 | 7.4% |
+| `u_vpu` | 292,172 | 59,573 | 30 | 50,528 | 6.8% |
+| `u_dma` | 57,687 | 15,933 | 15 | 12,753 | 1.7% |
+| `u_cmd` | 28,487 | 7,915 | 6 | 4,687 | 0.6% |
+| `u_seq` | 23,092 | 5,084 | 0 | 3,313 | 0.4% |
+| other units and the top | 41,800 | 7,469 | 0 | 5,223 | 0.7% |
 
 `make pnr` lays out each unit of `jnp_top` alone at full size, from one configuration (`syn/config.mk`) and
 the block's constraints (`syn/jnp_top.sdc`). The PE array is laid out in two levels: `jnp_pe` is laid out
@@ -307,14 +307,11 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   pessimistic for layers that hold their weights, so the automatic choice undervalues mode W there.
 - No checker at the post-processor asserts that output bands arrive in order. The sequencer's checker
   guards the block shape that keeps them in order.
-- `make synth` fails its own check: -108.6 ps before buffering on 113 endpoints, on paths from the
-  sequencer's held row fetch through the scratchpad's bank arbiters into the held read requests of the
-  post-processor, and -36.0 ps with the layout estimate, on the path from `rst_n` to `s_axil_rvalid`. The
-  readies and valids of the AXI4-Lite port take `rst_n` with 40% of the period at each end, and their slack
-  with the layout estimate has been between -36.0 ps and +63.4 ps. On the RTL before the PE array's last
-  change the slack before buffering was +60.5 ps, although that change touches none of these paths, and it
-  has moved by up to 198 ps with the seed or effort of synthesis alone (`make synth SYNTH_SEED=1`, `make
-  synth SYNTH_EFFORT=high`), so it follows the order in which synthesis meets the gates as much as the RTL. The
+- `make synth` fails its own check: -41.7 ps before buffering on 128 endpoints, 93 of them in the
+  sequencer on paths from the held row fetch into the slot memory of the word fetch and 35 in the DMA
+  engine (worst -4.4 ps), and +5.0 ps with the layout estimate. The slack before buffering has moved by up
+  to 198 ps with the seed or effort of synthesis alone (`make synth SYNTH_SEED=1`, `make synth
+  SYNTH_EFFORT=high`), so it follows the order in which synthesis meets the gates as much as the RTL. The
   unit layouts, which buffer, meet the clock on these paths at their interface budgets. No release is
   declared while this check fails.
 - The pair stage of the accumulator unit's speculation compares 34-bit signed bounds in one stage. These
@@ -344,7 +341,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   20 ps is counted at both ends of every signal between units. The 100 ps wire allowance of the port
   budgets is an assumption that no layout of the whole block has checked.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only the two port benches
-  (`tb_gate` and `tb_ports`) run on the netlist of `make synth`, `tb_ports` at about 106 cycles per CPU
+  (`tb_gate` and `tb_ports`) run on the netlist of `make synth`, `tb_ports` at 82 to 130 cycles per CPU
   second. It runs one 3x3 INT8 convolution job
   (`top_ports_conv`), and the same job after a job failed on a read or a write SLVERR (`top_ports_recovery`
   and `top_ports_recovery_store`). Recovery from the other error codes, the second instance and long layers
