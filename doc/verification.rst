@@ -1759,7 +1759,7 @@ reaches the registers 474 to 626 ps after the source at WC and 298 to 387 ps at 
 SoC's clock arrival of 300 ps, so the paths from the input ports need delay for hold, and hold repair added
 about 44,000 buffers (23% of the cells).
 
-The units below were laid out with ``make pnr`` from commit 17441cf, in five streams of two to four
+The units below were laid out with ``make pnr`` from commit 268a0dc, in two streams of four
 threads. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area
 count every cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
 
@@ -1769,12 +1769,12 @@ Unit             Cells   Cell area Die area  Use WC setup WC hold BC setup BC ho
 ``jnp_recoder``  8,770   1,061     2,372     50% 127.9    45.5    218.9    8.4     0   0        proved      pass
 ``jnp_regs``     6,833   744       1,500     56% 290.2    23.5    370.5    11.7    0   0        proved      pass
 ``jnp_monitor``  11,222  1,650     4,096     44% 146.2    24.4    215.0    7.3     0   0        proved      pass
-``jnp_seq``      31,833  3,707     7,305     54% 28.4     47.5    141.8    14.8    0   0        proved      pass
+``jnp_seq``      33,259  3,895     7,680     54% 50.8     36.9    194.9    17.6    0   0        proved      pass
 ``jnp_cmd``      33,481  5,058     11,098    48% 41.5     39.4    266.8    8.2     0   0        proved      pass
-``jnp_pe``       34,461  5,053     11,229    48% 292.2    44.9    502.9    9.4     0   0        proved      pass
-``jnp_pe_array`` 525,461 775,521   1,267,301 62% 94.6     29.4    341.4    10.0    0   0        proved      pass
+``jnp_pe``       35,032  5,166     11,333    48% 257.3    42.6    492.7    8.8     0   0        proved      pass
+``jnp_pe_array`` 493,426 780,348   1,289,737 61% 53.1     36.4    332.5    9.3     0   0        proved      pass
 ``jnp_dma``      86,952  14,920    48,063    32% 47.8     65.1    235.0    4.7     0   0        proved      pass
-``jnp_acc``      235,561 58,576    135,548   44% 45.3     31.5    216.0    6.0     0   0        proved      pass
+``jnp_acc``      210,218 55,931    130,468   44% 157.7    36.3    236.8    4.7     0   0        proved      pass
 ``jnp_vpu``      335,714 51,345    185,515   28% 7.3      26.2    261.6    5.9     0   0        proved      pass
 ``jnp_dist``     243,790 82,092    208,738   40% 16.9     45.4    310.7    12.1    0   0        proved      pass
 ``jnp_spad``     192,051 237,402   342,264   70% 63.8     36.4    453.4    3.6     0   0        proved      pass
@@ -1837,13 +1837,12 @@ is repaired to 20 ps, because with no margin an input to the lane registers ende
 extraction, and setup to 50 ps, because the estimate after global routing put the broadcast nets up to 1.1 ns
 later than placement did.
 
-The PE array passes with 94.6 ps of setup slack and 29.4 ps of hold slack at WC, and 341.4 ps and 10.0 ps
-at BC. Of its 525,461 cells, 463,040 are buffers of timing repair (48,094 um2), most of them on the nets
-from its registers to the 64 PEs, where the router's buffering takes 1.4 to 2.1 ns against 0.3 to 0.5 ns
-of wire. Detailed routing left 1,862 Min Step violations, and the repair took them to 620, 15 and 13 in
-three rounds. The last 13, on 6 nets, stayed as they were when those nets were routed again, and went
-when the next round kept the 6 nets off blocks of 20 nm around each violation on M8 (the blocks are taken
-out again before the check of the whole design).
+The PE array passes with 53.1 ps of setup slack and 36.4 ps of hold slack at WC, and 332.5 ps and 9.3 ps
+at BC. Of its 493,426 cells, 435,110 are buffers of timing repair (46,437 um2), most of them on the nets
+from its registers to the 64 PEs. Detailed routing left 792 Min Step violations, and the repair took them
+to 7 and then 6 on 4 nets, which stayed when those nets were routed again. The next round kept the 4 nets
+off blocks of 20 nm around each violation on M8 and left 2 on one net, and a round later the same step
+cleared them (the blocks are taken out again before the check of the whole design).
 
 Gate level
 ~~~~~~~~~~

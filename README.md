@@ -105,7 +105,7 @@ architecture's budget where that is said.
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,808 cycles with the youngest burst returned first. Behind a read latency of 2,500 cycles an abort took 2,607 cycles, within `L + 786` | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first top_axi_long_latency_abort"` |
 | Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -41.7 ps before buffering on 128 endpoints (1,672.2 ps in all) and +5.0 ps with the layout estimate, so the target fails its own check (known issues); 2,746,412 cells, 542,761 registers, 745,074 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets and hold offsets by interface, PE array in two levels | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | all 12 layouts pass, with at least 7.3 ps of setup slack (`jnp_vpu`, WC) and 3.6 ps of hold slack (`jnp_spad`, BC); the PE array with 94.6 ps of setup and 10.0 ps of hold slack | `make pnr PNR_UNITS=<unit>` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets and hold offsets by interface, PE array in two levels | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | all 12 layouts pass, with at least 7.3 ps of setup slack (`jnp_vpu`, WC) and 3.6 ps of hold slack (`jnp_spad`, BC); the PE array with 53.1 ps of setup and 9.3 ps of hold slack | `make pnr PNR_UNITS=<unit>` |
 | Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; on the netlist of the `make synth` run above `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed with every stored byte and job register equal to the reference model (3,138 cycles, 38.2 s of CPU). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on the same netlist (3,724 and 4,177 cycles) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 21 of 21 tasks pass (FIFO at four depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
@@ -137,7 +137,7 @@ hold offset per interface group, so both ends of a signal check the same moment 
 section Port budgets). The distribution network is laid out whole, with its 192 register-file macros placed by
 `syn/dist_macros.tcl` so that every pin edge faces a channel, and the scratchpad with its 64 RAM macros placed
 by `syn/spad_macros.tcl` (Jujube-NPU verification, section Layout and gate level). No ECO or metal change is
-applied to any layout. Every unit was laid out from commit 17441cf, whose RTL is that of the `make synth` run
+applied to any layout. Every unit was laid out from commit 268a0dc, whose RTL is that of the `make synth` run
 above (worst slack over the WC and BC corners, in ps).
 
 | Unit | Cells | Utilization | Worst setup slack | Worst hold slack | DRC | Equivalence | Verdict |
@@ -145,12 +145,12 @@ above (worst slack over the WC and BC corners, in ps).
 | `jnp_recoder` | 8,770 | 50% | 127.9 | 8.4 | 0 | proved | pass |
 | `jnp_regs` | 6,833 | 56% | 290.2 | 11.7 | 0 | proved | pass |
 | `jnp_monitor` | 11,222 | 44% | 146.2 | 7.3 | 0 | proved | pass |
-| `jnp_seq` | 31,833 | 54% | 28.4 | 14.8 | 0 | proved | pass |
+| `jnp_seq` | 33,259 | 54% | 50.8 | 17.6 | 0 | proved | pass |
 | `jnp_cmd` | 33,481 | 48% | 41.5 | 8.2 | 0 | proved | pass |
-| `jnp_pe` | 34,461 | 48% | 292.2 | 9.4 | 0 | proved | pass |
-| `jnp_pe_array` | 525,461 and 64 PE blocks | 62% | 94.6 | 10.0 | 0 | proved | pass |
+| `jnp_pe` | 35,032 | 48% | 257.3 | 8.8 | 0 | proved | pass |
+| `jnp_pe_array` | 493,426 and 64 PE blocks | 61% | 53.1 | 9.3 | 0 | proved | pass |
 | `jnp_dma` | 86,952 | 32% | 47.8 | 4.7 | 0 | proved | pass |
-| `jnp_acc` | 235,561 | 44% | 45.3 | 6.0 | 0 | proved | pass |
+| `jnp_acc` | 210,218 | 44% | 157.7 | 4.7 | 0 | proved | pass |
 | `jnp_vpu` | 335,714 | 28% | 7.3 | 5.9 | 0 | proved | pass |
 | `jnp_dist` | 243,790 | 40% | 16.9 | 12.1 | 0 | proved | pass |
 | `jnp_spad` | 192,051 | 70% | 63.8 | 3.6 | 0 | proved | pass |
@@ -325,13 +325,12 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - The PE array holds 65% of the registers and 41% of the area of the block (table above), mostly the PE
   accumulators (2,048 flops a PE) and the queue of four words in each PE. Both are read and written across
   all lanes every cycle, so no register-file macro fits them.
-- The PE array's layout holds 463,040 buffers of timing repair (48,094 um2, more than the array's own
-  logic), most of them on the nets that cross the array from its registers to the 64 PEs, where the
-  router's buffering takes 1.4 to 2.1 ns against 0.3 to 0.5 ns of wire. Their power has not been
-  estimated. Its Min Step violations on M8 clear only once the route repair keeps the last stuck nets off
+- The PE array's layout holds 435,110 buffers of timing repair (46,437 um2, more than the array's own
+  logic), most of them on the nets that cross the array from its registers to the 64 PEs. Their power has
+  not been estimated. Its Min Step violations on M8 clear only once the route repair keeps the last stuck nets off
   small blocks of M8 for one route, and the ports of the array follow the clock of its `ring_ok` register,
   while registers elsewhere in its tree see the clock up to about 400 ps from that point.
-- The units have 3.6 to 14.8 ps of hold slack, and `jnp_vpu` 7.3 ps of setup slack at WC. The router's estimate before extraction puts the BC
+- The units have 3.6 to 17.6 ps of hold slack, and `jnp_vpu` 7.3 ps of setup slack at WC. The router's estimate before extraction puts the BC
   clock trees 12 to 45 ps later than extraction does and the WC tree of the distribution network up to
   130 ps later, so `jnp_seq`, `jnp_cmd`, `jnp_dma`, `jnp_dist`, `jnp_spad`, `jnp_vpu` and `jnp_pe_array`
   repair with margins, and the
