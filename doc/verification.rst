@@ -658,18 +658,30 @@ and the 6-core runs used ``taskset -c 2-7`` beside a 2-core run and a synthesis 
      - 38 s
      - 225 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 654 s (10.9 minutes), passed (mutants 69 rows, 66 killed, 3 proved)
-   * - current content, 2 cores alone on the machine
+   * - content before the top-pass copy, 2 cores alone on the machine
      - 1,139 s
      - 1,679 s (190 tests)
      - 133 s
      - 505 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 1,915 s (31.9 minutes), passed (mutants 70 rows, 67 killed, 3 proved)
-   * - current content, 8 cores alone on the machine
+   * - content before the top-pass copy, 8 cores alone on the machine
      - 262 s
      - 1,647 s (190 tests)
      - 312 s, of which ``jnp_cmd.bound`` 312 s
      - 195 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 886 s (14.8 minutes), passed (mutants 70 rows, 67 killed, 3 proved)
+   * - current content, 2 cores, beside layouts on the other cores for most of the run
+     - 1,859 s
+     - 2,551 s (194 tests)
+     - 347 s, of which ``jnp_cmd.bound`` 301 s
+     - 680 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 3,063 s (51.0 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
+   * - current content, 6 cores, beside the end of the 2-core run
+     - 504 s
+     - 2,323 s (194 tests)
+     - 89 s, of which ``jnp_cmd.bound`` 89 s
+     - 298 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 1,176 s (19.6 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
 
 In the earlier 2-core runs nearly all of the time beyond ``make test``, ``make formal`` and ``make coverage``
 went to the mutant table, about 14 minutes, and it now takes about 8, because it judges its baseline from
@@ -1625,9 +1637,9 @@ TEST_TIMEOUT           900                          wall-clock limit of a test, 
 Results
 ~~~~~~~
 
-The table holds 70 rows. Rows leave it only when their line is gone, and rows whose line moved follow it by
+The table holds 68 rows. Rows leave it only when their line is gone, and rows whose line moved follow it by
 their old text. ``make mutants MUTANT_UNITS="regs cmd dma spad seq recoder monitor dist pe acc vpu"`` on the
-design as it stands gave 67 killed and 3 proved, with no survivor, no waiver and no row without a verdict.
+design as it stands gave 65 killed and 3 proved, with no survivor, no waiver and no row without a verdict.
 The proofs:
 
 ===== ======== ========================================================================

@@ -109,7 +109,7 @@ architecture's budget where that is said.
 | Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; on the netlist of the `make synth` run above `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed with every stored byte and job register equal to the reference model (3,138 cycles, 38.2 s of CPU). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on the same netlist (3,724 and 4,177 cycles) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 21 of 21 tasks pass (FIFO at four depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
-| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 70 rows: 67 killed, 3 proved equivalent, none waived | `make mutants` |
+| Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 68 rows: 65 killed, 3 proved equivalent, none waived | `make mutants` |
 
 Area by unit, from the same `make synth` run:
 
@@ -155,10 +155,10 @@ above (worst slack over the WC and BC corners, in ps).
 | `jnp_dist` | 243,790 | 40% | 16.9 | 12.1 | 0 | proved | pass |
 | `jnp_spad` | 192,051 | 70% | 63.8 | 3.6 | 0 | proved | pass |
 
-`.ci/run` on a clean clone with an empty HOME passed in 886 s (14.8 minutes) on the 8 cores of a machine
-otherwise idle, with `make test` at 262 s (190 simulations, all passed, 1,647 s of simulator CPU) and the
-model cross-check (678 cases). On 2 cores (`taskset -c 0,1`) it passed in 1,915 s (31.9 minutes), with
-`make test` at 1,139 s. The run writes up to 3 GB into its clone. The figures and what was run are in the
+`.ci/run` on a clean clone with an empty HOME passed in 1,176 s (19.6 minutes) on 6 cores (`taskset -c 2-7`)
+beside a 2-core run, with `make test` at 504 s (194 simulations, all passed, 2,323 s of simulator CPU) and
+the model cross-check (678 cases). On 2 cores (`taskset -c 0,1`), beside layouts on the other cores, it
+passed in 3,063 s (51.0 minutes), with `make test` at 1,859 s. The run writes up to 3 GB into its clone. The figures and what was run are in the
 verification notes (Jujube-NPU verification, section Run time).
 
 ## Known issues
