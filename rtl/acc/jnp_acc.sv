@@ -92,8 +92,6 @@ module jnp_acc
   logic                                                    write_half;
   logic                                                    wr_valid;
   logic                                                    wr_grant;
-  logic                                                    buffer_wr_valid;
-  logic                                                    buffer_wr_grant;
   logic         [            ACC_ROW_W-1:0]                wr_row;
   logic         [             ROTATE_W-1:0]                wr_rotate;
   logic         [           HALF_LANES-1:0][    ACC_W-1:0] wr_data;
@@ -126,8 +124,6 @@ module jnp_acc
   logic                                                    rd_start;
   logic                                                    rd_valid;
   logic                                                    rd_grant;
-  logic                                                    sram_rd_valid;
-  logic                                                    sram_rd_grant;
   logic                                                    rd_beat_done;
   read_meta_t                                              meta_in;
   logic                                                    meta_valid;
@@ -353,15 +349,15 @@ module jnp_acc
       .count    (write_count)
   );
 
-  assign buffer_wr_valid = write_valid && write_head.write;
+  assign wr_valid = write_valid && write_head.write;
   assign write_pop = write_valid &&
-      (!write_head.write || (buffer_wr_grant && (write_half || !write_head.half1)));
+      (!write_head.write || (wr_grant && (write_half || !write_head.half1)));
   assign commit = write_pop && write_head.tile_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) write_half <= 1'b0;
     else if (write_pop) write_half <= 1'b0;
-    else if (buffer_wr_grant) write_half <= 1'b1;
+    else if (wr_grant) write_half <= 1'b1;
   end
 
   // READOUT
@@ -464,14 +460,10 @@ module jnp_acc
   );
 
   // ACCUMULATOR SRAM
-  assign wr_valid = buffer_wr_valid;
-  assign buffer_wr_grant = wr_grant;
   assign wr_row = {write_head.slot, write_half};
   assign wr_rotate = write_head.rotate;
   assign wr_data = write_half ? write_head.values[DRAIN_LANES-1:HALF_LANES] :
       write_head.values[HALF_LANES-1:0];
-  assign sram_rd_valid = rd_valid;
-  assign rd_grant = sram_rd_grant;
 
   // READ ROWS
   // A mode W value of channel p and pixel i sits in bank (i + p) mod 8, so that both the
@@ -505,8 +497,8 @@ module jnp_acc
       .wr_row   (wr_row),
       .wr_rotate(wr_rotate),
       .wr_data  (wr_data),
-      .rd_valid (sram_rd_valid),
-      .rd_grant (sram_rd_grant),
+      .rd_valid (rd_valid),
+      .rd_grant (rd_grant),
       .rd_rows  (rd_rows),
       .rd_rotate(rd_rotate),
       .rd_lanes (rd_lanes),
