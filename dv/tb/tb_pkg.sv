@@ -107,7 +107,8 @@ package tb_pkg;
     STYLE_HALF_ZERO,
     STYLE_SMALL,
     STYLE_EXTREME,
-    STYLE_ZERO
+    STYLE_ZERO,
+    STYLE_MOSTLY_ZERO  // zero 4 times in 5, otherwise uniform
   } style_e;
 
   typedef struct packed {
@@ -380,6 +381,10 @@ package tb_pkg;
 
       case (style)
         STYLE_ZERO: return 0;
+        STYLE_MOSTLY_ZERO: begin
+          if ($urandom_range(4) != 0) return 0;
+          return $urandom_range(high - low) + low;
+        end
         STYLE_SMALL: return $urandom_range(6) - 3;
         STYLE_EXTREME: begin
           case ($urandom_range(

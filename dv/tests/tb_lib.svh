@@ -1069,6 +1069,7 @@ task automatic run_test(string name);
     "top_modes_monitor": test_modes_monitor();
     "top_modes_w_partial_group": test_modes_w_partial_group();
     "top_modes_high_first_bound": test_modes_high_first_bound();
+    "top_modes_high_first_port": test_modes_high_first_port();
     "top_modes_high_first_drain": test_modes_high_first_drain();
     "top_review_high_first_w": test_review_high_first_w();
     "top_review_depthwise_stride2": test_review_depthwise_stride2();

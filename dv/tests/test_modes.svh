@@ -466,35 +466,18 @@ task automatic test_modes_int4_sparse();
                  "int4 x int4, half-zero activations", dense, sparse);
 endtask
 
-// INT16 activations against INT8 weights may take at most 4.0 times the merged cycles in high-first order.
+// INT16 X INT8 IN HIGH-FIRST ORDER
 task automatic test_modes_high_first();
   layer_t layer = layout::conv_layer(8, 8, 32, 32, 3, 1, 1);
-  place_t place = place_default();
-  mode_counts_t merged;
-  mode_counts_t high_first;
-  longint allowed;
 
   cycle_limit = 2_000_000;
   layer.act_prec = PREC_INT16;
   layer.wgt_prec = PREC_INT8;
   layer.out_prec = PREC_INT16;
   port(0).random_mode();
-  load_operands(0, layer, place);
+  load_operands(0, layer, place_default());
   port(0).fixed_mode(20);
-  compute_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_MERGED), "int16 x int8 merged",
-                     merged);
-  compute_mode_layer(0, with_modes(layer, SKIP_MODE_A, ORDER_HIGH_FIRST), "int16 x int8 high-first",
-                     high_first);
-  check_value("int16 x int8 high-first: TILES_HIGH_FIRST", high_first.high_first,
-              high_first.mode_a);
-  allowed = 4 * merged.cycles;
-  $display("PERF int16 x int8 high-first: %0d cycles against %0d merged, %0.2f times, allowed %0d",
-           high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles),
-           allowed);
-  if (high_first.cycles > allowed)
-    fail($sformatf(
-         "high-first order %0d cycles, above 4.0 times merged %0d", high_first.cycles, merged.cycles
-         ));
+  compare_high_first(layer, SKIP_MODE_A, "int16 x int8");
 endtask
 
 // INT4 X INT4 WITH THREE INPUT-CHANNEL BLOCKS
@@ -511,13 +494,9 @@ endtask
 
 // HIGH-FIRST ORDER IN MODE W WITH SPECULATION
 // The layer of test_modes_high_first with ReLU, SPEC_EN 1 and half the weight slices zero, in mode W.
-// The layer holds its weights, and the four-times bound of high-first order holds in either skip mode.
 task automatic test_modes_high_first_spec_w();
   layer_t layer = layout::conv_layer(8, 8, 32, 32, 3, 1, 1);
   place_t place = place_default();
-  mode_counts_t merged;
-  mode_counts_t high_first;
-  longint allowed;
 
   cycle_limit = 2_000_000;
   layer.act_prec = PREC_INT16;
@@ -529,22 +508,7 @@ task automatic test_modes_high_first_spec_w();
   port(0).random_mode();
   load_operands(0, layer, place);
   port(0).fixed_mode(20);
-  compute_mode_layer(0, with_modes(layer, SKIP_MODE_W, ORDER_MERGED), "mode W speculation merged",
-                     merged);
-  compute_mode_layer(0, with_modes(layer, SKIP_MODE_W, ORDER_HIGH_FIRST),
-                     "mode W speculation high-first", high_first);
-  check_value("mode W speculation high-first: TILES_HIGH_FIRST", high_first.high_first,
-              high_first.mode_w);
-  allowed = 4 * merged.cycles;
-  $display(
-      "PERF mode W speculation high-first: %0d cycles against %0d merged, %0.2f times, allowed %0d",
-      high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles), allowed);
-  if (high_first.cycles > allowed)
-    fail($sformatf(
-         "mode W high-first order %0d cycles, above 4.0 times merged %0d",
-         high_first.cycles,
-         merged.cycles
-         ));
+  compare_high_first(layer, SKIP_MODE_W, "mode W speculation");
 endtask
 
 // ERRORS INSIDE A HIGH-FIRST TILE
@@ -686,9 +650,44 @@ task automatic test_modes_w_partial_group();
   end
 endtask
 
-// HIGH-FIRST BOUND ON 1X1 LAYERS OF RESIDENT DATA
-// INT16 activations against INT8 weights, computed from the scratchpad in merged and then in high-first
-// order. The bound of 4.0 times merged order covers every such layer in either skip mode.
+// HIGH-FIRST BOUND
+// The specification allows a high-first run of an INT16 x INT8 layer four times the merged cycles, one
+// cycle for every broadcast word it streams, two for every scratchpad access of the post-processor, the
+// DMA and the scrubber, DECISION_WAIT_MAX for every tile that waits for its decision, and the cycles in
+// which the post-processor holds off earlier outputs during a wait. The runs here are compute-only with the
+// scrubber at its reset interval. The accesses leave out the post-processor's parameter reads, the holds
+// are taken as none, and every high-first tile of a layer with SPEC_EN 1 is counted as waiting.
+localparam int DECISION_WAIT_MAX = 136;
+localparam int SCRUB_INTERVAL_RESET = 256;
+
+function automatic longint broadcast_words(layer_t layer, int skip_mode, mode_counts_t counts);
+  int e_a = elements_per_word(layer.act_prec);
+  int e_w = elements_per_word(layer.wgt_prec);
+  int taps = int'(layer.kernel_h) * int'(layer.kernel_w);
+  int super_tiles = int'(counts.super_tile[15:0]) + 1;
+  longint words;
+
+  if (skip_mode == SKIP_MODE_W) begin
+    words = longint'(super_tiles) * 64 * channel_words(layer.in_c, layer.wgt_prec) * taps;
+    if (e_w > e_a) words *= e_w / e_a;
+    return words * (prec_bits(layer.wgt_prec) / 4);
+  end
+  words = longint'(super_tiles / channel_ranges(layer)) * block_tiles_a(layer) *
+      group_channels(layer) * channel_words(layer.in_c, layer.act_prec) * taps;
+  if (e_a > e_w) words *= e_a / e_w;
+  return words * (prec_bits(layer.act_prec) / 4);
+endfunction
+
+function automatic longint high_first_allowed(layer_t layer, int skip_mode, mode_counts_t merged,
+                                              mode_counts_t high_first);
+  longint broadcast = broadcast_words(layer, skip_mode, high_first);
+  longint accesses = out_words(layer) + high_first.cycles / SCRUB_INTERVAL_RESET + 1;
+  longint waits = layer.spec_en ? high_first.high_first : 0;
+
+  return 4 * merged.cycles + broadcast + 2 * accesses + DECISION_WAIT_MAX * waits;
+endfunction
+
+// Computes a resident layer in merged and then in high-first order.
 task automatic compare_high_first(layer_t layer, int skip_mode, string what);
   mode_counts_t merged;
   mode_counts_t high_first;
@@ -699,16 +698,17 @@ task automatic compare_high_first(layer_t layer, int skip_mode, string what);
                      high_first);
   check_value({what, " high-first: TILES_HIGH_FIRST"}, high_first.high_first,
               high_first.mode_a + high_first.mode_w);
-  allowed = 4 * merged.cycles;
-  $display("PERF %s: %0d cycles high-first against %0d merged, %0.2f times, allowed %0d", what,
+  allowed = high_first_allowed(layer, skip_mode, merged, high_first);
+  $display("PERF %s: %0d cycles high-first against %0d merged, %0.4f times, allowed %0d", what,
            high_first.cycles, merged.cycles, real'(high_first.cycles) / real'(merged.cycles),
            allowed);
   if (high_first.cycles > allowed)
     fail($sformatf(
-         "%s: high-first order %0d cycles, above 4.0 times merged %0d",
+         "%s: high-first order %0d cycles against %0d merged, above the %0d allowed",
          what,
          high_first.cycles,
-         merged.cycles
+         merged.cycles,
+         allowed
          ));
 endtask
 
@@ -735,11 +735,12 @@ function automatic string bound_text(int layer_type, int size, int in_c, int ski
   );
 endfunction
 
-task automatic high_first_bound_run(int layer_type, int in_c, int skip_mode);
+task automatic high_first_bound_run(int layer_type, int in_c, int skip_mode,
+                                    place_t place = place_default());
   layer_t layer = bound_layer(layer_type, 8, in_c);
 
   port(0).random_mode();
-  load_operands(0, layer, place_default());
+  load_operands(0, layer, place);
   port(0).fixed_mode(20);
   compare_high_first(layer, skip_mode, bound_text(layer_type, 8, in_c, skip_mode));
 endtask
@@ -752,6 +753,18 @@ task automatic test_modes_high_first_bound();
   high_first_bound_run(TYPE_MATMUL, 256, SKIP_MODE_A);
   high_first_bound_run(TYPE_MATMUL, 64, SKIP_MODE_W);
   high_first_bound_run(TYPE_CONV, 64, SKIP_MODE_W);
+endtask
+
+// PORT-BOUND 1X1 LAYER
+// With 2,048 input channels the patch is not held, so the word port bounds both orders and high-first
+// order fetches the patch once a pass.
+task automatic test_modes_high_first_port();
+  place_t place = place_default();
+
+  cycle_limit = 2_000_000;
+  place.act_style = STYLE_MOSTLY_ZERO;
+  place.quant_mode = QUANT_UNIT;
+  high_first_bound_run(TYPE_MATMUL, 2048, SKIP_MODE_A, place);
 endtask
 
 // DRAIN-BOUND 1X1 LAYERS
