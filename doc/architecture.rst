@@ -266,21 +266,47 @@ cycles in merged order, for example INT16 activations against INT8 weights, is b
 high-first order. On the word port a layer that holds its patch fetches it once per tile in high-first
 order against once per super-tile of ``T = 64/E_w`` tiles in merged order, and any other layer fetches it
 once per pass against once per tile. For INT16 activations against INT8 weights ``T`` is 4, which equals
-``k``, so neither port carries more than ``k`` times its merged words. Each pass also does no more slices
-of work than the merged tile, so the feed paths keep high-first order within ``k`` times the merged cycles,
-the margin that the specification states for these operands. The sparser the activations, the closer a
-port-bound layer comes to it, because merged order speeds up and the passes do not. The drain takes two
-rounds where merged order takes one, and each leaves the PE array at a beat a cycle, because the top round
-only feeds the decision and the residue check and the lower round is routed like a merged tile. A mode A
-layer bound by the drain therefore takes about twice its merged cycles, and a mode W layer less, because
-the SRAM transposes only the lower round. The drain-bound 1x1 layer of 16 input channels in
-``top_modes_high_first_bound`` takes 1.63 times merged order, and the 32x32-pixel matrix multiply of two
+``k``, so neither port fetches more than ``k`` times its merged words, and each pass does no more slices of
+work than the merged tile.
+
+Word counts alone do not bound the cycles. The activation walker leaves the word port idle for two cycles
+at every stride plane of a block (``ACT_PLANE`` and ``ACT_LIMITS``), which a pass repeats as a merged tile
+does, and for five more at a tile edge, which comes once a tile in either order. The word port also loses
+its bank whenever the row port, which has fixed priority, reads the same bank, and for the write-back slot
+of every write and scrub read, which keeps a bank for two cycles. A group of 16 weight words is fetched when
+the slowest PE frees its ring rows, so the place in the word port's walk where the group falls follows the
+data. Merged tiles, at 4 to 32 PE cycles a block, spread that place, while high-first passes, at 4 to 8,
+hold it still. Where the activation words of a pixel are a power of two, the two ports then meet on a bank
+more often, and a pass can lose more reads than a quarter of a merged tile. The merged run takes at least
+its words and plane gaps, and the high-first run at most four times those plus the reads it loses, so the
+specification allows one cycle for every broadcast word that high-first order streams and two for every
+access of the other clients. In a layer that holds its patch the walker also spends three cycles on each
+marker of a lower pass, fewer than the weight words of that pass and block, so the same allowance covers
+the markers. The matrix multiply of 8x8 pixels from 2,048 to 64 channels with 4/5 of its
+activations zero in ``top_modes_high_first_port`` takes 4.019 times merged order (279,319 against 69,495
+cycles, of 346,212 allowed).
+
+The walkers of a tile that waits for its decision stop at the end of its top pass, while the PEs still work
+through the top-pass words in the feed path. The array then idles from the last of those words until the
+first lower-pass word arrives, for the drain of the top round (64 beats for INT16 x INT8) and 40 cycles of
+pipeline, 104 cycles in all, and at most 136 when the restart fetch meets the longest bank wait of the
+scratchpad. The top round drains only after the last round of the tile before it, so a post-processor that
+holds off those beats lengthens the wait by as many cycles, and the specification counts them apart. Only a
+tile predicted to drop waits, so the waits cost most on layers of short tiles whose decisions alternate
+between dropping and keeping whole tiles.
+
+The drain takes two rounds where merged order takes one, and each leaves the PE array at a beat a cycle,
+because the top round only feeds the decision and the residue check and the lower round is routed like a
+merged tile. A mode A layer bound by the drain therefore takes about twice its merged cycles, and a mode W
+layer less, because the SRAM transposes only the lower round. The drain-bound 1x1 layer of 16 input channels
+in ``top_modes_high_first_bound`` takes 1.63 times merged order, and the 32x32-pixel matrix multiply of two
 input channels in ``top_modes_high_first_drain`` 2.13 times. In mode W a layer that holds its weights
 fetches them once per super-tile in merged order but once per tile in high-first order, which is ``2c``
 cycles a super-tile at one word a cycle. For INT16 activations the row port keeps merged order at ``c/2`` or
-more, so the ratio stays within 4 there too. ``make test T=feed_high_first_perf`` measures the ratio of
-high-first to merged cycles for INT16 activations and INT8 weights (4 passes in mode A, 2 in mode W). The
-3x3 convolution of 8x8x32 to 32 channels gives:
+more, so the ratio stays within 4 there too.
+
+``make test T=feed_high_first_perf`` measures the ratio of high-first to merged cycles for INT16 activations
+and INT8 weights (4 passes in mode A, 2 in mode W). The 3x3 convolution of 8x8x32 to 32 channels gives:
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +441,7 @@ flag per set of held weights tells the buffer whether to replay the set for the 
 for the passes of one tile. A replay cannot leave out the lower-pass words of a dropped tile, so where
 speculation is allowed the sequencer never cuts or holds such a tile, and its dropped groups are zeroed at
 the drain as in a tile decided too late to be cut. Streaming the weights on every pass instead took 4.9
-times the merged cycles in ``top_modes_high_first_spec_w``, against the 4.0 the specification allows. The figures below were printed by ``make test T=feed_mode_w_perf``.
+times the merged cycles in ``top_modes_high_first_spec_w``, above four times merged order. The figures below were printed by ``make test T=feed_mode_w_perf``.
 
 .. list-table::
    :header-rows: 1

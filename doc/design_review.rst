@@ -35,7 +35,7 @@ named here passes in ``make test``, and a row says plainly what is not covered y
        repacked by slice position, and a monitor that compares estimated cycles.
      - ``pe_rate`` (two rows a cycle into the rings), ``top_modes_int4_sparse`` (INT4 x INT4 with half-zero
        activations below the dense cycle count) and ``top_modes_high_first`` (INT16 x INT8 high-first within
-       the 4.0 times merged order that the specification guarantees, 2.23 times measured). The INT4 layer
+       the specification's bound, 2.23 times merged order measured). The INT4 layer
        was still bound by the row port, which a later row covers
    * - 1x1 conv with K = 64 at INT8 and depthwise 3x3 sent every output through the single-port
        accumulator SRAM, capping them at 50% and 7% of the MAC rate.
@@ -162,7 +162,7 @@ Each is fixed in the design and the specification.
        with a request.
      - ``top_modes_types_w``, ``top_modes_switch`` and ``top_random_ring_s1`` to ``_s3``
    * - Held weights make merged mode W so fast that forced high-first order in mode W takes 5.1 times merged
-       order, against the 4.0 the specification guarantees.
+       order.
      - medium
      - In layers without speculation the weight buffer replays a high-first tile's weights for every pass.
      - ``feed_high_first_perf`` (1.94 to 2.64 times) and ``top_modes_high_first``
@@ -359,7 +359,7 @@ failed before its fix.
    * - Forced high-first order in mode W on an INT16 x INT8 3x3 layer, 8x8x32 to 32, ReLU, SPEC_EN 1, half
        the weight slices zero. The layer holds its weights, but because it allows speculation every tile
        fetched its weights again on every pass. It took 19,084 cycles against 3,885 in merged order,
-       4.91 times, above the 4.0 times that the specification guarantees in either skip mode.
+       4.91 times, above four times merged order.
      - medium
      - In a layer that holds its weights, mode W high-first tiles replay their lower passes from the
        weight buffer even where speculation is allowed. The sequencer never cuts them short or holds
@@ -427,7 +427,7 @@ failed before its fix.
        data, SKIP_MODE 1. Merged order holds the patch of a super-tile, so its first tile fetches the 512
        activation words once and the other three fetch none, but in high-first order every tile fetched
        them again for each of its four passes. The layer took 9,234 cycles against 1,490, 6.2 times, above
-       the 4.0 that the specification guarantees. With the fetch fixed, the same layer with 16 input
+       four times merged order. With the fetch fixed, the same layer with 16 input
        channels still took 4.18 times, because each beat of a high-first tile took eight half-beat
        accesses of the accumulator SRAM (top round written, lower round read and written, then read out).
      - medium
@@ -449,7 +449,7 @@ failed before its fix.
        resident data, SKIP_MODE 1: 4,346 cycles in merged order and 17,575 in high-first order, 4.04
        times, and 4.15 times at 48x48 pixels. Merged order passed the accumulator SRAM at a beat a cycle,
        while a mode A high-first tile wrote its top round into the SRAM and read it back for every beat of
-       its lower round, four half-beat accesses a beat, so a drain-bound layer could not stay within 4.0.
+       its lower round, four half-beat accesses a beat, so a drain-bound layer could not stay within four times merged order.
      - medium
      - At the end of its top pass a PE copies its bank into the other bank, which drains the top round,
        and the lower passes go on adding to the same bank, so the lower round holds the whole sums. The

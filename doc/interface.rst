@@ -664,9 +664,24 @@ below, and follows the fields wherever they force a value.
 
 High-first order fetches the operands again for every slice position of the streamed operand, except an
 activation patch or weights that a super-tile holds, so it can be bound by the fetch ports where merged
-order is not. The block guarantees that a layer of INT16
-activations and INT8 weights takes at most 4.0 times the cycles of the same layer in merged order, in
-either skip mode (the passes of a streamed operand of ``k`` slices cost at most ``k`` times merged order).
+order is not. A layer of INT16 activations and INT8 weights whose SKIP_MODE is 1 or 2 takes at most
+``4*C + V + 2*A + 136*D + S`` cycles in high-first order, where
+
+* ``C`` is the cycles of the same layer in merged order;
+* ``V`` is the number of words of the broadcast operand (the weights in mode A, the activations in mode W)
+  that the high-first run streams, which is the count of the lists under Sparsity monitor over every array
+  tile of the layer times the passes (4 in mode A, 2 in mode W);
+* ``A`` is the number of scratchpad accesses of the post-processor, the DMA and the scrubber during the
+  high-first run;
+* ``D`` is the number of tiles that wait for their decision (see Speculation), which is 0 with SPEC_EN 0;
+* ``S`` is the number of cycles in which, while a tile waits, the post-processor holds off an output of an
+  earlier tile, which is 0 where the post-processor takes every output as it comes.
+
+``4*C`` covers the words and the slice work of the passes. ``V`` and ``2*A`` cover the reads of the
+streamed operand that lose their scratchpad bank to another access, and ``136*D + S`` the waits. How many
+reads lose their bank depends on the addresses and the data, and the waits come on top, so the cycles
+alone can come to more than four times those of merged order. Where SKIP_MODE is 0 the monitor may choose
+another skip mode for a super-tile in each order, and no bound relates the two runs.
 
 Speculation
 ~~~~~~~~~~~

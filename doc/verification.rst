@@ -147,9 +147,14 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        the MONITOR registers against a model of the monitor. ``top_modes_w_partial_group`` runs mode W layers
        whose OUT_C is not a multiple of 8 (12, 39, 50 and 63, and a matrix multiply to 2 channels) from a
        random start state, and each must end DONE with FAULT_STATUS and ACC_CE_COUNT 0.
-       ``top_modes_high_first_bound`` holds high-first order to 4.0 times merged order on INT16 x INT8 1x1
+       The high-first checks count ``V`` of the specification's bound from the word lists, take ``A`` as the
+       output words and one scrub read every 256 cycles, which leaves out the post-processor's parameter
+       reads, count every high-first tile of a layer with SPEC_EN 1 as waiting, and take ``S`` as 0.
+       ``top_modes_high_first_bound`` holds high-first order to the specification's bound on INT16 x INT8 1x1
        layers of 64 pixels on resident data (matrix multiply and convolution, K 16, 64 and 256, both skip
-       modes). ``top_modes_high_first_drain`` does the same on drain-bound layers of 32x32 and 48x48 pixels
+       modes), ``top_modes_high_first_port`` on a matrix multiply of the same kind in mode A with K 2,048,
+       which the word port bounds and whose activations are zero with probability 4/5, and
+       ``top_modes_high_first_drain`` on drain-bound layers of 32x32 and 48x48 pixels
        over 2 and 8 input channels, after a job of the layer itself that loads its operands, and the
        double-bit error of ``top_modes_high_first_errors`` hits a mode W high-first layer, whose tiles pass
        through the accumulator SRAM

@@ -87,10 +87,11 @@ architecture's budget where that is said.
 | INT4 x INT4 3x3 conv 16x8x64 to 64, mode A, activations with 50% zero slices | below the dense cycle count | 2,117 against 2,756 dense cycles (76.8%) | `make test T=top_modes_int4_sparse` |
 | Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 4,798 against 4,908 dense cycles | `make test T=top_modes_wgt_sparse` |
 | Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles (95.4% in auto mode) | `make test T=feed_mode_w_perf` |
-| High-first against merged order, INT16 x INT8 3x3 8x8x32 | at most 4.0 times | 2.09 times (5,128 against 2,457 cycles) | `make test T=top_modes_high_first` |
-| High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | at most 4.0 times | matrix multiply of 64 channels 1.98 times and 1x1 conv 2.00, 16 channels 1.63, 256 channels 3.91; 1.72 times in mode W | `make test T=top_modes_high_first_bound` |
-| High-first against merged order, INT16 x INT8 1x1 layers of 32x32 and 48x48 pixels over 2 or 8 input channels to 64, drain-bound, data in the scratchpad | at most 4.0 times | 2.13 times at 32x32 (9,249 against 4,345 cycles) and 2.17 at 48x48 in mode A, and 1.34 times in mode W | `make test T=top_modes_high_first_drain` |
-| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | at most 4.0 times | 2.57 times (9,996 against 3,892 cycles) | `make test T=top_modes_high_first_spec_w` |
+| High-first against merged order, INT16 x INT8 3x3 8x8x32 | within `4C + V + 2A + 136D + S` of the specification | 2.09 times (5,128 against 2,457 cycles, of 14,990 allowed) | `make test T=top_modes_high_first` |
+| High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | within `4C + V + 2A + 136D + S` of the specification | matrix multiply of 64 channels 1.98 times and 1x1 conv 2.00, 16 channels 1.63, 256 channels 3.91 (34,873 against 8,920 cycles, of 44,658 allowed); 1.72 times in mode W | `make test T=top_modes_high_first_bound` |
+| Same, matrix multiply of 8x8 pixels from 2,048 to 64 channels, 4/5 of the activations zero, bound by the word port | within `4C + V + 2A + 136D + S` of the specification | 4.019 times (279,319 against 69,495 cycles, of 346,212 allowed) | `make test T=top_modes_high_first_port` |
+| High-first against merged order, INT16 x INT8 1x1 layers of 32x32 and 48x48 pixels over 2 or 8 input channels to 64, drain-bound, data in the scratchpad | within `4C + V + 2A + 136D + S` of the specification | 2.13 times at 32x32 (9,249 against 4,345 cycles, of 29,742 allowed) and 2.17 at 48x48 in mode A, and 1.34 times in mode W | `make test T=top_modes_high_first_drain` |
+| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | within `4C + V + 2A + 136D + S` of the specification | 2.57 times (9,996 against 3,892 cycles, of 21,856 allowed) | `make test T=top_modes_high_first_spec_w` |
 | Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,471 against 19,850 cycles (17.0% fewer) | `make test T=top_spec_cycles` |
 | Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 14,331 against 19,853 cycles (27.8% fewer) | `make test T=top_spec_cycles` |
 | Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 9,977 against 10,110 cycles, and 9,972 to 9,979 against 10,104 to 10,115 on the three data sets whose upper input rows are zero (132 to 137 fewer) | `make test T=top_spec_cycles_two_blocks` |
@@ -187,7 +188,11 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   correct wait and loses about 107 from a wrong one. The 16x16x32 to 64 layer of
   `top_spec_cycles_two_blocks` drops 10 of its 16 tiles whole (2,880 lower-pass cycles) but saves only 132
   to 137 cycles on its four data sets, two of its waits being wrong on each. Running the next tile's top
-  pass while a tile waits for its decision has not been built.
+  pass while a tile waits for its decision has not been built. Where the decisions of a channel slot
+  alternate between dropping and keeping whole tiles of short lower passes, the waits cost more than the
+  drops save, and a probe outside `make test` ran such a layer slower with SPEC_EN 1 than with SPEC_EN 0.
+  The wait rule's threshold of 128 dense cycles does not cover a wait and the last block that a dropped
+  tile still sends.
 - A mode A tile is predicted from the latest decision of its channel slot, which misses where the drops
   change from one super-tile to the next. The first layer of `top_spec_cycles` keeps every tile of its
   second super-tile, and takes 227 cycles more than with the prediction from the layer's latest decision.
@@ -201,8 +206,21 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   mode A tile late.
 - A high-first tile drains twice, its top round for the decision and then the whole sums, so a layer
   bound by the drain takes about twice its merged cycles in mode A (2.17 times at 48x48 pixels in
-  `top_modes_high_first_drain`). The largest ratio measured is 3.91 (`top_modes_high_first_bound`, 256
-  input channels), where the word port bounds the layer.
+  `top_modes_high_first_drain`).
+- High-first order can take more than four times the cycles of merged order on INT16 x INT8 layers, within
+  the specification's bound `4C + V + 2A + 136D + S`. On a layer bound by the word port whose pixels take a
+  power-of-two number of activation words, a pass loses more reads to the row port than a quarter of a
+  merged tile does. The largest ratio a test measures is 4.019 (`top_modes_high_first_port`, 2,048 input
+  channels). Probes outside `make test` went higher on other shapes and data, and no test holds those
+  layers. With SPEC_EN 1 a tile that waits for its decision and is then kept idles the array, which costs
+  most on layers of short tiles whose decisions alternate between dropping and keeping whole tiles. No test
+  measures such a layer against merged order.
+- The high-first checks count every high-first tile of a layer with SPEC_EN 1 as waiting, because the
+  testbench does not model which tiles wait, so on such layers they check a looser bound than the
+  specification's.
+- `check_mode_counts` compares SKIP_WGT of a mode W layer with the count without speculation, so a mode W
+  layer whose lower passes are cut short fails there, although the specification allows a range. No test
+  runs such a layer through it.
 - A bypassed mode A tile, the lower round of a high-first tile included, sends the end of its layer before
   the beats of PEs outside the output have drained, so the next layer's start and configuration reach the
   accumulator unit under those beats. This is harmless only because those beats need neither, and the
@@ -304,7 +322,11 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   fetch their weights on the row port alone. Both keep outputs in order or avoid a hang, and neither speed
   has been measured.
 - The monitor's `F_W = 2c` term for a forced SLICE_ORDER 2 is what the specification states, but it is
-  pessimistic for layers that hold their weights, so the automatic choice undervalues mode W there.
+  pessimistic for layers that hold their weights, so the automatic choice undervalues mode W there. With
+  SKIP_MODE 0 it can keep in mode A a high-first layer whose patch is fetched again on every pass, where
+  merged order of the same layer moves to mode W, and a probe outside `make test` saw such a layer take
+  far more than four times its merged cycles. The specification's high-first bound therefore covers only
+  SKIP_MODE 1 and 2.
 - No checker at the post-processor asserts that output bands arrive in order. The sequencer's checker
   guards the block shape that keeps them in order.
 - `make synth` fails its own check: -41.7 ps before buffering on 128 endpoints, 93 of them in the
