@@ -382,7 +382,7 @@ mutants: tools
 FORMAL_TOOLS   := $(SBY) yosys yosys-abc yosys-smtbmc yices-smt2 timeout awk
 FORMAL_DIR     := build/formal
 FORMAL_XFAIL   := formal/xfail.list
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 2100
 FORMAL_JOBS    := $(basename $(notdir $(wildcard formal/*.sby)))
 # SymbiYosys is asked for the tasks only where a formal target needs them, because the question cost
 # about a second of CPU at every start of make, which the mutant table pays for every test it runs.

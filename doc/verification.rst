@@ -1054,7 +1054,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs every task of the SymbiYosys jobs in ``formal/``, 21 tasks in all, each under the job's
-own time limit and a wall-clock limit of ``FORMAL_TIMEOUT`` (900 s) in the Makefile. Each job places one unit,
+own time limit and a wall-clock limit of ``FORMAL_TIMEOUT`` (2,100 s) in the Makefile. Each job places one unit,
 or a part of one, in a wrapper (``formal/*_formal.sv``) that drives its inputs freely, restricts them only by
 the rules the neighbouring units keep, and states the properties as immediate or single-expression clocked
 assertions, which is what the Yosys front end takes. Every proof starts in reset and allows a reset in any
@@ -1447,7 +1447,7 @@ longer finished within its limit of 600 s. With the plan stand-in alone it passe
 (99 s of CPU time) with the load average near 24. With the walker stand-ins it took 31 s, 88 s with two
 other proofs running and the load average near 30, and 80 s in the run above.
 
-Each job has a time limit of 120 to 900 s in its ``.sby`` file.
+Each job has a time limit of 120 to 1,800 s in its ``.sby`` file.
 
 Test plan for parts not built
 -----------------------------

@@ -4,7 +4,7 @@ bound
 
 [options]
 mode prove
-timeout 600
+timeout 1800
 
 [engines]
 abc pdr

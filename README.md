@@ -399,9 +399,10 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   and the mutant table gives about as much back by judging its baseline from the logs of `make test`. A
   run needs about 3 GB of free disk, and one that found too little failed in the coverage builds of the
   three largest unit benches.
-- The proof `jnp_cmd.bound` of `make formal` has taken 34 to 478 s, against its 600 s limit, and fails as a
-  time-out beyond it. The run time does not follow the load: it took 312 s in the 8-core run of `.ci/run`
-  on an idle machine and 97 s in the 2-core run. Its input
+- The proof `jnp_cmd.bound` of `make formal` takes a different path through its engine in every run. Six
+  runs alone on idle cores took 85 to 433 s, and a 2-core run of `.ci/run` stopped on it when its limit was
+  600 s, with 176 s of engine CPU time spent in those 600 s. Its limit is now 1,800 s (2,100 s for the
+  wall-clock limit of every task), and it still fails as a time-out beyond that. Its input
   that says the DMA's port is quiet is free, and its link to the real AXI port is not proved.
 - The bound checkers take about a quarter of the simulator's CPU time. On a machine loaded far beyond its
   cores the simulator often restarts a long test from its first cycle after an internal fault, which loses
