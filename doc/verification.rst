@@ -675,18 +675,37 @@ and the 6-core runs used ``taskset -c 2-7`` beside a 2-core run and a synthesis 
      - 312 s, of which ``jnp_cmd.bound`` 312 s
      - 195 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 886 s (14.8 minutes), passed (mutants 70 rows, 67 killed, 3 proved)
-   * - current content, 2 cores, beside layouts on the other cores for most of the run
+   * - content before the port-bound test, 2 cores, beside layouts on the other cores for most of the run
      - 1,859 s
      - 2,551 s (194 tests)
      - 347 s, of which ``jnp_cmd.bound`` 301 s
      - 680 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 3,063 s (51.0 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
-   * - current content, 6 cores, beside the end of the 2-core run
+   * - content before the port-bound test, 6 cores, beside the end of the 2-core run
      - 504 s
      - 2,323 s (194 tests)
      - 89 s, of which ``jnp_cmd.bound`` 89 s
      - 298 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 1,176 s (19.6 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
+   * - current content, 6 cores, beside a 2-core run
+     - 457 s
+     - 2,088 s (195 tests)
+     - 357 s, of which ``jnp_cmd.bound`` 356 s
+     - 316 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 1,387 s (23.1 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
+   * - current content with the old limit of ``jnp_cmd.bound``, 2 cores, beside the 6-core run for its first
+       23 minutes
+     - 1,625 s
+     - 2,154 s (195 tests)
+     - 655 s, stopped by ``jnp_cmd.bound`` at its limit of 600 s
+     - not run
+     - 2,289 s up to the formal failure
+   * - current content, 2 cores alone on the machine
+     - 1,409 s
+     - 1,874 s (195 tests)
+     - 313 s, of which ``jnp_cmd.bound`` 283 s
+     - 645 s (99.2% of lines and of branches, 51 of 51 cover points)
+     - 2,528 s (42.1 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
 
 In the earlier 2-core runs nearly all of the time beyond ``make test``, ``make formal`` and ``make coverage``
 went to the mutant table, about 14 minutes, and it now takes about 8, because it judges its baseline from
