@@ -102,6 +102,11 @@ function automatic longint tile_weight_zeros(int inst, layer_t layer);
   return total;
 endfunction
 
+// Pixel blocks of a layer, from the index of its last super-tile.
+function automatic int pixel_blocks(layer_t layer, mode_counts_t counts);
+  return (int'(counts.super_tile[15:0]) + 1) / channel_ranges(layer);
+endfunction
+
 function automatic int shape_blocks(layer_t layer, int height, int width);
   return ((int'(layer.out_h) + height - 1) / height) * ((int'(layer.out_w) + width - 1) / width);
 endfunction
@@ -153,7 +158,7 @@ function automatic void check_mode_counts(int inst, layer_t layer, mode_counts_t
   end
 
   check_monitor(inst, layer, counts, what);
-  blocks = (int'(counts.super_tile[15:0]) + 1) / channel_ranges(layer);
+  blocks = pixel_blocks(layer, counts);
 
   // skip mode
   if (depthwise || layer.skip_mode == SKIP_MODE_A) begin
@@ -672,8 +677,8 @@ function automatic longint broadcast_words(layer_t layer, int skip_mode, mode_co
     if (e_w > e_a) words *= e_w / e_a;
     return words * (prec_bits(layer.wgt_prec) / 4);
   end
-  words = longint'(super_tiles / channel_ranges(layer)) * block_tiles_a(layer) *
-      group_channels(layer) * channel_words(layer.in_c, layer.act_prec) * taps;
+  words = longint'(pixel_blocks(layer, counts)) * block_tiles_a(layer) * group_channels(layer) *
+      channel_words(layer.in_c, layer.act_prec) * taps;
   if (e_a > e_w) words *= e_a / e_w;
   return words * (prec_bits(layer.act_prec) / 4);
 endfunction

@@ -28,7 +28,7 @@ task automatic test_review_high_first_w();
 
   // automatic mode and order
   compute_mode_layer(0, with_modes(layer, SKIP_MODE_AUTO, ORDER_AUTO), "review case, auto", counts);
-  blocks = (int'(counts.super_tile[15:0]) + 1) / channel_ranges(layer);
+  blocks = pixel_blocks(layer, counts);
   check_value("review case, auto: pixel blocks", blocks, 4);
   check_value("review case, auto: TILES_MODE_A", counts.mode_a, block_tiles_a(layer));
   check_value("review case, auto: TILES_MODE_W", counts.mode_w, (blocks - 1) * block_tiles_w(layer
