@@ -52,17 +52,20 @@ module jnp_seq_fetch
     else live <= 1'b1;
   end
 
-  // A slot is reserved when the word is requested, so read data always has a place
-  // to land although the scratchpad cannot be stalled. A request the scratchpad has not
-  // taken stays offered until it is taken, also after a flush has emptied the item queue,
-  // because a port must not withdraw a request. Its data is dropped like any other in flight.
+  // A slot is reserved when the word is first offered, so read data always has a place
+  // to land although the scratchpad cannot be stalled. The scratchpad's grant therefore
+  // reaches only the held request and the count in flight, and neither the item queue nor
+  // the slots. An offer that is not taken is held and offered again, and the next word
+  // waits behind it. A held request stays offered until it is taken, also after a flush has
+  // emptied the item queue, because a port must not withdraw a request. Its data is dropped
+  // like any other in flight.
   assign has_room = slot_count < FETCH_COUNT_W'(FETCH_DEPTH) && live;
   assign spad.req_valid = held || item_valid && item.fetch && has_room;
   assign spad.req_write = 1'b0;
   assign spad.req_addr = held ? held_addr : item.addr;
   assign spad.req_wdata = '0;
   assign spad.req_wmask = '0;
-  assign item_ready = has_room && (!item.fetch || spad.req_ready);
+  assign item_ready = has_room && (!item.fetch || !held);
   assign take = item_valid && item_ready;
   assign fetched = spad.rsp_valid && !flush;
 
@@ -74,11 +77,13 @@ module jnp_seq_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (spad.req_valid && !spad.req_ready) held_addr <= spad.req_addr;
+    if (!held) held_addr <= item.addr;
   end
 
+  // The free slot at the write pointer takes the item in every cycle with room, so the
+  // slot enables come from flops. Only the pointer waits for the take.
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (has_room) begin
       slot_mem[slot_wr] <= '{
           fetch: item.fetch,
           prec: item.prec,
