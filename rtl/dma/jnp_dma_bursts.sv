@@ -86,20 +86,35 @@ module jnp_dma_bursts
   // is emitted only into a slot that was empty at the start of the cycle, so the splitter and
   // the row walker behind it advance on flops, and the ready of the issue logic, which a write
   // response error or a flush stops in the same cycle, only clears a slot and moves the pointer.
-  assign burst_valid = slot_valid[offer_slot];
+  // The valid of the offered slot has a flop of its own, so the issue logic and the wide burst
+  // order queue behind it start from a flop and not from the slot mux.
+  logic [1:0] slot_valid_next;
+  logic       offer_next;
+  logic       offer_valid;
+
+  assign burst_valid = offer_valid;
   assign burst = slot_burst[offer_slot];
   assign fill_slot = slot_valid[offer_slot] ? !offer_slot : offer_slot;
 
+  always_comb begin
+    slot_valid_next = slot_valid;
+    offer_next = offer_slot;
+    if (burst_valid && burst_ready) begin
+      slot_valid_next[offer_slot] = 1'b0;
+      offer_next = !offer_slot;
+    end
+    if (emit) slot_valid_next[fill_slot] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || purge) begin
-      slot_valid <= '0;
-      offer_slot <= 1'b0;
+      slot_valid  <= '0;
+      offer_slot  <= 1'b0;
+      offer_valid <= 1'b0;
     end else begin
-      if (burst_valid && burst_ready) begin
-        slot_valid[offer_slot] <= 1'b0;
-        offer_slot <= !offer_slot;
-      end
-      if (emit) slot_valid[fill_slot] <= 1'b1;
+      slot_valid  <= slot_valid_next;
+      offer_slot  <= offer_next;
+      offer_valid <= slot_valid_next[offer_next];
     end
   end
 
