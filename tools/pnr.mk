@@ -16,6 +16,9 @@ PNR_PARAMS     := tools/unit_params.py
 PNR_INSTANCE_OF_jnp_pe := jnp_pe_array
 PNR_BLOCKS_jnp_pe_array := jnp_pe
 PNR_ABSTRACT_UNITS := jnp_pe
+# Modules of jnp_top that are not laid out. Each reset stage is a single flop, and the rst_n input delay
+# of every unit stands for its output.
+PNR_NOT_UNITS := jnp_reset_stage
 # The clock tree of the PE array spans its 64 PEs and reaches its registers 1.1 to 1.5 ns after the source
 # at WC, so from clock tree synthesis on its ports count from the tree's own arrival at each corner
 # (pnr_follow.tcl).
@@ -54,7 +57,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
   $(PNR_FLOW_VARS_$*)
 
-# Every unit runs even after one fails, and the summary of each is printed at the end.
+# Every unit runs even after one fails, and the summary of each is printed at the end. The run fails
+# as well when a module of jnp_top is neither in PNR_UNITS nor in PNR_NOT_UNITS, so a run of some units
+# alone never passes for the block.
 define PNR_RECIPE
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	@for tool in $(LAYPNR) $(EQCHECK); do \
@@ -67,7 +72,15 @@ define PNR_RECIPE
 	echo; \
 	for unit in $(PNR_UNITS); do \
 	  cat $(PNR_DIR)/$$unit/summary.txt 2> /dev/null || echo "$$unit FAIL no summary"; \
+	  grep -q "^$$unit PASS " $(PNR_DIR)/$$unit/summary.txt 2> /dev/null || status=1; \
 	done; \
+	modules=$$(python3 $(PNR_PARAMS) --top rtl/top/jnp_top.sv --modules rtl) || modules=; \
+	test -n "$$modules" || { echo "jnp_top FAIL no list of its modules"; status=1; }; \
+	missing=; \
+	for module in $$modules; do \
+	  case " $(PNR_UNITS) $(PNR_NOT_UNITS) " in *" $$module "*) ;; *) missing="$$missing $$module" ;; esac; \
+	done; \
+	test -z "$$missing" || { echo "jnp_top FAIL not in PNR_UNITS:$$missing"; status=1; }; \
 	exit $$status
 endef
 
@@ -89,7 +102,7 @@ pnr-%: FORCE
 	$(SYNTH) ref --top $* $$overrides $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) $(addprefix --blackbox ,$(PNR_BLOCKS_$*)) \
 	  --findings $(PNR_DIR)/$*/eq/ref_findings.txt \
 	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(RTL_FILES) > $(PNR_DIR)/$*/eq/ref.log 2>&1 || \
-	  { echo "error: synthesis of $* failed, see $(PNR_DIR)/$*/synth/"; python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$*; exit 1; }
+	  { echo "error: synthesis of $* failed, see $(PNR_DIR)/$*/synth/"; python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$* --period-sdc $(SYNTH_SDC); exit 1; }
 	$(if $(PNR_BLOCKS_$*),$(PNR_STAGE_BOXES))
 	@echo "pnr $*: layout"
 	@timeout $(PNR_TIMEOUT) $(PNR_FLOW) > $(PNR_DIR)/$*/flow.log 2>&1; echo $$? > $(PNR_DIR)/$*/flow.rc
@@ -115,7 +128,7 @@ pnr-%: FORCE
 	  } > $(PNR_DIR)/$*/eq/job.yaml; \
 	  cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo $$? > eq.rc; \
 	fi
-	@python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$* $(if $(filter $*,$(PNR_ABSTRACT_UNITS)),--abstract)
+	@python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$* --period-sdc $(SYNTH_SDC) $(if $(filter $*,$(PNR_ABSTRACT_UNITS)),--abstract)
 
 # GATE LEVEL
 # The netlist of make synth runs tb_gate and then tb_ports in poppy from unknown state, with the platform's
