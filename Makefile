@@ -141,8 +141,10 @@ synth: tools
 # laid out alone, and the PE array holds the layout of jnp_pe as a block, which therefore comes first.
 # Each unit must route with no DRC violation, meet setup and hold at both corners and be proved equal to
 # its RTL.
-PNR_UNITS ?= jnp_recoder jnp_regs jnp_monitor jnp_seq jnp_cmd jnp_pe jnp_pe_array jnp_dma jnp_vpu jnp_dist \
-             jnp_spad jnp_acc
+# PNR_UNITS can name some of them for a partial run, which judges only those.
+PNR_ALL_UNITS := jnp_recoder jnp_regs jnp_monitor jnp_seq jnp_cmd jnp_pe jnp_pe_array jnp_dma jnp_vpu jnp_dist \
+                 jnp_spad jnp_acc
+PNR_UNITS ?= $(PNR_ALL_UNITS)
 
 .PHONY: pnr gates
 
