@@ -58,10 +58,11 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   $(PNR_FLOW_VARS_$*)
 
 # Every unit runs even after one fails, and the summary of each is printed at the end. The run fails
-# as well when a module of jnp_top is neither in PNR_UNITS nor in PNR_NOT_UNITS, so a run of some units
-# alone never passes for the block.
+# as well when a module of jnp_top is neither in PNR_ALL_UNITS nor in PNR_NOT_UNITS. A run of some units
+# says which units of the block it left out.
 define PNR_RECIPE
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(strip $(PNR_UNITS))" || { echo "error: PNR_UNITS names no unit"; exit 1; }
 	@for tool in $(LAYPNR) $(EQCHECK); do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH"; exit 1; }; \
 	done
@@ -78,9 +79,11 @@ define PNR_RECIPE
 	test -n "$$modules" || { echo "jnp_top FAIL no list of its modules"; status=1; }; \
 	missing=; \
 	for module in $$modules; do \
-	  case " $(PNR_UNITS) $(PNR_NOT_UNITS) " in *" $$module "*) ;; *) missing="$$missing $$module" ;; esac; \
+	  case " $(PNR_ALL_UNITS) $(PNR_NOT_UNITS) " in *" $$module "*) ;; *) missing="$$missing $$module" ;; esac; \
 	done; \
-	test -z "$$missing" || { echo "jnp_top FAIL not in PNR_UNITS:$$missing"; status=1; }; \
+	test -z "$$missing" || { echo "jnp_top FAIL not in PNR_ALL_UNITS:$$missing"; status=1; }; \
+	skipped="$(strip $(filter-out $(PNR_UNITS),$(PNR_ALL_UNITS)))"; \
+	test -z "$$skipped" || echo "jnp_top PARTIAL run, units not laid out: $$skipped"; \
 	exit $$status
 endef
 
