@@ -72,13 +72,15 @@ The run time of ``make test`` and what it was cut to are given under Run time be
        scrubber and poison, reset in mid-traffic
    * - feed
      - ``recoder``, ``feed``, ``feed_perf``, ``feed_sparse``, ``feed_mode_w``, ``feed_high_first``,
-       ``feed_mode_w_perf``, ``feed_high_first_perf``, ``feed_drop``, ``feed_drop_wait``
+       ``feed_mode_w_perf``, ``feed_high_first_perf``, ``feed_drop``, ``feed_drop_wait``,
+       ``feed_grant_stall``
      - recoding of every INT4 and INT8 value, sequencer and distribution network against direct
        convolution, monitor counts and estimates, magnitude sums held by a random ready, held weights
        replayed for the tiles of a super-tile and for the passes of a high-first tile, the automatic mode
        choice on a layer that holds its weights and on one that does not, the early end of high-first
-       tiles decided as dropped at random times, and depthwise patches split over both ports with every
-       super-tile's counts of each operand
+       tiles decided as dropped at random times, depthwise patches split over both ports with every
+       super-tile's counts of each operand, and fetch grants held back for long runs with flushes on a
+       waiting read
    * - PE array, accumulators, post-processor
      - ``pe_*``, ``acc_*``, ``vpu``
      - every precision pairing, depthwise lanes, wrap-around and residue lanes, bypass and SRAM paths,
@@ -985,6 +987,15 @@ and built (``feed_hold_*``). Only the second is shipped, so the ``feed_*`` tests
 only while a port requests, as the bank arbiters are. Before that change it was ready at random, and a
 reused mode W tile of the second channel range, which waited for a ready without a request, hung only at
 the top level (``top_modes_types_w``, ``top_modes_switch``).
+
+The model also requires a read that a fetch port offered and was not granted to be offered again in
+the next cycle with the same address, in a flush as well. ``feed_grant_stall`` stops each port's grant
+for runs of up to 40 cycles in which the port requests, between bursts of a grant in every cycle, so
+reads wait longer than the 32 cycles the bank arbiters allow. Its layers have many zero words between
+fetched ones (padding, pixels outside the output, channels past OUT_C, split INT4 groups), in mode A and
+in mode W. It then flushes in a cycle after a read was seen waiting on the row port, on the word port and
+on both, holds those grants back for 1 to 40 more cycles, requires that no read is offered or in flight
+once the units report idle, and runs a clean layer after each flush.
 
 Build and run time
 ~~~~~~~~~~~~~~~~~~

@@ -18,7 +18,8 @@ module tb_feed;
   // and +high_first_perf high-first order against merged order. +drop decides high-first
   // tiles as dropped at random, so the sequencer ends them early. +drop_wait sends every
   // decision late in layers that allow speculation, so tiles predicted to drop hold their
-  // lower passes until it arrives.
+  // lower passes until it arrives. +grant_stall holds back the grants of both fetch ports in
+  // long runs, and flushes while a read waits for its grant.
   bit perf_mode;
   bit sparse_mode;
   bit mode_w_run;
@@ -27,6 +28,7 @@ module tb_feed;
   bit high_first_run;
   bit drop_run;
   bit drop_wait_run;
+  bit grant_stall_run;
   int errors = 0;
 
   initial begin
@@ -38,6 +40,7 @@ module tb_feed;
     high_first_run = $test$plusargs("high_first");
     drop_run    = $test$plusargs("drop");
     drop_wait_run = $test$plusargs("drop_wait");
+    grant_stall_run = $test$plusargs("grant_stall");
   end
 
   // UNITS
@@ -185,7 +188,9 @@ module tb_feed;
 
   // SCRATCHPAD MODEL
   // Fixed read latency, random ready drops, and a bank conflict between the two fetch
-  // ports costs the loser its cycle.
+  // ports costs the loser its cycle. With +grant_stall a port's grant stops for runs of up to
+  // 40 requested cycles, between bursts of a grant in every cycle, and the test may hold a
+  // port's grant back for a number of cycles of its own.
   logic [SPAD_WORD_W-1:0] spad_mem[SPAD_DEPTH];
   logic [SPAD_RD_LATENCY-1:0] row_pipe_valid;
   logic [SPAD_RD_LATENCY-1:0] word_pipe_valid;
@@ -196,6 +201,10 @@ module tb_feed;
   logic word_wins;
   logic conflict;
   int drop_chance = 8;
+  int stall[2] = '{0, 0};  // row and word port
+  int burst[2] = '{0, 0};
+  int row_hold = 0;
+  int word_hold = 0;
 
   assign conflict = spad_row_if.req_valid && spad_word_if.req_valid && spad_bank(
       spad_row_if.req_addr
@@ -204,14 +213,67 @@ module tb_feed;
   );
   // A port is ready only while it requests, as a bank grant is, so no handshake of the
   // sequencer may wait for a ready without a request.
-  assign spad_row_if.req_ready = rst_n && spad_row_if.req_valid && row_lucky
+  assign spad_row_if.req_ready = rst_n && spad_row_if.req_valid && row_lucky && row_hold == 0
       && !(conflict && word_wins);
-  assign spad_word_if.req_ready = rst_n && spad_word_if.req_valid && word_lucky
+  assign spad_word_if.req_ready = rst_n && spad_word_if.req_valid && word_lucky && word_hold == 0
       && !(conflict && !word_wins);
 
+  // A read offered and not granted must be offered again in the next cycle with the same
+  // address, in a flush as well.
+  logic                    row_waiting;
+  logic                    word_waiting;
+  logic [SPAD_WADDR_W-1:0] row_wait_addr;
+  logic [SPAD_WADDR_W-1:0] word_wait_addr;
+  int                      row_wait_cycles = 0;
+  int                      word_wait_cycles = 0;
+  int                      row_longest_wait = 0;
+  int                      word_longest_wait = 0;
+  int                      row_long_waits = 0;  // of 20 cycles or more
+  int                      word_long_waits = 0;
+  int                      row_zero_words = 0;
+  int                      word_zero_words = 0;
+
+  function automatic void check_waiting_read(
+      input string port, input logic waiting, input logic [SPAD_WADDR_W-1:0] wait_addr,
+      input logic valid, input logic [SPAD_WADDR_W-1:0] addr);
+    if (waiting && !(valid && addr == wait_addr)) begin
+      errors++;
+      if (valid) begin
+        $error("%s fetch port: read of word %0d not granted, then word %0d offered (flush %b)",
+               port, wait_addr, addr, ctl_if.flush);
+      end else begin
+        $error("%s fetch port: read of word %0d not granted, then withdrawn (flush %b)", port,
+               wait_addr, ctl_if.flush);
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
-    row_lucky <= $urandom_range(0, 99) >= drop_chance;
-    word_lucky <= $urandom_range(0, 99) >= drop_chance;
+    // A stall counts only the cycles in which its port requests, so it always holds back reads.
+    // The counters are kept in this block and not in a function with inout arguments called on
+    // the right of the nonblocking assignments. Verilator 5.052 ran the first layer of
+    // +grant_stall in 37,540 cycles with that function, against 5,107 in the simulator.
+    if (grant_stall_run) begin
+      bit requested[2];
+      bit lucky[2];
+      requested = '{rst_n && spad_row_if.req_valid, rst_n && spad_word_if.req_valid};
+      for (int port = 0; port < 2; port++) begin
+        if (stall[port] == 0 && burst[port] == 0) begin
+          stall[port] = $urandom_range(0, 40);
+          burst[port] = $urandom_range(0, 3) == 0 ? $urandom_range(16, 64) : $urandom_range(1, 4);
+        end
+        lucky[port] = stall[port] == 0;
+        if (stall[port] > 0) stall[port] -= int'(requested[port]);
+        else burst[port] -= int'(requested[port]);
+      end
+      row_lucky  <= lucky[0];
+      word_lucky <= lucky[1];
+    end else begin
+      row_lucky  <= $urandom_range(0, 99) >= drop_chance;
+      word_lucky <= $urandom_range(0, 99) >= drop_chance;
+    end
+    if (row_hold > 0) row_hold--;
+    if (word_hold > 0) word_hold--;
     word_wins <= $urandom_range(0, 1);
     row_pipe_valid <= {
       row_pipe_valid[SPAD_RD_LATENCY-2:0], rst_n && spad_row_if.req_valid && spad_row_if.req_ready
@@ -234,6 +296,35 @@ module tb_feed;
       errors++;
       $error("write on the word fetch port");
     end
+
+    // port rule
+    if (rst_n) begin
+      check_waiting_read("row", row_waiting, row_wait_addr, spad_row_if.req_valid,
+                         spad_row_if.req_addr);
+      check_waiting_read("word", word_waiting, word_wait_addr, spad_word_if.req_valid,
+                         spad_word_if.req_addr);
+    end
+    row_waiting <= rst_n && spad_row_if.req_valid && !spad_row_if.req_ready;
+    word_waiting <= rst_n && spad_word_if.req_valid && !spad_word_if.req_ready;
+    row_wait_addr <= spad_row_if.req_addr;
+    word_wait_addr <= spad_word_if.req_addr;
+
+    // wait lengths and zero words
+    if (rst_n && spad_row_if.req_valid && !spad_row_if.req_ready) row_wait_cycles++;
+    else begin
+      if (row_wait_cycles > row_longest_wait) row_longest_wait = row_wait_cycles;
+      row_long_waits += int'(row_wait_cycles >= 20);
+      row_wait_cycles = 0;
+    end
+    if (rst_n && spad_word_if.req_valid && !spad_word_if.req_ready) word_wait_cycles++;
+    else begin
+      if (word_wait_cycles > word_longest_wait) word_longest_wait = word_wait_cycles;
+      word_long_waits += int'(word_wait_cycles >= 20);
+      word_wait_cycles = 0;
+    end
+    row_zero_words += int'(rst_n && row_word_if.valid && row_word_if.ready && row_word_if.data == '0);
+    word_zero_words += int'(rst_n && stream_word_if.valid && stream_word_if.ready
+        && stream_word_if.data == '0);
   end
 
   assign spad_row_if.rsp_valid  = row_pipe_valid[SPAD_RD_LATENCY-1];
@@ -1476,6 +1567,16 @@ module tb_feed;
     return 1;
   endfunction
 
+  // A mode or order that the testbench forces goes into the descriptor as well, so the
+  // monitor offers it at the super-tile edge, as it does at the top level.
+  function automatic layer_t with_policy(input layer_t l);
+    l.skip_mode = policy == POLICY_MODE_A ? SKIP_ACT : policy == POLICY_MODE_W ? SKIP_WGT
+        : SKIP_AUTO;
+    l.slice_order = order_policy == ORDER_POLICY_MERGED ? ORDER_MERGED
+        : order_policy == ORDER_POLICY_HIGH_FIRST ? ORDER_HIGH_FIRST : ORDER_AUTO;
+    return l;
+  endfunction
+
   task automatic run_layer(input string name, input int zero_percent, input bit dense,
                            output int cycles);
     /*verilator no_inline_task*/
@@ -1493,12 +1594,7 @@ module tb_feed;
     cuts_before = cuts_seen;
     clear_array();
 
-    // A mode or order that the testbench forces goes into the descriptor as well, so the
-    // monitor offers it at the super-tile edge, as it does at the top level.
-    cfg.skip_mode = policy == POLICY_MODE_A ? SKIP_ACT : policy == POLICY_MODE_W ? SKIP_WGT
-        : SKIP_AUTO;
-    cfg.slice_order = order_policy == ORDER_POLICY_MERGED ? ORDER_MERGED
-        : order_policy == ORDER_POLICY_HIGH_FIRST ? ORDER_HIGH_FIRST : ORDER_AUTO;
+    cfg = with_policy(cfg);
     @(posedge clk);
     ctl_if.cfg   <= cfg;
     ctl_if.start <= 1'b1;
@@ -1640,6 +1736,136 @@ module tb_feed;
     repeat (3) @(posedge clk);
   endtask
 
+  // FLUSH ON A WAITING READ
+  // The flush rises in the cycle after every chosen port was seen with a read offered and not
+  // granted. The test holds those grants back for 1 to 40 more cycles, so each read must stay
+  // offered into the flush, and one held for a single cycle may be granted in its first cycle.
+  int flushes_on_wait = 0;
+
+  task automatic flush_on_waiting_read(input bit on_row, input bit on_word);
+    /*verilator no_inline_task*/
+    int    cycles;
+    string reads;
+    cfg = with_policy(cfg);
+    load_layer(30, 1'b0);
+    @(posedge clk);
+    ctl_if.cfg   <= cfg;
+    ctl_if.start <= 1'b1;
+    @(posedge clk);
+    ctl_if.start <= 1'b0;
+    cycles = $urandom_range(20, 600);
+    repeat (cycles) @(posedge clk);
+
+    // a cycle with the reads waiting
+    forever begin
+      @(negedge clk);
+      if ((!on_row || spad_row_if.req_valid && !spad_row_if.req_ready)
+          && (!on_word || spad_word_if.req_valid && !spad_word_if.req_ready)) begin
+        break;
+      end
+      cycles++;
+      if (cycles > 20000) begin
+        errors++;
+        $error("flush: no cycle with a waiting read on the %s",
+               on_row && on_word ? "both ports" : on_row ? "row port" : "word port");
+        break;
+      end
+    end
+    if (cycles <= 20000) begin
+      flushes_on_wait++;
+      reads = "";
+      if (on_row) reads = $sformatf("word %0d on the row port", spad_row_if.req_addr);
+      if (on_row && on_word) reads = {reads, " and "};
+      if (on_word) reads = {reads, $sformatf("word %0d on the word port", spad_word_if.req_addr)};
+      $display("flush after %0d cycles of the layer, with a read of %s waiting", cycles, reads);
+    end
+    if (on_row) row_hold = $urandom_range(1, 40);
+    if (on_word) word_hold = $urandom_range(1, 40);
+
+    @(posedge clk);
+    ctl_if.flush <= 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 1000) $fatal(1, "flush: units not idle after %0d cycles", cycles);
+    end while (!(ctl_if.seq_idle && ctl_if.dist_idle && ctl_if.monitor_idle && cycles > 2));
+
+    // The flush ends once the units are idle, so a read still open would reach the next layer.
+    if (spad_row_if.req_valid || spad_word_if.req_valid || row_pipe_valid != '0
+        || word_pipe_valid != '0) begin
+      errors++;
+      $error("flush: units idle with a read offered (%b %b) or in flight (%b %b)",
+             spad_row_if.req_valid, spad_word_if.req_valid, row_pipe_valid, word_pipe_valid);
+    end
+    ctl_if.flush <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // GRANT STALLS
+  // Layers with many zero words between fetched ones (padding, pixels outside the output,
+  // channels past OUT_C and the upper lanes of split INT4 groups), first in mode A and then in
+  // mode W, and a flush on a waiting read of each port and of both, each followed by a clean
+  // layer.
+  task automatic run_grant_stall();
+    /*verilator no_inline_task*/
+    int      cycles;
+    string   name;
+    string   ports_name;
+    layer_t  flushed      [2];
+    string   flushed_names[2];
+    policy_e modes        [2] = '{POLICY_MODE_A, POLICY_MODE_W};
+
+    order_policy = ORDER_POLICY_MERGED;
+    policy = POLICY_MODE_A;
+    cfg = make_layer(LAYER_CONV, PREC_INT16, PREC_INT4, 9, 9, 10, 9, 7, 2, 3, 3, 3, 3);
+    run_layer("conv 7x7 s2 INT16 x INT4 in mode A, grants stalled", 30, 1'b0, cycles);
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT8, 11, 13, 12, 40, 5, 2, 2, 1, 1, 2);
+    run_layer("conv 5x5 s2 INT4 x INT8 in mode A, grants stalled", 30, 1'b0, cycles);
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 8, 16, 64, 40, 3, 1, 1, 1, 1, 1);
+    run_layer("conv 3x3 s1 INT4 x INT4 to 40 in mode A, grants stalled", 50, 1'b0, cycles);
+    cfg = make_layer(LAYER_DWCONV, PREC_INT8, PREC_INT16, 6, 7, 20, 20, 5, 1, 2, 2, 2, 2);
+    run_layer("depthwise 5x5 s1 INT8 x INT16, grants stalled", 30, 1'b0, cycles);
+
+    policy = POLICY_MODE_W;
+    cfg = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 9, 3, 1, 1, 1, 1, 1);
+    run_layer("conv 3x3 s1 INT8 x INT8 to 9 in mode W, grants stalled", 30, 1'b0, cycles);
+    cfg = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 20, 20, 70, 70, 3, 1, 1, 0, 2, 1);
+    run_layer("conv 3x3 s1 INT4 x INT4 to 70 in mode W, grants stalled", 50, 1'b0, cycles);
+    cfg = make_layer(LAYER_MATMUL, PREC_INT16, PREC_INT8, 1, 100, 17, 33, 1, 1, 0, 0, 0, 0);
+    run_layer("matmul 100x17x33 INT16 x INT8 in mode W, grants stalled", 30, 1'b0, cycles);
+
+    flushed[0] = make_layer(LAYER_CONV, PREC_INT4, PREC_INT4, 8, 16, 64, 40, 3, 1, 1, 1, 1, 1);
+    flushed_names[0] = "conv 3x3 s1 INT4 x INT4 to 40 in mode A";
+    flushed[1] = make_layer(LAYER_CONV, PREC_INT8, PREC_INT8, 10, 9, 20, 9, 3, 1, 1, 1, 1, 1);
+    flushed_names[1] = "conv 3x3 s1 INT8 x INT8 to 9 in mode W";
+    foreach (modes[m]) begin
+      policy = modes[m];
+      for (int ports = 1; ports <= 3; ports++) begin
+        cfg = flushed[m];
+        flush_on_waiting_read(ports[0], ports[1]);
+        ports_name = ports == 3 ? "both ports" : ports == 1 ? "row port" : "word port";
+        name = {flushed_names[m], " after a flush on a waiting read of the ", ports_name};
+        run_layer(name, 30, 1'b0, cycles);
+      end
+    end
+
+    // stimulus reached
+    $display("row port: longest wait %0d cycles, %0d waits of 20 cycles or more, %0d zero words",
+             row_longest_wait, row_long_waits, row_zero_words);
+    $display("word port: longest wait %0d cycles, %0d waits of 20 cycles or more, %0d zero words",
+             word_longest_wait, word_long_waits, word_zero_words);
+    if (row_long_waits == 0 || word_long_waits == 0 || row_zero_words == 0 || word_zero_words == 0)
+    begin
+      errors++;
+      $error("a port had no wait of 20 cycles or sent no zero word");
+    end
+    if (flushes_on_wait != 6) begin
+      errors++;
+      $error("%0d of 6 flushes found their waiting reads", flushes_on_wait);
+    end
+  endtask
+
   // DROPPED TILES
   // The layers that both drop runs share, in mode A and then with modes and orders drawn. Late
   // decisions need a layer that allows speculation, or no walker waits for them.
@@ -1677,7 +1903,7 @@ module tb_feed;
     return mode_w_perf ? "feed_mode_w_perf" : high_first_perf ? "feed_high_first_perf"
         : sparse_mode ? "feed_sparse" : perf_mode ? "feed_perf"
         : mode_w_run ? "feed_mode_w" : drop_wait_run ? "feed_drop_wait" : drop_run ? "feed_drop"
-        : high_first_run ? "feed_high_first" : "feed";
+        : high_first_run ? "feed_high_first" : grant_stall_run ? "feed_grant_stall" : "feed";
   endfunction
 
   // LAYER LIST
@@ -2063,6 +2289,9 @@ module tb_feed;
         errors++;
         $error("no dropped tile was ended early");
       end
+    end else if (grant_stall_run) begin
+      run_grant_stall();
+      policy = POLICY_MONITOR;
     end else if (high_first_run) begin
       order_policy = ORDER_POLICY_HIGH_FIRST;
       run_layer_list(" in high-first order");
