@@ -5,8 +5,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # no jitter, and the layout times the clock tree as built. 50 ps of hold uncertainty asked for a hold
 # buffer on most register-to-register paths at the fast corner and ran hold repair out of buffers.
 set setup_uncertainty 50
+set hold_uncertainty 20
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # SOC CLOCK
 # The SoC balances its clock tree against the tree of this block, so the registers on the far side of
@@ -21,7 +22,7 @@ create_clock -name soc_clk -period $clock_period
 set_clock_latency -source $soc_clock_arrival [get_clocks soc_clk]
 set_clock_latency $soc_clock_arrival [get_clocks clk]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks soc_clk]
-set_clock_uncertainty -hold 20 [get_clocks soc_clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks soc_clk]
 
 # PORT DELAYS
 # Both AXI ports face an interconnect register stage, so each side gets 40% of the cycle at most and
