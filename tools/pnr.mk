@@ -21,7 +21,7 @@ PNR_ABSTRACT_UNITS := jnp_pe
 PNR_NOT_UNITS := jnp_reset_stage
 # The clock tree of the PE array spans its 64 PEs and reaches its registers 1.1 to 1.5 ns after the source
 # at WC, so from clock tree synthesis on its ports count from the tree's own arrival at each corner
-# (pnr_follow.tcl).
+# (pnr_follow.tcl). pnr_report.py then takes a generated soc_clk without source latency for this unit.
 PNR_FLOW_VARS_jnp_pe_array := PRE_CTS_TCL=$(CURDIR)/tools/pnr_follow.tcl
 # The post-processor repairs setup and hold once more on extracted parasitics after detailed routing
 # (pnr_routed_repair.tcl), because its outputs to the scratchpad missed hold at BC after routing.
@@ -131,7 +131,8 @@ pnr-%: FORCE
 	  } > $(PNR_DIR)/$*/eq/job.yaml; \
 	  cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo $$? > eq.rc; \
 	fi
-	@python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$* --period-sdc $(SYNTH_SDC) $(if $(filter $*,$(PNR_ABSTRACT_UNITS)),--abstract)
+	@python3 $(PNR_REPORT) --unit $* --dir $(PNR_DIR)/$* --period-sdc $(SYNTH_SDC) $(if $(filter $*,$(PNR_ABSTRACT_UNITS)),--abstract) \
+	  $(if $(findstring pnr_follow.tcl,$(PNR_FLOW_VARS_$*)),--soc-clock-follows)
 
 # GATE LEVEL
 # The netlist of make synth runs tb_gate and then tb_ports in poppy from unknown state, with the platform's

@@ -21,7 +21,14 @@ CONSTRAINTS_LINE = re.compile(r"^layout constraints (\S+)$")
 CLOCK_LINE = re.compile(r"^layout clock (\S+) period (\S+)$")
 CHECK_LINE = re.compile(r"^layout check (\w+) (\d+)$")
 PORTS_LINE = re.compile(r"^layout ports (\d+) lacking delays (\d+)$")
-PERIOD_LINE = re.compile(r"^set clock_period (\S+)$", re.M)
+EXCEPTIONS_LINE = re.compile(r"^layout exceptions (\d+)$")
+UNCERTAINTY_LINE = re.compile(r"^layout uncertainty (\S+) setup (\S+) hold (\S+)$")
+LATENCY_LINE = re.compile(r"^layout latency (\S+) source (\S+) (\S+) network (\S+) (\S+)$")
+GENERATED_LINE = re.compile(r"^layout generated (\S+) (\S.*)$")
+OVERRIDES_LINE = re.compile(r"^layout clock overrides (\d+)$")
+# Clocks that the constraints define, and the generated SoC clock of a unit whose ports follow its tree
+CLOCKS = ("clk", "soc_clk")
+FOLLOWING_SOC_CLOCK = "-divide_by 1 -source clk"
 # Constraint checks of the layout report, each of which must count nothing
 SETUP_CHECKS = ("unconstrained_endpoints", "no_clock", "loops", "generated_clocks", "clock_gating")
 DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
@@ -45,19 +52,32 @@ def number(text):
     return value if math.isfinite(value) else None
 
 
-def clock_period(path, errors):
+def sdc_values(path, names, errors):
+    """The value of each named variable that the constraints set once to a number."""
     text = read(path, errors)
+    values = {}
     if text is None:
+        return values
+    for name in names:
+        found = re.findall(rf"^set {name} (\S+)$", text, re.M)
+        if len(found) != 1 or number(found[0]) is None:
+            errors.append(f"{path} sets {name} {len(found)} times, not once to a number")
+        else:
+            values[name] = number(found[0])
+    return values
+
+
+def optional_numbers(words):
+    """Numbers or None for the word none, or None for the whole list if a word is neither."""
+    values = [None if word == "none" else number(word) for word in words]
+    if any(value is None and word != "none" for value, word in zip(values, words)):
         return None
-    found = PERIOD_LINE.findall(text)
-    if len(found) != 1 or number(found[0]) is None:
-        errors.append(f"{path} sets clock_period {len(found)} times, not once to a number")
-        return None
-    return number(found[0])
+    return values
 
 
 def layout_figures(text, errors):
     figures = {"corners": {}, "clocks": {}, "checks": {}}
+    figures.update({"uncertainty": {}, "latency": {}, "generated": {}})
     for line in text.splitlines():
         if not line.startswith("layout "):
             continue
@@ -83,17 +103,39 @@ def layout_figures(text, errors):
         elif match := PORTS_LINE.match(line):
             figures["ports"] = int(match.group(1))
             figures["lacking"] = int(match.group(2))
+        elif match := EXCEPTIONS_LINE.match(line):
+            figures["exceptions"] = int(match.group(1))
+        elif (match := UNCERTAINTY_LINE.match(line)) and optional_numbers(match.groups()[1:]) is not None:
+            figures["uncertainty"][match.group(1)] = optional_numbers(match.groups()[1:])
+        elif (match := LATENCY_LINE.match(line)) and optional_numbers(match.groups()[1:]) is not None:
+            figures["latency"][match.group(1)] = optional_numbers(match.groups()[1:])
+        elif match := GENERATED_LINE.match(line):
+            figures["generated"][match.group(1)] = match.group(2)
+        elif match := OVERRIDES_LINE.match(line):
+            figures["overrides"] = int(match.group(1))
         else:
             errors.append(f"layout report line not understood: {line}")
     for corner in CORNERS:
         if corner not in figures["corners"]:
             errors.append(f"layout report has no slack at corner {corner}")
-    lines = {"unrouted": "nets", "cells": "cells", "constraints": "constraints", "lacking": "ports"}
+    lines = {
+        "unrouted": "nets",
+        "cells": "cells",
+        "constraints": "constraints",
+        "lacking": "ports",
+        "exceptions": "exceptions",
+        "overrides": "clock overrides",
+    }
     for key, name in lines.items():
         if key not in figures:
             errors.append(f"layout report has no {name} line")
     if "clk" not in figures["clocks"]:
         errors.append("layout report has no period of clock clk")
+    for clock in CLOCKS:
+        if clock not in figures["uncertainty"]:
+            errors.append(f"layout report has no uncertainty of clock {clock}")
+        if clock not in figures["latency"]:
+            errors.append(f"layout report has no latency of clock {clock}")
     for check in SETUP_CHECKS:
         if check not in figures["checks"]:
             errors.append(f"layout report has no count of check {check}")
@@ -102,12 +144,45 @@ def layout_figures(text, errors):
     return figures
 
 
+def shown(value):
+    return "none" if value is None else f"{value} ps"
+
+
+def clock_failures(figures, values, follows, failures):
+    """Uncertainty below that of the constraints, and SoC clock latency other than its arrival.
+
+    A unit whose ports follow its own tree generates soc_clk from clk with no latency of its own.
+    """
+    for clock, (setup, hold) in figures["uncertainty"].items():
+        for kind, value in (("setup", setup), ("hold", hold)):
+            least = values.get(f"{kind}_uncertainty")
+            if least is not None and (value is None or value < least):
+                failures.append(f"{clock} {kind} uncertainty {shown(value)}, less than {least} ps")
+    if figures.get("overrides"):
+        failures.append(f"{figures['overrides']} clock uncertainties or latencies on pins or clock pairs")
+    arrival = None if follows else values.get("soc_clock_arrival", "unknown")
+    for clock, source in (("clk", None), ("soc_clk", arrival)):
+        if clock not in figures["latency"]:
+            continue
+        low, high, network_low, network_high = figures["latency"][clock]
+        if low != source or high != source:
+            failures.append(f"{clock} source latency {shown(low)} to {shown(high)}, not {shown(source)}")
+        if network_low is not None or network_high is not None:
+            failures.append(f"{clock} network latency {shown(network_low)} to {shown(network_high)}")
+    generated = dict(figures["generated"])
+    if follows and generated.pop("soc_clk", None) != FOLLOWING_SOC_CLOCK:
+        failures.append(f"soc_clk is not generated from clk as {FOLLOWING_SOC_CLOCK}")
+    for clock, definition in generated.items():
+        failures.append(f"clock {clock} is generated ({definition})")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
     parser.add_argument("--dir", required=True, help="the unit's folder under build/pnr")
     parser.add_argument("--abstract", action="store_true", help="the unit is a block of another unit")
     parser.add_argument("--period-sdc", required=True, help="the constraints that set clock_period")
+    parser.add_argument("--soc-clock-follows", action="store_true", help="soc_clk follows the clock tree")
     args = parser.parse_args()
 
     errors = []
@@ -156,7 +231,10 @@ def main():
 
     # CONSTRAINTS
     # Every clock of the constraints runs at clock_period, and the layout must have read that file.
-    period = clock_period(args.period_sdc, errors)
+    # Its clocks have at least its uncertainty, and the SoC clock has its arrival as source latency.
+    names = ("clock_period", "setup_uncertainty", "hold_uncertainty", "soc_clock_arrival")
+    values = sdc_values(args.period_sdc, names, errors)
+    period = values.get("clock_period")
     if layout is not None:
         constraints = figures.get("constraints")
         if constraints and os.path.realpath(constraints) != os.path.realpath(args.period_sdc):
@@ -170,6 +248,9 @@ def main():
                 failures.append(f"check_setup -{check} counts {count}")
         if figures.get("lacking"):
             failures.append(f"{figures['lacking']} ports lack a min or max delay")
+        clock_failures(figures, values, args.soc_clock_follows, failures)
+        if figures.get("exceptions"):
+            failures.append(f"{figures['exceptions']} timing exceptions")
 
     # EQUIVALENCE
     verdict = "none"
@@ -203,6 +284,7 @@ def main():
         f"{args.unit} {verdict_word} {slack} ps, clk {figures.get('clocks', {}).get('clk')} ps, "
         f"DRC {drc_count}, unrouted {figures.get('unrouted')}, "
         f"ports lacking delays {figures.get('lacking')}, unconstrained {unconstrained}, "
+        f"exceptions {figures.get('exceptions')}, "
         f"cells {figures.get('cells')}, area {figures.get('area')} um2, die {figures.get('die')} um2, "
         f"equivalence {verdict}"
     )
