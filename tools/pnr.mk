@@ -26,6 +26,9 @@ PNR_FLOW_VARS_jnp_pe_array := PRE_CTS_TCL=$(CURDIR)/tools/pnr_follow.tcl
 # The post-processor repairs setup and hold once more on extracted parasitics after detailed routing
 # (pnr_routed_repair.tcl), because its outputs to the scratchpad missed hold at BC after routing.
 PNR_FLOW_VARS_jnp_vpu := POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_repair.tcl
+# The DMA engine does the same, because its request valids to the scratchpad, repaired for hold to 30 ps
+# and to 40 ps before routing, ended 2.9 and 2.6 ps short at BC after extraction.
+PNR_FLOW_VARS_jnp_dma := POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_repair.tcl
 
 # Files of the abstract of a block, in its unit's folder
 PNR_ABSTRACT = $(PNR_DIR)/$(1)/abstract/$(1).lef $(PNR_DIR)/$(1)/abstract/$(1)_WC.lib \
