@@ -1237,6 +1237,15 @@ each pointer moves past the requester that its order granted. In the timing of t
 took about 860 ps of the path from a held request of the sequencer to the read picks of the post-processor,
 which missed the clock by 83 ps. The grants are those of the searches, so no cycle moves at the ports.
 
+A fetch port of the sequencer reserves a slot for a word when it first offers the word's read, not when the
+scratchpad grants it. A read that is not granted is held and offered again, and the next read waits behind
+it, so the scratchpad sees the same reads in the same order. Zero words behind a held read take their
+slots while it waits. The grant, formed in the bank arbiters from every request of the cycle, therefore
+reaches only the held flag and the count of reads in flight. When it also took the item and enabled the
+eight slots, the path from a held request of the row port to the slot enables of the word port missed the
+clock by 41.7 ps in the timing of the whole block. The free slot at the write pointer takes the item in
+every cycle with room, so its enables come from flops.
+
 The DMA row walkers add their memory strides in the low 32 bits of each address. The carry out is kept in a
 flag, and the high byte takes it at the next step and at the row plan, where it is an 8-bit increment beside
 the 32-bit add. A 40-bit add there missed the clock in the store walker of the whole block. The
@@ -1249,7 +1258,10 @@ and the row walker behind it advance on flops, and the ready of the AR or AW iss
 moves the pointer. That ready is stopped in the same cycle by a write response error or a flush, and in the
 timing of the whole block the path from the registered B response through the issue, the splitter and the
 plan handshake into the row walkers missed the clock by up to 90 ps. A burst still reaches the issue logic a
-cycle after it is emitted, and the splitter may now run one burst further ahead.
+cycle after it is emitted, and the splitter may now run one burst further ahead. The valid of the offered
+slot is kept in a flop of its own, formed a cycle ahead from the next slot state, because the slot valid
+selected by the pointer ran through the AR issue into the enables of the 24-entry burst order queue and
+missed the clock by 4.4 ps.
 
 The burst splitter registers whether its next burst ends the row, and the store reader registers whether its
 next chunk ends the row and whether any word is left after it, each with the address it follows. Their

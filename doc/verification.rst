@@ -1806,8 +1806,7 @@ reaches the registers 474 to 626 ps after the source at WC and 298 to 387 ps at 
 SoC's clock arrival of 300 ps, so the paths from the input ports need delay for hold, and hold repair added
 about 44,000 buffers (23% of the cells).
 
-The units below were laid out with ``make pnr`` from commit 268a0dc, in two streams of four
-threads. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area
+The units below were laid out by one plain ``make pnr`` from commit 4f94af3, on four threads. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area
 count every cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
 
 ================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== =======
@@ -1816,11 +1815,11 @@ Unit             Cells   Cell area Die area  Use WC setup WC hold BC setup BC ho
 ``jnp_recoder``  8,770   1,061     2,372     50% 127.9    45.5    218.9    8.4     0   0        proved      pass
 ``jnp_regs``     6,833   744       1,500     56% 290.2    23.5    370.5    11.7    0   0        proved      pass
 ``jnp_monitor``  11,222  1,650     4,096     44% 146.2    24.4    215.0    7.3     0   0        proved      pass
-``jnp_seq``      33,259  3,895     7,680     54% 50.8     36.9    194.9    17.6    0   0        proved      pass
+``jnp_seq``      32,941  3,883     7,662     54% 47.9     41.5    155.4    19.6    0   0        proved      pass
 ``jnp_cmd``      33,481  5,058     11,098    48% 41.5     39.4    266.8    8.2     0   0        proved      pass
 ``jnp_pe``       35,032  5,166     11,333    48% 257.3    42.6    492.7    8.8     0   0        proved      pass
 ``jnp_pe_array`` 493,426 780,348   1,289,737 61% 53.1     36.4    332.5    9.3     0   0        proved      pass
-``jnp_dma``      86,952  14,920    48,063    32% 47.8     65.1    235.0    4.7     0   0        proved      pass
+``jnp_dma``      85,873  14,786    48,053    32% 46.8     55.9    214.2    5.5     0   0        proved      pass
 ``jnp_acc``      210,218 55,931    130,468   44% 157.7    36.3    236.8    4.7     0   0        proved      pass
 ``jnp_vpu``      335,714 51,345    185,515   28% 7.3      26.2    261.6    5.9     0   0        proved      pass
 ``jnp_dist``     243,790 82,092    208,738   40% 16.9     45.4    310.7    12.1    0   0        proved      pass
@@ -1841,7 +1840,10 @@ puts its WC tree 70 to 90 ps later than extraction does (492 to 539 ps against 4
 repair after global routing left request outputs to the scratchpad up to 30.4 ps short of hold at BC after
 routing. The router therefore repairs its setup and hold once more on extracted parasitics after detailed
 routing, to margins of 5 ps, routes the changed nets again and checks the whole design
-(``tools/pnr_routed_repair.tcl``).
+(``tools/pnr_routed_repair.tcl``). ``jnp_dma`` takes the same step, because its request valids to the
+scratchpad (for example ``spad_wr1.req_valid``, a short path from a queue head through three gates and a
+chain of hold buffers) ended 2.9 ps short of hold at BC after extraction with hold repaired to 30 ps
+before routing, and 2.6 ps short with 40 ps. With the step it passes with 5.5 ps at BC.
 
 ``make pnr`` gives the equivalence checker ``PNR_CORES`` threads. With no thread count, the check of
 ``jnp_acc`` left 10 compare points undecided after 3,600 s (four bits of a beat counter in the intake and

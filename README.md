@@ -105,9 +105,9 @@ architecture's budget where that is said.
 | Scrub read wait with clients busy every cycle | at most 18 cycles | 18 cycles | `make test T=spad_scrub_busy` |
 | Client wait for a scratchpad bank | at most 32 cycles | proven by k-induction at depth 36 | `make formal` |
 | Error detection to ready | at most 2,000 cycles | 439 cycles at most in the tests with read beats one a cycle; the specification's bound is `L + 786` cycles, 1,086 at a latency of 300 (proven in part, see the known issues). With a read beat every fourth cycle 1,538 cycles, and 1,808 cycles with the youngest burst returned first. Behind a read latency of 2,500 cycles an abort took 2,607 cycles, within `L + 786` | `make test T=top_err_abort` and the other `top_err_*` tests, `make formal`, `make test T="top_axi_slow_responses top_axi_drain_youngest_first top_axi_long_latency_abort"` |
-| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | -41.7 ps before buffering on 128 endpoints (1,672.2 ps in all) and +5.0 ps with the layout estimate, so the target fails its own check (known issues); 2,746,412 cells, 542,761 registers, 745,074 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
-| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets and hold offsets by interface, PE array in two levels | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to the RTL | all 12 layouts pass, with at least 7.3 ps of setup slack (`jnp_vpu`, WC) and 3.6 ps of hold slack (`jnp_spad`, BC); the PE array with 53.1 ps of setup and 9.3 ps of hold slack | `make pnr PNR_UNITS=<unit>` |
-| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; on the netlist of the `make synth` run above `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed with every stored byte and job register equal to the reference model (3,138 cycles, 38.2 s of CPU). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on the same netlist (3,724 and 4,177 cycles) | `make gates` |
+| Synthesis of the whole `jnp_top`, ASAP7 slow corner, 2,500 ps | no negative setup slack | +26.8 ps before buffering (post-processor, pooling stride to window rows) and +1.0 ps with the layout estimate, at the default seed and effort of synthesis (other seeds fail, see the known issues); 2,747,591 cells, 542,750 registers, 745,074 um2, 72 fakeram7_2048x39, 237 fakeregfile_128x64, 652 fakeregfile_32x46, 8 fakeregfile_64x64 | `make synth` |
+| Layout unit by unit, ASAP7 WC and BC corners, 2,500 ps, port budgets and hold offsets by interface, PE array in two levels | every net routed, no DRC violation, no negative setup or hold slack at the constraints' clock, uncertainty and SoC clock latency, a minimum and a maximum delay on every port, no timing exception or unconstrained endpoint, routed netlist proved equal to the RTL, every unit of `jnp_top` laid out | all 12 layouts pass, with at least 7.3 ps of setup slack (`jnp_vpu`, WC) and 3.6 ps of hold slack (`jnp_spad`, BC); the PE array with 53.1 ps of setup and 9.3 ps of hold slack | `make pnr` |
+| Gate level, netlist of `make synth` from unknown state | every control output known after reset, one top-level test passes | every control output low in reset and known after it, through a job; on the netlist of the `make synth` run above `tb_gate` passed (2,114 cycles) and `top_ports_conv`, a 3x3 INT8 convolution 8x8x16 to 16 driven at the ports, passed with every stored byte and job register equal to the reference model (3,138 cycles, 48.0 s of CPU on a loaded machine). `top_ports_recovery` and `top_ports_recovery_store`, in which a job fails on a read or a write SLVERR while a layer computes and the convolution then runs again without a reset, passed on the same netlist (3,724 and 4,177 cycles) | `make gates` |
 | Line and branch coverage of the RTL, unit tests under Verilator | at least 90% of lines and of branches, every cover point hit | 99.2% of lines, 99.2% of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs | every proof passes | 21 of 21 tasks pass (FIFO at four depths, skid buffer, PE queue credits and drain, scrub and client bank waits, DMA writes, reads, drain and abort, command processor sequence and bound, drain of the sequencer with its three walkers, recoder, distribution network and monitor) | `make formal` |
 | Mutants (deliberate test bugs in copies of the RTL) | every one killed or proved, at most two waived | 68 rows: 65 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -116,15 +116,15 @@ Area by unit, from the same `make synth` run:
 
 | Instance | Cells | Registers | Macros | Area (um2) | Share |
 |---|---|---|---|---|---|
-| `u_pe_array` | 1,872,197 | 353,900 | 640 | 309,046 | 41.5% |
-| `u_spad` | 100,149 | 20,575 | 64 | 228,938 | 30.7% |
-| `u_dist` | 151,145 | 32,272 | 198 | 75,617 | 10.1% |
-| `u_acc` | 179,683 | 40,040 | 16 | 54,965 | 7.4% |
-| `u_vpu` | 292,172 | 59,573 | 30 | 50,528 | 6.8% |
-| `u_dma` | 57,687 | 15,933 | 15 | 12,753 | 1.7% |
-| `u_cmd` | 28,487 | 7,915 | 6 | 4,687 | 0.6% |
-| `u_seq` | 23,092 | 5,084 | 0 | 3,313 | 0.4% |
-| other units and the top | 41,800 | 7,469 | 0 | 5,223 | 0.7% |
+| `u_pe_array` | 1,872,279 | 353,900 | 640 | 309,061 | 41.5% |
+| `u_spad` | 99,978 | 20,575 | 64 | 228,940 | 30.7% |
+| `u_dist` | 150,605 | 32,272 | 198 | 75,581 | 10.1% |
+| `u_acc` | 180,030 | 40,040 | 16 | 54,987 | 7.4% |
+| `u_vpu` | 293,042 | 59,573 | 30 | 50,512 | 6.8% |
+| `u_dma` | 58,060 | 15,935 | 15 | 12,776 | 1.7% |
+| `u_cmd` | 28,369 | 7,915 | 6 | 4,684 | 0.6% |
+| `u_seq` | 23,169 | 5,084 | 0 | 3,319 | 0.4% |
+| other units and the top | 42,059 | 7,456 | 0 | 5,216 | 0.7% |
 
 `make pnr` lays out each unit of `jnp_top` alone at full size, from one configuration (`syn/config.mk`) and
 the block's constraints (`syn/jnp_top.sdc`). The PE array is laid out in two levels: `jnp_pe` is laid out
@@ -138,19 +138,21 @@ hold offset per interface group, so both ends of a signal check the same moment 
 section Port budgets). The distribution network is laid out whole, with its 192 register-file macros placed by
 `syn/dist_macros.tcl` so that every pin edge faces a channel, and the scratchpad with its 64 RAM macros placed
 by `syn/spad_macros.tcl` (Jujube-NPU verification, section Layout and gate level). No ECO or metal change is
-applied to any layout. Every unit was laid out from commit 268a0dc, whose RTL is that of the `make synth` run
-above (worst slack over the WC and BC corners, in ps).
+applied to any layout. The reset stages of `jnp_top`, one flop each, are not laid out alone, because every
+unit's `rst_n` input delay stands for their output, and `make pnr` fails if any other module of `jnp_top` is
+left out. Every unit was laid out by one plain `make pnr` from commit 4f94af3, whose RTL is that of the
+`make synth` run above (worst slack over the WC and BC corners, in ps).
 
 | Unit | Cells | Utilization | Worst setup slack | Worst hold slack | DRC | Equivalence | Verdict |
 |---|---|---|---|---|---|---|---|
 | `jnp_recoder` | 8,770 | 50% | 127.9 | 8.4 | 0 | proved | pass |
 | `jnp_regs` | 6,833 | 56% | 290.2 | 11.7 | 0 | proved | pass |
 | `jnp_monitor` | 11,222 | 44% | 146.2 | 7.3 | 0 | proved | pass |
-| `jnp_seq` | 33,259 | 54% | 50.8 | 17.6 | 0 | proved | pass |
+| `jnp_seq` | 32,941 | 54% | 47.9 | 19.6 | 0 | proved | pass |
 | `jnp_cmd` | 33,481 | 48% | 41.5 | 8.2 | 0 | proved | pass |
 | `jnp_pe` | 35,032 | 48% | 257.3 | 8.8 | 0 | proved | pass |
 | `jnp_pe_array` | 493,426 and 64 PE blocks | 61% | 53.1 | 9.3 | 0 | proved | pass |
-| `jnp_dma` | 86,952 | 32% | 47.8 | 4.7 | 0 | proved | pass |
+| `jnp_dma` | 85,873 | 32% | 46.8 | 5.5 | 0 | proved | pass |
 | `jnp_acc` | 210,218 | 44% | 157.7 | 4.7 | 0 | proved | pass |
 | `jnp_vpu` | 335,714 | 28% | 7.3 | 5.9 | 0 | proved | pass |
 | `jnp_dist` | 243,790 | 40% | 16.9 | 12.1 | 0 | proved | pass |
@@ -329,13 +331,26 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   SKIP_MODE 1 and 2.
 - No checker at the post-processor asserts that output bands arrive in order. The sequencer's checker
   guards the block shape that keeps them in order.
-- `make synth` fails its own check: -41.7 ps before buffering on 128 endpoints, 93 of them in the
-  sequencer on paths from the held row fetch into the slot memory of the word fetch and 35 in the DMA
-  engine (worst -4.4 ps), and +5.0 ps with the layout estimate. The slack before buffering has moved by up
-  to 198 ps with the seed or effort of synthesis alone (`make synth SYNTH_SEED=1`, `make synth
-  SYNTH_EFFORT=high`), so it follows the order in which synthesis meets the gates as much as the RTL. The
-  unit layouts, which buffer, meet the clock on these paths at their interface budgets. No release is
-  declared while this check fails.
+- `make synth` passes with +26.8 ps before buffering and +1.0 ps with the layout estimate only at the
+  default seed and effort of synthesis. The slack before buffering follows the order in which synthesis
+  meets the gates as much as the RTL: on the same RTL, `make synth SYNTH_SEED=1` gave -52.9 ps in every PE
+  (`queue_lg` to `second_multiple`), and seeds 2 and 3, run by hand outside `make synth`, gave -14.0 and
+  -80.1 ps, while the layout estimate stayed between +2.0 and +4.0 ps. Changes that moved the failing paths
+  of those seeds (the PE's window masks in flops, a shorter element path in the post-processor) only moved
+  the worst path to other units, and were not taken. The unit layouts, which buffer, meet the clock on all
+  of these paths at their interface budgets. The margin of +1.0 ps with the layout estimate is thin, so an
+  unrelated change can fail the target.
+- `make pnr` checks each unit at the constraints' clock period, uncertainty and SoC clock latency, with no
+  timing exception, but not for a timing derate, and it does not compare the port delays of a layout with
+  the values of the constraints. Its expected values come from `syn/jnp_top.sdc` itself, so an easing of
+  that file would be found only by review.
+- `feed_drop` ends exactly one dropped tile early at seed 1 and fails at seeds 3 and 4 ("no dropped tile was
+  ended early"), so it holds its check by its seed. Any new process that draws random values in the feed
+  bench can shift it, and mutants m64 and m65 rely on it.
+- A read of a sequencer fetch port that the scratchpad grants after a flush has dropped would return data
+  that the port takes for its next word. This is safe only because the command processor holds the flush
+  until the sequencer is idle, which includes no read held or in flight. No check at the fetch port itself
+  enforces it.
 - The pair stage of the accumulator unit's speculation compares 34-bit signed bounds in one stage. These
   are compares, not adds, but each is a 34-bit carry chain beside the rule that no stage holds more than a
   32-bit add.
@@ -356,13 +371,13 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   clock trees 12 to 45 ps later than extraction does and the WC tree of the distribution network up to
   130 ps later, so `jnp_seq`, `jnp_cmd`, `jnp_dma`, `jnp_dist`, `jnp_spad`, `jnp_vpu` and `jnp_pe_array`
   repair with margins, and the
-  DMA engine and the sequencer need hold repair's buffer limit lifted. `jnp_vpu` repairs setup and hold
-  once more on extracted parasitics after detailed routing. The scratchpad's request hold offset
+  DMA engine and the sequencer need hold repair's buffer limit lifted. `jnp_vpu` and `jnp_dma` repair setup
+  and hold once more on extracted parasitics after detailed routing. The scratchpad's request hold offset
   of 50 ps leaves little room between the scratchpad's setup and its clients' hold. The hold uncertainty of
   20 ps is counted at both ends of every signal between units. The 100 ps wire allowance of the port
   budgets is an assumption that no layout of the whole block has checked.
 - `tb_top` reaches into the design's hierarchy and sets INSTANCE_ID, so only the two port benches
-  (`tb_gate` and `tb_ports`) run on the netlist of `make synth`, `tb_ports` at 82 to 130 cycles per CPU
+  (`tb_gate` and `tb_ports`) run on the netlist of `make synth`, `tb_ports` at 63 to 130 cycles per CPU
   second. It runs one 3x3 INT8 convolution job
   (`top_ports_conv`), and the same job after a job failed on a read or a write SLVERR (`top_ports_recovery`
   and `top_ports_recovery_store`). Recovery from the other error codes, the second instance and long layers
