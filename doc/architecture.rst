@@ -237,7 +237,7 @@ operand, one per channel of the super-tile in mode A and one per pixel of the bl
 
 The sequencer waits for the monitor's choice at the first tile of every super-tile. Depthwise layers run in
 mode A and merged order whatever is offered. In ``make test T=feed_perf`` a choice that waits for the report
-of the previous super-tile costs 0.5% on the dense 3x3 layer (41,837 against 41,618 cycles).
+of the previous super-tile costs 0.1% on the dense 3x3 layer (43,611 against 43,582 cycles).
 
 In high-first order the sequencer walks a tile once per slice position of its streamed operand, highest
 first. The broadcast operand is fetched again for every pass, and so is the streamed operand unless it is
@@ -283,8 +283,8 @@ specification allows one cycle for every broadcast word that high-first order st
 access of the other clients. In a layer that holds its patch the walker also spends three cycles on each
 marker of a lower pass, fewer than the weight words of that pass and block, so the same allowance covers
 the markers. The matrix multiply of 8x8 pixels from 2,048 to 64 channels with 4/5 of its
-activations zero in ``top_modes_high_first_port`` takes 4.019 times merged order (279,319 against 69,495
-cycles, of 346,212 allowed).
+activations zero in ``top_modes_high_first_port`` takes 4.022 times merged order (279,306 against 69,446
+cycles, of 346,016 allowed).
 
 The walkers of a tile that waits for its decision stop at the end of its top pass, while the PEs still work
 through the top-pass words in the feed path. The array then idles from the last of those words until the
@@ -323,13 +323,13 @@ and INT8 weights (4 passes in mode A, 2 in mode W). The 3x3 convolution of 8x8x3
      - 1.94
    * - 50%
      - 1,383
-     - 5,084
-     - 3.68
+     - 5,072
+     - 3.67
      - 2.29
    * - 80%
-     - 1,324
-     - 5,053
-     - 3.82
+     - 1,336
+     - 5,052
+     - 3.78
      - 2.65
    * - 100%
      - 1,327
@@ -349,25 +349,25 @@ channels hold their patch, and that one is bound by the word port in both orders
      - Mode W, dense
      - Mode W, 100% zero activations
    * - Matrix multiply, K 64
-     - 2.02
+     - 2.00
      - 3.04
      - 1.97
      - 2.52
    * - 1x1 convolution, 64 input channels
      - 2.01
-     - 3.04
+     - 3.05
      - 1.98
      - 2.57
    * - 1x1 convolution, 16 input channels
      - 2.13
-     - 2.56
-     - 2.29
-     - 2.42
+     - 2.52
+     - 2.28
+     - 2.41
    * - 1x1 convolution, 256 input channels
-     - 3.98
-     - 3.96
+     - 3.97
+     - 3.97
      - 1.95
-     - 2.67
+     - 2.66
 
 We have not brought high-first order closer to merged order, which would need the broadcast words of a
 tile kept across its passes instead of fetched again. The monitor's MONITOR_MARGIN rule compares slice
@@ -395,13 +395,13 @@ waits for the report of every super-tile.
    * - Layer
      - MAC utilization
    * - 1x1 convolution, automatic choice
-     - 88.4%
+     - 88.3%
    * - 3x3 convolution, automatic choice (two of nine super-tiles move to mode W, see below)
      - 95.2%
    * - 3x3 convolution, high-first order
-     - 88.9%
+     - 90.1%
    * - 3x3 convolution, mode W
-     - 100.8%
+     - 100.9%
 
 The mode W row can pass 100% because these weights have zero digits, which mode W skips.
 
@@ -411,7 +411,7 @@ the next super-tile (256 words at one word a cycle for the 1x1 layer) is fetched
 have passed the monitor. Broadcast words therefore wait in a 32-word buffer ahead of the transposer, so
 they pass the monitor while the ring still holds the tile before them. Without the buffer the 1x1 layer
 reached 83.0% when each choice waited for the report. In ``jnp_top`` the 1x1 layer of ``make test
-T=top_perf_feed`` reaches 91.0% and the matrix multiply 91.6%.
+T=top_perf_feed`` reaches 90.0% and the matrix multiply 90.4%.
 
 The automatic order rule gives high-first order only to mode A super-tiles. A layer whose slice order is
 automatic allows speculation, so in mode W its high-first passes would fetch the weights again for every
@@ -451,31 +451,31 @@ times the merged cycles in ``top_modes_high_first_spec_w``, above four times mer
      - Result
      - Target
    * - 24x24x64 to 64, mode A, dense
-     - 41,614
+     - 41,615
      - 99.7% of the MAC rate
      - none
    * - same layer, mode W, dense weights
-     - 42,790
+     - 42,787
      - 96.9% of the MAC rate
      - at least 85%
    * - same layer, mode W, half the weight slices zero
-     - 33,607
-     - 80.8% of mode A dense
+     - 33,517
+     - 80.5% of mode A dense
      - below 100%
    * - same layer, automatic choice, half the weight slices zero
-     - 39,724
-     - 95.5% of mode A dense
+     - 39,646
+     - 95.3% of mode A dense
      - below 100%
    * - 8x16x128 to 64 (weights not held), half the weight slices zero, mode A
      - 18,578
      - reported only
      - none
    * - same layer, mode W
-     - 38,580
+     - 38,548
      - reported only
      - none
    * - same layer, automatic choice
-     - 18,579
+     - 18,578
      - every tile in mode A
      - mode A cycles plus THRESHOLD per super-tile
 
@@ -490,9 +490,9 @@ that holds them, the row port carries ``max(E_a, E_w)/32`` activation words per 
 that changes from mode A fetches its weights, ``E_a/32`` of the dense count, while the last mode A tile
 runs, and its first tile waits for the rest, because no earlier mode W super-tile fetched them ahead. The
 overlap is taken as the dense cycles of one mode A tile, which is a guess. The estimates also leave out the
-spread between PEs, and mode W meets more of it than the estimate shows (half-zero weights give 80.8% of
+spread between PEs, and mode W meets more of it than the estimate shows (half-zero weights give 80.5% of
 the mode A cycles, not 50%). On the dense layer of ``feed_perf``, whose random weights have zero digits,
-the automatic choice moves two of its nine super-tiles to mode W and takes 43,586 cycles against 41,614 in
+the automatic choice moves two of its nine super-tiles to mode W and takes 43,582 cycles against 41,615 in
 mode A.
 
 The feed unit bench checks every mode, order and precision pairing against direct convolution, with the
@@ -665,15 +665,15 @@ drain and of the decision pipeline, and the wait pays off only when the skipped 
 decision arrives about 107 cycles after the walkers finish the top pass: 25 to 33 cycles until the PEs end
 it, 63 to 71 for the drain of its 64 beats and 11 for the decision pipeline. In the 8x16x128 layers of
 ``make test T=top_spec_cycles`` (eight blocks a pass, 1,008 dense cycles a dropped tile leaves out) every
-predicted tile waits. The layer takes 14,331 cycles against 19,853 without speculation (27.8% fewer) with 6
-tiles dropped and 16,471 against 19,850 (17.0% fewer) with 4. In the second of these its second super-tile
+predicted tile waits. The layer takes 14,327 cycles against 19,855 without speculation (27.8% fewer) with 6
+tiles dropped and 16,465 against 19,845 (17.0% fewer) with 4. In the second of these its second super-tile
 keeps every tile while the channel slots still predict the drops of the first, so four tiles wait in vain
 where the latest decision of the layer made two, which costs 227 cycles.
 
 In the 16x16x32 layer of ``make test T=top_spec_cycles_two_blocks`` (two blocks a pass) a dropped tile
 leaves out one block, which the walkers take 153 cycles to send, so a correct wait saves about 46 cycles
-and a wrong one costs about 107. The layer takes 9,972 to 9,979 cycles against 10,104 to 10,115 without
-speculation on its four data sets (132 to 137 fewer), and 130 to 139 fewer on five more data sets of the
+and a wrong one costs about 107. The layer takes 9,967 to 9,973 cycles against 10,096 to 10,110 without
+speculation on its four data sets (129 to 137 fewer), and 131 to 134 fewer on five more data sets of the
 upper-zero kind. A tile order that runs the next tile's top pass while a tile waits for its decision would keep the array busy,
 and has not been built.
 

@@ -255,7 +255,7 @@ layer. The review showed these faults, none of them a data corruption or a hang.
        about 12% of the INT8 MAC rate and not the quarter the notes give.
      - low
      - The known issues state the stride 2 rate.
-     - ``top_review_depthwise_stride2`` measured 9.9% on a 48x48x64 input.
+     - ``top_review_depthwise_stride2`` measured 9.96% on a 48x48x64 input.
    * - The area notes still called the distribution network's row buffer the largest flop memory outside
        the array, and listed the timing failures that the PE and DMA changes removed.
      - low
@@ -364,7 +364,7 @@ failed before its fix.
      - In a layer that holds its weights, mode W high-first tiles replay their lower passes from the
        weight buffer even where speculation is allowed. The sequencer never cuts them short or holds
        them for their decision, and their dropped groups drain the partial sums they reach. The layer
-       takes 9,996 cycles, 2.57 times merged order.
+       takes 9,995 cycles, 2.57 times merged order.
      - ``top_modes_high_first_spec_w``, ``feed_drop``, ``feed_drop_wait``, ``feed_high_first``,
        ``feed_mode_w``, ``top_spec_relu_w``, ``top_spec_pool_w``, ``top_spec_hold``,
        ``top_modes_high_first``, ``top_modes_types_w``

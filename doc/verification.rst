@@ -190,7 +190,7 @@ The run time of ``make test`` and what it was cut to are given under Run time be
      - 99.9% (226,094 cycles)
      - ``make test T=top_perf_conv``
    * - same layer with half the activation slices zero, at most 65% of the dense cycles
-     - 55.7%
+     - 55.8%
      - ``make test T=top_perf_conv_half_zero``
    * - DMA read from a 300-cycle memory, at least 10 GB/s
      - 12.5 GB/s (top level), 12.3 GB/s (unit)
@@ -372,12 +372,12 @@ set. Each data set must drop exactly 640 groups, match the reference model and t
 SPEC_EN 1 than with SPEC_EN 0.
 
 With ``make test T="top_spec_cycles top_spec_cycles_two_blocks"`` the first layer of ``top_spec_cycles``
-takes 16,471 cycles with SPEC_EN 1 against 19,850 (17.0% fewer, 4,608 lower-pass cycles in its 4 dropped
-tiles), and the second 14,331 against 19,853 (27.8% fewer, 6,912 lower-pass cycles in 6 tiles). The layer of
-``top_spec_cycles_two_blocks`` takes 9,977 against 10,110, although the lower passes of its 10 dropped tiles
+takes 16,465 cycles with SPEC_EN 1 against 19,845 (17.0% fewer, 4,608 lower-pass cycles in its 4 dropped
+tiles), and the second 14,327 against 19,855 (27.8% fewer, 6,912 lower-pass cycles in 6 tiles). The layer of
+``top_spec_cycles_two_blocks`` takes 9,971 against 10,101, although the lower passes of its 10 dropped tiles
 take 2,880 cycles on dense operands, because a wait costs about 107 cycles against the 153 that a dropped
-tile saves and two waits of each data set are wrong. Its three data sets with zero upper rows take 9,979
-against 10,115, 9,973 against 10,110 and 9,972 against 10,104 cycles.
+tile saves and two waits of each data set are wrong. Its three data sets with zero upper rows take 9,973
+against 10,110, 9,970 against 10,106 and 9,967 against 10,096 cycles.
 
 Speculation is always built. The unit benches ``tb_acc`` and ``tb_pe_array`` run every test with it,
 so the tests that only repeated a scenario on a bench with speculation built were folded into the tests of
@@ -460,11 +460,11 @@ The corner cases of the requirements are made by these tests:
      - ``top_regs_first_cycle`` (after the first reset), ``top_review_reset_first_access`` (after a reset in
        mid-traffic)
 
-With ``make test T=top_review_depthwise_stride2`` the stride 2 layer took 6,536 cycles, 9.9% of 512 MACs a
-cycle (36 tiles, about 182 cycles a tile), below the 12% that the fetch of a 17x17 patch on two ports gives.
-With ``make test T=top_review_high_first_w`` the review layer took 7,789 cycles with both fields automatic,
-8,801 in forced mode W and 5,598 in forced mode A with automatic order. The automatic choice is the one the
-specification gives, but it is 39% slower than mode A. A mode W tile has 64 channel slots whatever OUT_C
+With ``make test T=top_review_depthwise_stride2`` the stride 2 layer took 6,507 cycles, 9.96% of 512 MACs a
+cycle (36 tiles, about 181 cycles a tile), below the 12% that the fetch of a 17x17 patch on two ports gives.
+With ``make test T=top_review_high_first_w`` the review layer took 7,802 cycles with both fields automatic,
+8,801 in forced mode W and 5,285 in forced mode A with automatic order. The automatic choice is the one the
+specification gives, but it is 48% slower than mode A. A mode W tile has 64 channel slots whatever OUT_C
 is, so a mode W super-tile of this layer costs about 2,200 cycles where ``c`` is 1,152 and ``F_W`` 576. A
 run outside ``make test`` with ``+review_channels=64`` (the review's own layer) passed with 17,965 cycles
 automatic, 17,713 in mode W and 20,476 in mode A. There mode W took about 4,430 cycles a super-tile against

@@ -78,24 +78,24 @@ architecture's budget where that is said.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | MAC utilization, dense INT8 3x3 conv 56x56x64 to 64, stride 1, padding 1, data in the scratchpad, SKIP_MODE and SLICE_ORDER auto | at least 85% of 512 a cycle | 99.9% (226,094 cycles) | `make test T=top_perf_conv` |
-| Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 55.8% (126,026 cycles) of the MAC-bound minimum (225,792 cycles), which is stricter | `make test T=top_perf_conv_half_zero` |
-| Same layer, forced mode W | at least 85% of 512 a cycle, as in mode A | 99.3% (227,436 cycles) | `make test T=top_perf_conv_mode_w` |
-| 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 89.9% | `make test T=top_perf_feed` |
+| Same layer, activations with 50% zero slices | at most 65% of the dense cycles | 55.8% (125,977 cycles) of the MAC-bound minimum (225,792 cycles), which is stricter | `make test T=top_perf_conv_half_zero` |
+| Same layer, forced mode W | at least 85% of 512 a cycle, as in mode A | 99.3% (227,435 cycles) | `make test T=top_perf_conv_mode_w` |
+| 1x1 conv 56x56x64 to 64, INT8 | at least 85% (architecture budget) | 90.0% | `make test T=top_perf_feed` |
 | Matrix multiply 3136x64x64, INT8 | at least 85% (architecture budget) | 90.4% | `make test T=top_perf_feed` |
 | Depthwise 3x3 56x56x64, INT8 | at least 25% (architecture budget) | 24.5% (14,386 cycles) | `make test T=top_perf_feed` |
-| Depthwise 3x3 48x48x64 INT8, stride 2 | reported only | 9.96% (6,509 cycles) | `make test T=top_review_depthwise_stride2` |
+| Depthwise 3x3 48x48x64 INT8, stride 2 | reported only | 9.96% (6,507 cycles) | `make test T=top_review_depthwise_stride2` |
 | INT4 x INT4 3x3 conv 16x8x64 to 64, mode A, activations with 50% zero slices | below the dense cycle count | 2,117 against 2,756 dense cycles (76.8%) | `make test T=top_modes_int4_sparse` |
 | Weight-sparse layer (half the weight slices zero) in auto mode | below the dense cycle count | 4,798 against 4,908 dense cycles | `make test T=top_modes_wgt_sparse` |
-| Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.7% of the mode A dense cycles (95.4% in auto mode) | `make test T=feed_mode_w_perf` |
+| Mode W, 3x3 conv 24x24x64 to 64 INT8, feed path alone | dense at least 85%, half-zero weights below dense | 96.9% dense, 80.5% of the mode A dense cycles (95.3% in auto mode) | `make test T=feed_mode_w_perf` |
 | High-first against merged order, INT16 x INT8 3x3 8x8x32 | within `4C + V + 2A + 136D + S` of the specification | 2.09 times (5,128 against 2,457 cycles, of 14,990 allowed) | `make test T=top_modes_high_first` |
-| High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | within `4C + V + 2A + 136D + S` of the specification | matrix multiply of 64 channels 1.98 times and 1x1 conv 2.00, 16 channels 1.63, 256 channels 3.91 (34,873 against 8,920 cycles, of 44,658 allowed); 1.72 times in mode W | `make test T=top_modes_high_first_bound` |
-| Same, matrix multiply of 8x8 pixels from 2,048 to 64 channels, 4/5 of the activations zero, bound by the word port | within `4C + V + 2A + 136D + S` of the specification | 4.019 times (279,319 against 69,495 cycles, of 346,212 allowed) | `make test T=top_modes_high_first_port` |
+| High-first against merged order, INT16 x INT8 1x1 layers of 8x8 pixels to 64 channels, data in the scratchpad | within `4C + V + 2A + 136D + S` of the specification | matrix multiply of 64 channels 1.98 times and 1x1 conv 1.99, 16 channels 1.63, 256 channels 3.91 (34,872 against 8,911 cycles, of 44,622 allowed); 1.72 times in mode W | `make test T=top_modes_high_first_bound` |
+| Same, matrix multiply of 8x8 pixels from 2,048 to 64 channels, 4/5 of the activations zero, bound by the word port | within `4C + V + 2A + 136D + S` of the specification | 4.022 times (279,306 against 69,446 cycles, of 346,016 allowed) | `make test T=top_modes_high_first_port` |
 | High-first against merged order, INT16 x INT8 1x1 layers of 32x32 and 48x48 pixels over 2 or 8 input channels to 64, drain-bound, data in the scratchpad | within `4C + V + 2A + 136D + S` of the specification | 2.13 times at 32x32 (9,249 against 4,345 cycles, of 29,742 allowed) and 2.17 at 48x48 in mode A, and 1.34 times in mode W | `make test T=top_modes_high_first_drain` |
-| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | within `4C + V + 2A + 136D + S` of the specification | 2.57 times (9,996 against 3,892 cycles, of 21,856 allowed) | `make test T=top_modes_high_first_spec_w` |
-| Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,471 against 19,850 cycles (17.0% fewer) | `make test T=top_spec_cycles` |
-| Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 14,331 against 19,853 cycles (27.8% fewer) | `make test T=top_spec_cycles` |
-| Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 9,977 against 10,110 cycles, and 9,972 to 9,979 against 10,104 to 10,115 on the three data sets whose upper input rows are zero (132 to 137 fewer) | `make test T=top_spec_cycles_two_blocks` |
-| Same layer with zero upper input rows and shift 0, five data sets from fixed seeds | fewer cycles than without | 9,970 to 9,977 against 10,106 to 10,111 cycles (129 to 139 fewer) | `make test T=top_spec_cycles_two_blocks_random` |
+| Same, forced mode W with speculation allowed and half the weight slices zero, 8x8x32 to 32 | within `4C + V + 2A + 136D + S` of the specification | 2.57 times (9,995 against 3,887 cycles, of 21,836 allowed) | `make test T=top_modes_high_first_spec_w` |
+| Speculation, 3x3 ReLU layer 8x16x128 to 64 with negative biases, 4 of 8 tiles dropped whole (4,608 lower-pass cycles) | fewer cycles than without | 16,465 against 19,845 cycles (17.0% fewer) | `make test T=top_spec_cycles` |
+| Same layer, 6 of 8 tiles dropped whole (6,912 lower-pass cycles) | fewer cycles than without | 14,327 against 19,855 cycles (27.8% fewer) | `make test T=top_spec_cycles` |
+| Speculation, 3x3 ReLU layer 16x16x32 to 64, 10 of 16 tiles dropped whole (2,880 lower-pass cycles), four data sets | fewer cycles than without | 9,971 against 10,101 cycles, and 9,967 to 9,973 against 10,096 to 10,110 on the three data sets whose upper input rows are zero (129 to 137 fewer) | `make test T=top_spec_cycles_two_blocks` |
+| Same layer with zero upper input rows and shift 0, five data sets from fixed seeds | fewer cycles than without | 9,967 to 9,970 against 10,098 to 10,104 cycles (131 to 134 fewer) | `make test T=top_spec_cycles_two_blocks_random` |
 | DMA read, contiguous, 300-cycle memory | at least 10 GB/s | 12.5 GB/s | `make test T=top_perf_dma_read` |
 | DMA store, contiguous, 300-cycle memory | reported only | 10.3 GB/s | `make test T=top_perf_dma_store` |
 | DMA read, 256-byte rows at a 1 KiB pitch | reported only | 7.56 GB/s | `make test T=dma_bandwidth` |
@@ -173,7 +173,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   the layer then takes 270 cycles more than its queue fill (196 tiles of 576 queue words at 8 a cycle),
   which alone allows exactly 25%. Only a faster queue fill into the PE array could reach the budget. A
   stride 2 depthwise tile reads a 17x17 patch (289 words) against the same 72 cycles of queue fill, and a
-  48x48x64 layer with stride 2 ran at 9.9% of the MAC rate (`make test T=top_review_depthwise_stride2`).
+  48x48x64 layer with stride 2 ran at 9.96% of the MAC rate (`make test T=top_review_depthwise_stride2`).
 - A depthwise super-tile starts at most every 64 cycles, because the monitor's estimator takes about 52
   cycles a super-tile and its report queues overflowed on a 1x1 INT16 depthwise layer of one tile a
   super-tile. Small split depthwise layers gain little or nothing from the second port.
@@ -188,7 +188,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   array for about 107 cycles, the drain of its top round and the decision, and a dropped one still sends
   the last block of its final pass. A tile of two blocks a pass therefore gains about 46 cycles from a
   correct wait and loses about 107 from a wrong one. The 16x16x32 to 64 layer of
-  `top_spec_cycles_two_blocks` drops 10 of its 16 tiles whole (2,880 lower-pass cycles) but saves only 132
+  `top_spec_cycles_two_blocks` drops 10 of its 16 tiles whole (2,880 lower-pass cycles) but saves only 129
   to 137 cycles on its four data sets, two of its waits being wrong on each. Running the next tile's top
   pass while a tile waits for its decision has not been built. Where the decisions of a channel slot
   alternate between dropping and keeping whole tiles of short lower passes, the waits cost more than the
@@ -212,7 +212,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 - High-first order can take more than four times the cycles of merged order on INT16 x INT8 layers, within
   the specification's bound `4C + V + 2A + 136D + S`. On a layer bound by the word port whose pixels take a
   power-of-two number of activation words, a pass loses more reads to the row port than a quarter of a
-  merged tile does. The largest ratio a test measures is 4.019 (`top_modes_high_first_port`, 2,048 input
+  merged tile does. The largest ratio a test measures is 4.022 (`top_modes_high_first_port`, 2,048 input
   channels). Probes outside `make test` went higher on other shapes and data, and no test holds those
   layers. With SPEC_EN 1 a tile that waits for its decision and is then kept idles the array, which costs
   most on layers of short tiles whose decisions alternate between dropping and keeping whole tiles. No test
@@ -246,12 +246,12 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   automatic choice keeps such layers in mode A, but SKIP_MODE 2 still forces them.
 - The monitor's estimates leave out the spread of work between PEs, which mode W meets more than mode A.
   On the dense 3x3 layer of `feed_perf` with random weights the automatic choice moves two of nine
-  super-tiles to mode W and takes 43,582 cycles against 41,614 in mode A. The overlap of a change to mode W
+  super-tiles to mode W and takes 43,582 cycles against 41,615 in mode A. The overlap of a change to mode W
   with the last mode A tile is taken as that tile's dense cycles, which is an estimate.
 - The monitor's mode W estimate counts the output channels of a super-tile, but a mode W tile has 64 channel
   slots whatever the channel count. On the 3x3 INT8 layer of 32 to 32 channels with half its weight slices
   zero (`top_review_high_first_w`) the automatic choice takes mode W as the specification's rule says, in
-  7,789 cycles against 5,598 in forced mode A. At 64 to 64 channels (run by hand with
+  7,802 cycles against 5,285 in forced mode A. At 64 to 64 channels (run by hand with
   `+review_channels=64`) mode W came within 4% of dense mode A, so half-zero weight slices gain little in
   mode W on that layer.
 - Max pooling drops an output only when every window that holds it lies inside its own PE group, as the
