@@ -1096,7 +1096,7 @@ over both ports (50 words on the word port, 50 and the 9 weight words on the row
 the patch buffer also goes from the last issue of one half to the next full half without its two setup
 states, and it keeps the pixel masks of the present and the next block ready for that. On the 56x56x64
 layer of ``make test T=top_perf_feed`` (196 tiles) these bring the MAC utilization from 16.1% (21,901
-cycles) to 24.5% (14,382 cycles). The layer takes 270 cycles more than its 14,112 cycles of queue fill,
+cycles) to 24.5% (14,386 cycles). The layer takes 274 cycles more than its 14,112 cycles of queue fill,
 so a quarter of the MAC rate stays out of reach unless queue fill itself gets faster.
 
 Pipelining
@@ -1179,7 +1179,7 @@ The pick reads registered copies of every PE's drain request and of its last, up
 path goes from the PEs to the pick and back to the taken PE in one cycle. A beat is therefore taken two
 cycles after its PE raises the request rather than one. A PE shows its next beat in the cycle after its take
 and the copies show it one cycle later, so the grant masks a PE while it is taken and in the cycle that
-follows. Other PEs fill those cycles, and the dense convolution of ``top_perf_conv`` takes 226,097 cycles. The
+follows. Other PEs fill those cycles, and the dense convolution of ``top_perf_conv`` takes 226,094 cycles. The
 copies are valid only because a PE lowers its request and changes its flags at a take and nowhere else, which
 the array's checker asserts. Reset and flush clear the request flops, and a set request flop keeps ``pe_idle``
 low.

@@ -276,7 +276,7 @@ layer. The review showed these faults, none of them a data corruption or a hang.
        the tile's activation words, and the transposer takes them through a second write path. The last
        tile of a super-tile stays whole, but in the last super-tile of a layer, so that the word port can
        fetch the next patch.
-     - ``top_modes_int4_sparse`` (2,105 against 2,749 dense cycles, every output checked), and ``feed``
+     - ``top_modes_int4_sparse`` (2,117 against 2,756 dense cycles, every output checked), and ``feed``
        (every precision pairing against direct convolution, with flushes)
 
 Review of the RTL before release
@@ -384,7 +384,7 @@ failed before its fix.
      - high
      - The weight groups are split only when the patch is held or the layer has at most two input-channel
        blocks. A checker asserts it.
-     - ``top_modes_int4_blocks``, ``top_modes_int4_sparse`` (still 2,105 cycles), ``feed``, ``feed_perf``,
+     - ``top_modes_int4_blocks``, ``top_modes_int4_sparse`` (2,117 cycles), ``feed``, ``feed_perf``,
        ``feed_sparse``, ``top_modes_precision_a``, ``top_layer_precision``
    * - An abort with 24 read bursts open behind a 300-cycle memory that returns a read beat every fourth
        cycle and starts the youngest ready burst first, as the AXI4 rules allow. The oldest burst came in

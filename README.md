@@ -170,7 +170,7 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
 
 - Depthwise 3x3 reaches 24.5% of the MAC rate against the architecture's budget of 25%. The patch of a tile
   is fetched on both ports (even rows on the word port, odd rows beside the weights on the row port), and
-  the layer then takes 270 cycles more than its queue fill (196 tiles of 576 queue words at 8 a cycle),
+  the layer then takes 274 cycles more than its queue fill (196 tiles of 576 queue words at 8 a cycle),
   which alone allows exactly 25%. Only a faster queue fill into the PE array could reach the budget. A
   stride 2 depthwise tile reads a 17x17 patch (289 words) against the same 72 cycles of queue fill, and a
   48x48x64 layer with stride 2 ran at 9.96% of the MAC rate (`make test T=top_review_depthwise_stride2`).
