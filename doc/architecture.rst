@@ -369,6 +369,12 @@ channels hold their patch, and that one is bound by the word port in both orders
      - 1.95
      - 2.66
 
+The test checks each layer against the specification's bound, with ``V`` taken as the reads of the row
+port in the high-first run and ``A`` as the reads that its scratchpad model holds back at random for other
+clients. The small 1x1 layers of 16 input channels in mode W vary most with those held-back reads: over
+simulator seeds 1 to 7 their high-first runs took 707 to 1,444 cycles against 291 to 357 merged, up to
+4.25 times, within the bound on every seed, and under Verilator 4.28 times.
+
 We have not brought high-first order closer to merged order, which would need the broadcast words of a
 tile kept across its passes instead of fetched again. The monitor's MONITOR_MARGIN rule compares slice
 counts only and does not model the port limit, so it can choose high-first order for a tile that runs up

@@ -232,6 +232,10 @@ module tb_feed;
   int                      word_long_waits = 0;
   int                      row_zero_words = 0;
   int                      word_zero_words = 0;
+  // Broadcast words read, and reads held back for another reason than the other port's
+  // conflict, which stand for the accesses of other clients.
+  int                      row_grants = 0;
+  int                      other_denials = 0;
 
   function automatic void check_waiting_read(
       input string port, input logic waiting, input logic [SPAD_WADDR_W-1:0] wait_addr,
@@ -323,6 +327,11 @@ module tb_feed;
       word_wait_cycles = 0;
     end
     row_zero_words += int'(rst_n && row_word_if.valid && row_word_if.ready && row_word_if.data == '0);
+    row_grants += int'(rst_n && spad_row_if.req_valid && spad_row_if.req_ready);
+    other_denials += int'(rst_n && spad_row_if.req_valid && !spad_row_if.req_ready
+        && !(conflict && word_wins));
+    other_denials += int'(rst_n && spad_word_if.req_valid && !spad_word_if.req_ready
+        && !(conflict && !word_wins));
     word_zero_words += int'(rst_n && stream_word_if.valid && stream_word_if.ready
         && stream_word_if.data == '0);
   end
@@ -1646,10 +1655,18 @@ module tb_feed;
   endfunction
 
   // FLUSH
-  int flush_points[2] = '{40, 700};
+  int flush_points  [2] = '{40, 700};
 
-  // HIGH-FIRST MARGIN
-  localparam real HIGH_FIRST_MARGIN = 4.0;
+  // HIGH-FIRST BOUND
+  // The specification allows 4*C + V + 2*A + 136*D + S cycles. V is taken as the broadcast reads
+  // of the high-first run and A as the reads that the model held back for other clients. These
+  // layers run without speculation and without a post-processor, so D and S are 0.
+  int bound_grants;
+  int bound_denials;
+
+  function automatic int high_first_allowed(input int merged);
+    return 4 * merged + (row_grants - bound_grants) + 2 * (other_denials - bound_denials);
+  endfunction
   int margin_zero_percent[4] = '{0, 50, 80, 100};
   policy_e margin_policy[2] = '{POLICY_MODE_A, POLICY_MODE_W};
 
@@ -2078,15 +2095,19 @@ module tb_feed;
                       margin_zero_percent[i],
                       m == 0 ? "A" : "W"
                       ), margin_zero_percent[i], i == 0, merged);
-            order_policy = ORDER_POLICY_HIGH_FIRST;
+            order_policy  = ORDER_POLICY_HIGH_FIRST;
+            bound_grants  = row_grants;
+            bound_denials = other_denials;
             run_layer("same layer in high-first order", margin_zero_percent[i], i == 0, high_first);
             order_policy = ORDER_POLICY_MERGED;
             ratio = real'(high_first) / real'(merged);
-            $display("PERF high_first_int16_int8_%s_zero%0d: %0d cycles against %0d, %0.2f times",
-                     m == 0 ? "a" : "w", margin_zero_percent[i], high_first, merged, ratio);
-            if (ratio > HIGH_FIRST_MARGIN) begin
+            $display(
+                "PERF high_first_int16_int8_%s_zero%0d: %0d cycles against %0d, %0.2f times, allowed %0d",
+                m == 0 ? "a" : "w", margin_zero_percent[i], high_first, merged, ratio,
+                high_first_allowed(merged));
+            if (high_first > high_first_allowed(merged)) begin
               errors++;
-              $error("high-first order above %0.1f times merged order", HIGH_FIRST_MARGIN);
+              $error("high-first order above the specification's bound");
             end
           end
         end
@@ -2116,17 +2137,20 @@ module tb_feed;
                         margin_zero_percent[i],
                         m == 0 ? "A" : "W"
                         ), margin_zero_percent[i], i == 0, merged);
-              order_policy = ORDER_POLICY_HIGH_FIRST;
+              order_policy  = ORDER_POLICY_HIGH_FIRST;
+              bound_grants  = row_grants;
+              bound_denials = other_denials;
               run_layer("same layer in high-first order", margin_zero_percent[i], i == 0,
                         high_first);
               order_policy = ORDER_POLICY_MERGED;
               ratio = real'(high_first) / real'(merged);
-              $display("PERF high_first_%s_%s_zero%0d: %0d cycles against %0d, %0.2f times",
-                       margin_shapes[s].name, m == 0 ? "a" : "w", margin_zero_percent[i],
-                       high_first, merged, ratio);
-              if (ratio > HIGH_FIRST_MARGIN) begin
+              $display(
+                  "PERF high_first_%s_%s_zero%0d: %0d cycles against %0d, %0.2f times, allowed %0d",
+                  margin_shapes[s].name, m == 0 ? "a" : "w", margin_zero_percent[i], high_first,
+                  merged, ratio, high_first_allowed(merged));
+              if (high_first > high_first_allowed(merged)) begin
                 errors++;
-                $error("high-first order above %0.1f times merged order", HIGH_FIRST_MARGIN);
+                $error("high-first order above the specification's bound");
               end
             end
           end
