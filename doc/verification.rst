@@ -1806,7 +1806,8 @@ reaches the registers 474 to 626 ps after the source at WC and 298 to 387 ps at 
 SoC's clock arrival of 300 ps, so the paths from the input ports need delay for hold, and hold repair added
 about 44,000 buffers (23% of the cells).
 
-The units below were laid out by one plain ``make pnr`` from commit 4f94af3, on four threads. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area
+The units below were laid out by a plain ``make pnr`` from commit 4f94af3, on four threads. Its run of
+``jnp_acc`` stopped when the disk filled and was repeated alone from the same commit. Slack is in ps, at the slow (WC) and fast (BC) corners, and areas are in um2. Cells and cell area
 count every cell but fill, tap and decap cells, and utilization is the flow's own figure for the core.
 
 ================ ======= ========= ========= === ======== ======= ======== ======= === ======== =========== =======

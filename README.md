@@ -140,8 +140,10 @@ section Port budgets). The distribution network is laid out whole, with its 192 
 by `syn/spad_macros.tcl` (Jujube-NPU verification, section Layout and gate level). No ECO or metal change is
 applied to any layout. The reset stages of `jnp_top`, one flop each, are not laid out alone, because every
 unit's `rst_n` input delay stands for their output, and `make pnr` fails if any other module of `jnp_top` is
-left out. Every unit was laid out by one plain `make pnr` from commit 4f94af3, whose RTL is that of the
-`make synth` run above (worst slack over the WC and BC corners, in ps).
+left out. Every unit was laid out by a plain `make pnr` from commit 4f94af3, whose RTL is that of the
+`make synth` run above. That run stopped in `jnp_acc` when the disk filled, and `jnp_acc` was laid out again
+alone from the same commit (`make pnr PNR_UNITS=jnp_acc`). Later commits changed benches and documents only,
+and no layout was run after them (worst slack over the WC and BC corners, in ps).
 
 | Unit | Cells | Utilization | Worst setup slack | Worst hold slack | DRC | Equivalence | Verdict |
 |---|---|---|---|---|---|---|---|
