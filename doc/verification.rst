@@ -689,25 +689,31 @@ and the 6-core runs used ``taskset -c 2-7`` beside a 2-core run and a synthesis 
      - 89 s, of which ``jnp_cmd.bound`` 89 s
      - 298 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 1,176 s (19.6 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
-   * - current content, 6 cores, beside a 2-core run
+   * - content before the fetch slot change, 6 cores, beside a 2-core run
      - 457 s
      - 2,088 s (195 tests)
      - 357 s, of which ``jnp_cmd.bound`` 356 s
      - 316 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 1,387 s (23.1 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
-   * - current content with the old limit of ``jnp_cmd.bound``, 2 cores, beside the 6-core run for its first
+   * - that content with the old limit of ``jnp_cmd.bound``, 2 cores, beside the 6-core run for its first
        23 minutes
      - 1,625 s
      - 2,154 s (195 tests)
      - 655 s, stopped by ``jnp_cmd.bound`` at its limit of 600 s
      - not run
      - 2,289 s up to the formal failure
-   * - current content, 2 cores alone on the machine
+   * - that content, 2 cores alone on the machine
      - 1,409 s
      - 1,874 s (195 tests)
      - 313 s, of which ``jnp_cmd.bound`` 283 s
      - 645 s (99.2% of lines and of branches, 51 of 51 cover points)
      - 2,528 s (42.1 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
+   * - current content, 6 cores, beside a 2-core run
+     - 721 s
+     - 3,351 s (196 tests)
+     - 333 s, of which ``jnp_cmd.bound`` 333 s
+     - 425 s for the tests (99.2% of lines and of branches, 51 of 51 cover points)
+     - 1,680 s (28.0 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
 
 In the earlier 2-core runs nearly all of the time beyond ``make test``, ``make formal`` and ``make coverage``
 went to the mutant table, about 14 minutes, and it now takes about 8, because it judges its baseline from

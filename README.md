@@ -160,10 +160,10 @@ and no layout was run after them (worst slack over the WC and BC corners, in ps)
 | `jnp_dist` | 243,790 | 40% | 16.9 | 12.1 | 0 | proved | pass |
 | `jnp_spad` | 192,051 | 70% | 63.8 | 3.6 | 0 | proved | pass |
 
-`.ci/run` on a clean clone with an empty HOME passed in 1,387 s (23.1 minutes) on 6 cores (`taskset -c 2-7`)
-beside a 2-core run, with `make test` at 457 s (195 simulations, all passed, 2,088 s of simulator CPU) and
-the model cross-check (678 cases). On 2 cores (`taskset -c 0,1`) alone on the machine it passed in 2,528 s
-(42.1 minutes), with `make test` at 1,409 s. The run writes up to 3 GB into its clone. The figures and what was run are in the
+`.ci/run` on a clean clone with an empty HOME passed in 1,680 s (28.0 minutes) on 6 cores (`taskset -c 2-7`)
+beside a 2-core run, with `make test` at 721 s (196 simulations, all passed, 3,351 s of simulator CPU) and
+the model cross-check (678 cases). The content before the change of the fetch ports passed in 2,528 s (42.1
+minutes) on 2 cores (`taskset -c 0,1`) alone on the machine, with `make test` at 1,409 s. The run writes up to 3 GB into its clone. The figures and what was run are in the
 verification notes (Jujube-NPU verification, section Run time).
 
 ## Known issues
