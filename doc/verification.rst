@@ -714,6 +714,12 @@ and the 6-core runs used ``taskset -c 2-7`` beside a 2-core run and a synthesis 
      - 333 s, of which ``jnp_cmd.bound`` 333 s
      - 425 s for the tests (99.2% of lines and of branches, 51 of 51 cover points)
      - 1,680 s (28.0 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
+   * - current content, 2 cores, beside the 6-core run for its first 28 minutes
+     - 2,292 s
+     - 3,436 s (196 tests)
+     - 396 s, of which ``jnp_cmd.bound`` 340 s
+     - 1,000 s for the tests (99.2% of lines and of branches, 51 of 51 cover points)
+     - 3,921 s (65.4 minutes), passed (mutants 68 rows, 65 killed, 3 proved)
 
 In the earlier 2-core runs nearly all of the time beyond ``make test``, ``make formal`` and ``make coverage``
 went to the mutant table, about 14 minutes, and it now takes about 8, because it judges its baseline from

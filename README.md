@@ -162,8 +162,8 @@ and no layout was run after them (worst slack over the WC and BC corners, in ps)
 
 `.ci/run` on a clean clone with an empty HOME passed in 1,680 s (28.0 minutes) on 6 cores (`taskset -c 2-7`)
 beside a 2-core run, with `make test` at 721 s (196 simulations, all passed, 3,351 s of simulator CPU) and
-the model cross-check (678 cases). The content before the change of the fetch ports passed in 2,528 s (42.1
-minutes) on 2 cores (`taskset -c 0,1`) alone on the machine, with `make test` at 1,409 s. The run writes up to 3 GB into its clone. The figures and what was run are in the
+the model cross-check (678 cases). On 2 cores (`taskset -c 0,1`), beside the 6-core run for its first 28
+minutes, it passed in 3,921 s (65.4 minutes), with `make test` at 2,292 s. The run writes up to 3 GB into its clone. The figures and what was run are in the
 verification notes (Jujube-NPU verification, section Run time).
 
 ## Known issues
@@ -410,8 +410,9 @@ These are open. Each test named as failing is listed in `dv/xfail.list` and does
   simulator keeps no build of a bench that imports DPI-C functions. Its batch mode builds such a bench again
   for every run as well, so it gives nothing back. The reference model is compiled once into a library
   that every top-level test loads.
-- `.ci/run` took 31.9 minutes on 2 cores, inside CI's 120 minutes, but the 2-core runs have varied with the
-  load on the other cores (52.7, 84.8 and 91.6 minutes were measured before on busier machines), so the
+- `.ci/run` of the current content took 65.4 minutes on 2 cores beside a 6-core run for its first 28
+  minutes, inside CI's 120 minutes, but the 2-core runs have varied with the load on the other cores (31.9,
+  42.1, 52.7, 84.8 and 91.6 minutes were measured before, the longer ones on busier machines), so the
   margin is not certain on a busier machine. The lint pass over the testbenches adds 522 to 725 s of CPU,
   and the mutant table gives about as much back by judging its baseline from the logs of `make test`. A
   run needs about 3 GB of free disk, and one that found too little failed in the coverage builds of the
