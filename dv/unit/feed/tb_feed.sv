@@ -200,6 +200,8 @@ module tb_feed;
   logic word_lucky;
   logic word_wins;
   logic conflict;
+  logic row_loses;  // to the other port in a bank conflict
+  logic word_loses;
   int drop_chance = 8;
   int stall[2] = '{0, 0};  // row and word port
   int burst[2] = '{0, 0};
@@ -211,12 +213,15 @@ module tb_feed;
   ) == spad_bank(
       spad_word_if.req_addr
   );
+  assign row_loses = conflict && word_wins;
+  assign word_loses = conflict && !word_wins;
+
   // A port is ready only while it requests, as a bank grant is, so no handshake of the
   // sequencer may wait for a ready without a request.
   assign spad_row_if.req_ready = rst_n && spad_row_if.req_valid && row_lucky && row_hold == 0
-      && !(conflict && word_wins);
+      && !row_loses;
   assign spad_word_if.req_ready = rst_n && spad_word_if.req_valid && word_lucky && word_hold == 0
-      && !(conflict && !word_wins);
+      && !word_loses;
 
   // A read offered and not granted must be offered again in the next cycle with the same
   // address, in a flush as well.
@@ -328,10 +333,9 @@ module tb_feed;
     end
     row_zero_words += int'(rst_n && row_word_if.valid && row_word_if.ready && row_word_if.data == '0);
     row_grants += int'(rst_n && spad_row_if.req_valid && spad_row_if.req_ready);
-    other_denials += int'(rst_n && spad_row_if.req_valid && !spad_row_if.req_ready
-        && !(conflict && word_wins));
+    other_denials += int'(rst_n && spad_row_if.req_valid && !spad_row_if.req_ready && !row_loses);
     other_denials += int'(rst_n && spad_word_if.req_valid && !spad_word_if.req_ready
-        && !(conflict && !word_wins));
+        && !word_loses);
     word_zero_words += int'(rst_n && stream_word_if.valid && stream_word_if.ready
         && stream_word_if.data == '0);
   end
@@ -1655,20 +1659,36 @@ module tb_feed;
   endfunction
 
   // FLUSH
-  int flush_points  [2] = '{40, 700};
+  int flush_points[2] = '{40, 700};
 
   // HIGH-FIRST BOUND
+  int margin_zero_percent[4] = '{0, 50, 80, 100};
+  policy_e margin_policy[2] = '{POLICY_MODE_A, POLICY_MODE_W};
+
   // The specification allows 4*C + V + 2*A + 136*D + S cycles. V is taken as the broadcast reads
   // of the high-first run and A as the reads that the model held back for other clients. These
   // layers run without speculation and without a post-processor, so D and S are 0.
-  int bound_grants;
-  int bound_denials;
-
-  function automatic int high_first_allowed(input int merged);
-    return 4 * merged + (row_grants - bound_grants) + 2 * (other_denials - bound_denials);
-  endfunction
-  int margin_zero_percent[4] = '{0, 50, 80, 100};
-  policy_e margin_policy[2] = '{POLICY_MODE_A, POLICY_MODE_W};
+  task automatic run_high_first(input string label, input int zero_percent, input bit first,
+                                input int merged);
+    int  grants;
+    int  denials;
+    int  high_first;
+    int  allowed;
+    real ratio;
+    order_policy = ORDER_POLICY_HIGH_FIRST;
+    grants = row_grants;
+    denials = other_denials;
+    run_layer("same layer in high-first order", zero_percent, first, high_first);
+    order_policy = ORDER_POLICY_MERGED;
+    allowed = 4 * merged + (row_grants - grants) + 2 * (other_denials - denials);
+    ratio = real'(high_first) / real'(merged);
+    $display("PERF high_first_%s: %0d cycles against %0d, %0.2f times, allowed %0d", label,
+             high_first, merged, ratio, allowed);
+    if (high_first > allowed) begin
+      errors++;
+      $error("high-first order above the specification's bound");
+    end
+  endtask
 
   // 1x1 layers whose merged order holds the patch, and one too deep to hold it
   typedef struct {
@@ -2022,8 +2042,6 @@ module tb_feed;
       int     unheld_w;
       int     unheld_auto;
       int     merged;
-      int     high_first;
-      real    ratio;
       drop_chance = 2;
 
       // MODE W AGAINST MODE A
@@ -2095,20 +2113,9 @@ module tb_feed;
                       margin_zero_percent[i],
                       m == 0 ? "A" : "W"
                       ), margin_zero_percent[i], i == 0, merged);
-            order_policy  = ORDER_POLICY_HIGH_FIRST;
-            bound_grants  = row_grants;
-            bound_denials = other_denials;
-            run_layer("same layer in high-first order", margin_zero_percent[i], i == 0, high_first);
-            order_policy = ORDER_POLICY_MERGED;
-            ratio = real'(high_first) / real'(merged);
-            $display(
-                "PERF high_first_int16_int8_%s_zero%0d: %0d cycles against %0d, %0.2f times, allowed %0d",
-                m == 0 ? "a" : "w", margin_zero_percent[i], high_first, merged, ratio,
-                high_first_allowed(merged));
-            if (high_first > high_first_allowed(merged)) begin
-              errors++;
-              $error("high-first order above the specification's bound");
-            end
+            run_high_first($sformatf(
+                           "int16_int8_%s_zero%0d", m == 0 ? "a" : "w", margin_zero_percent[i]),
+                           margin_zero_percent[i], i == 0, merged);
           end
         end
 
@@ -2137,21 +2144,10 @@ module tb_feed;
                         margin_zero_percent[i],
                         m == 0 ? "A" : "W"
                         ), margin_zero_percent[i], i == 0, merged);
-              order_policy  = ORDER_POLICY_HIGH_FIRST;
-              bound_grants  = row_grants;
-              bound_denials = other_denials;
-              run_layer("same layer in high-first order", margin_zero_percent[i], i == 0,
-                        high_first);
-              order_policy = ORDER_POLICY_MERGED;
-              ratio = real'(high_first) / real'(merged);
-              $display(
-                  "PERF high_first_%s_%s_zero%0d: %0d cycles against %0d, %0.2f times, allowed %0d",
-                  margin_shapes[s].name, m == 0 ? "a" : "w", margin_zero_percent[i], high_first,
-                  merged, ratio, high_first_allowed(merged));
-              if (high_first > high_first_allowed(merged)) begin
-                errors++;
-                $error("high-first order above the specification's bound");
-              end
+              run_high_first(
+                  $sformatf(
+                  "%s_%s_zero%0d", margin_shapes[s].name, m == 0 ? "a" : "w", margin_zero_percent[i]
+                  ), margin_zero_percent[i], i == 0, merged);
             end
           end
         end
